@@ -1,0 +1,886 @@
+Merenguix-PTR interface specification
+=====================================
+
+Merenguix-PTR is a pre-trade risk gate that sits between a strategy engine and an order-entry TCP engine. Every order, cancel and replace from the strategy engine is checked against a volatility-scaled price collar, fat-finger limits, per-account exposure, duplicate client order IDs and rate throttles. It is then released unchanged to the TCP engine or answered with a reject message. Execution reports from the TCP engine release or convert the exposure that orders reserved, and trade and quote updates from the feed handler drive the collar.
+
+This document states what you see at the ports and registers. It is written so that a reference model and a testbench can be built from it alone. Where a rule gives a cycle, it is exact, not a bound.
+
+Builds
+------
+
+Both builds come from one configuration record in ``mrg_pkg`` (``CFG_SMALL`` and ``CFG_LARGE``). The build tops are ``mrg_small`` and ``mrg_large``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Small build
+     - Large build
+   * - Order lanes (``ord_in``, ``ord_out``, ``rej_out``)
+     - 1
+     - 4
+   * - Execution-report lanes (``rpt_in``)
+     - 1
+     - 4
+   * - Market-data lanes (``md_in``)
+     - 1
+     - 2
+   * - Instruments
+     - 2,048
+     - 16,384
+   * - Accounts
+     - 64
+     - 1,024
+   * - Open orders committed
+     - 8,192
+     - 65,536
+   * - Open-order table sets per bank
+     - 1,024
+     - 8,192
+   * - Sessions
+     - 16
+     - 64
+   * - Instrument classes
+     - 16
+     - 16
+
+Ports
+-----
+
+There is one clock and one reset. All ports are synchronous to ``clk``. Lane ports are packed arrays with one element per lane (``L`` order lanes, ``P`` report lanes, ``M`` market-data lanes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 390.625 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous active-low reset
+   * - ``ord_in_tvalid``, ``ord_in_tready``, ``ord_in_tlast``
+     - in, out, in
+     - ``L``
+     - Orders, cancels and replaces, AXI4-Stream slave
+   * - ``ord_in_tdata``, ``ord_in_tkeep``
+     - in
+     - ``L`` x 64, ``L`` x 8
+     -
+   * - ``ord_out_tvalid``, ``ord_out_tready``, ``ord_out_tlast``
+     - out, in, out
+     - ``L``
+     - Accepted messages to the TCP engine, AXI4-Stream master
+   * - ``ord_out_tdata``, ``ord_out_tkeep``
+     - out
+     - ``L`` x 64, ``L`` x 8
+     -
+   * - ``rej_out_tvalid``, ``rej_out_tready``, ``rej_out_tlast``
+     - out, in, out
+     - ``L``
+     - Reject messages to the strategy engine, AXI4-Stream master
+   * - ``rej_out_tdata``, ``rej_out_tkeep``
+     - out
+     - ``L`` x 64, ``L`` x 8
+     -
+   * - ``rpt_in_tvalid``, ``rpt_in_tready``, ``rpt_in_tlast``
+     - in, out, in
+     - ``P``
+     - Execution reports, AXI4-Stream slave
+   * - ``rpt_in_tdata``, ``rpt_in_tkeep``
+     - in
+     - ``P`` x 64, ``P`` x 8
+     -
+   * - ``md_in_tvalid``, ``md_in_tready``, ``md_in_tlast``
+     - in, out, in
+     - ``M``
+     - Trade and quote updates, AXI4-Stream slave
+   * - ``md_in_tdata``, ``md_in_tkeep``
+     - in
+     - ``M`` x 64, ``M`` x 8
+     -
+   * - ``s_axil_*``
+     - in, out
+     - address 16, data 32
+     - AXI4-Lite slave (``awaddr``, ``awprot``, ``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wvalid``, ``wready``, ``bresp``, ``bvalid``, ``bready``, ``araddr``, ``arprot``, ``arvalid``, ``arready``, ``rdata``, ``rresp``, ``rvalid``, ``rready``)
+   * - ``time_ns``
+     - in
+     - 64
+     - Nanosecond time for the throttles, must not decrease
+   * - ``kill_i``
+     - in
+     - 1
+     - Hardware kill request, ORed with ``CTRL.KILL``
+
+Cycle numbering
+~~~~~~~~~~~~~~~
+
+A cycle is the clock period that ends at a rising edge. A transfer happens in cycle ``n`` when ``tvalid`` and ``tready`` are both high at the edge that ends cycle ``n``. The arrival cycle ``A`` of a message is the cycle of its ``tlast`` transfer. Inputs such as ``time_ns`` and ``kill_i`` are "sampled in cycle ``n``" when their value at the edge that ends cycle ``n`` is used.
+
+Streams
+~~~~~~~
+
+Every stream carries 32-byte messages as four 64-bit beats. Byte 0 of a beat is ``tdata[7:0]``. Multi-byte fields are little-endian. ``tkeep`` must be all ones on every beat, and ``tlast`` is set on the fourth beat. The gate sends every output message as four beats with ``tkeep`` all ones and ``tlast`` on the fourth. Once ``tvalid`` is asserted on an output it stays asserted, with ``tdata``, ``tkeep`` and ``tlast`` stable, until the transfer. The beats of one output message are sent in consecutive cycles whenever ``tready`` is high.
+
+``ord_in_tready`` is low while the block is in reset or initializing (see Reset). Afterwards it is lowered in two cases only:
+
+* On a beat that carries ``tlast``, when fewer than four cycles have passed since the lane's previous ``tlast`` transfer. The beat is held until the fourth cycle after the previous ``tlast`` transfer. Four-beat messages never meet this rule, so it only paces short messages.
+* Before the first beat of a message, while the lane's ``ord_out`` or ``rej_out`` buffer could not take every message already in flight on that lane. With ``ord_out_tready`` and ``rej_out_tready`` held high this never happens.
+
+``rpt_in_tready`` and ``md_in_tready`` are high whenever the block is out of reset and initialized. Report and market-data lanes never apply backpressure.
+
+Message formats
+---------------
+
+Order input
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - Type: ``0x01`` new order, ``0x02`` cancel, ``0x03`` replace
+   * - 0
+     - 15:8
+     - Flags: bit 8 is the side (0 buy, 1 sell), bits 15:9 are ignored
+   * - 0
+     - 23:16
+     - Session
+   * - 0
+     - 31:24
+     - Ignored
+   * - 0
+     - 47:32
+     - Account
+   * - 0
+     - 63:48
+     - Instrument
+   * - 1
+     - 31:0
+     - Price in ticks, unsigned
+   * - 1
+     - 63:32
+     - Quantity, unsigned. For a replace, the new open quantity.
+   * - 2
+     - 63:0
+     - Client order ID. For a cancel or replace, the ID of the order it targets.
+   * - 3
+     - 63:0
+     - User data, echoed in a reject
+
+A new order opens an entry under its client order ID. A cancel asks the exchange to cancel the target order. A replace asks to change the target's price and open quantity, keeping its ID, side, account and instrument. A cancel uses only the type, session, account, instrument and ID fields. Price and quantity are ignored in a cancel.
+
+Accepted message output
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An accepted message leaves on ``ord_out`` of its own lane exactly as it was received.
+
+Reject output
+~~~~~~~~~~~~~
+
+A reject leaves on ``rej_out`` of the lane the message arrived on. Beats 1 to 3 are the received beats 1 to 3. Beat 0 is the received beat 0 with two bytes replaced:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - ``0x80`` ORed with the received type when it is 1, 2 or 3, otherwise ``0x80``
+   * - 0
+     - 31:24
+     - Reason code (see Reject reasons)
+
+For a message with fewer than four beats, beats that were not received are sent as zero. For a message with more than four beats, the first four beats are used and the rest are discarded.
+
+Execution report input
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - Type: ``0x20`` acknowledged, ``0x21`` partial fill, ``0x22`` full fill, ``0x23`` cancelled, ``0x24`` replaced, ``0x25`` rejected
+   * - 0
+     - 15:8
+     - For a rejected report, the type of the rejected request (1 new, 2 cancel, 3 replace). Ignored otherwise.
+   * - 0
+     - 63:16
+     - Ignored
+   * - 1
+     - 31:0
+     - Fill price in ticks (fills only)
+   * - 1
+     - 63:32
+     - Fill quantity (fills only)
+   * - 2
+     - 63:0
+     - Client order ID
+   * - 3
+     - 63:0
+     - Ignored
+
+Market-data input
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - Type: ``0x30`` trade, ``0x31`` quote
+   * - 0
+     - 47:8
+     - Ignored
+   * - 0
+     - 63:48
+     - Instrument
+   * - 1
+     - 31:0
+     - Trade price, or bid for a quote, in ticks
+   * - 1
+     - 63:32
+     - Trade size (ignored), or ask for a quote
+   * - 2, 3
+     - 63:0
+     - Ignored
+
+Order checks
+------------
+
+Every message that reaches ``tlast`` on an order lane gets exactly one outcome on that lane: it is forwarded on ``ord_out`` or answered on ``rej_out``. When several checks fail, the reject carries the lowest reason code among them.
+
+Reject reasons
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Applies to
+     - Fails when
+   * - 1
+     - ``MALFORMED``
+     - all
+     - The message does not have exactly four beats, or ``tkeep`` is not all ones on a beat.
+   * - 2
+     - ``FIELD``
+     - all
+     - The type is not 1, 2 or 3, or the session, account or instrument is not below the build's count, or a new order or replace has a price or quantity of zero.
+   * - 3
+     - ``KILL``
+     - new, replace
+     - The kill state was active in the arrival cycle (see Kill switch).
+   * - 4
+     - ``INSTRUMENT``
+     - new, replace
+     - The instrument's record is not valid.
+   * - 5
+     - ``RESTRICTED``
+     - new, replace
+     - The instrument is restricted.
+   * - 6
+     - ``DUPLICATE``
+     - new
+     - An open order has the same client order ID.
+   * - 7
+     - ``UNKNOWN_ORDER``
+     - cancel, replace
+     - No open order has the target ID.
+   * - 8
+     - ``MISMATCH``
+     - replace
+     - The side, account or instrument differs from the target's.
+   * - 9
+     - ``PENDING``
+     - cancel, replace
+     - A cancel finds a cancel pending on the target. A replace finds a cancel or a replace pending on the target.
+   * - 10
+     - ``BUSY``
+     - replace
+     - An execution report was applied to the target in the cycles from ``C - 8`` to ``C``, where ``C`` is the replace's commit cycle.
+   * - 11
+     - ``PRICE_BAND``
+     - new, replace
+     - The instrument's band is not valid, or the price is below its low or above its high.
+   * - 12
+     - ``MAX_QTY``
+     - new, replace
+     - The quantity is above the instrument's maximum quantity.
+   * - 13
+     - ``MAX_NOTIONAL``
+     - new, replace
+     - The notional does not fit in 63 bits, or is above the instrument's maximum notional.
+   * - 14
+     - ``THR_SESSION``
+     - new, replace
+     - The session's throttle does not conform.
+   * - 15
+     - ``THR_ACCOUNT``
+     - new, replace
+     - The account's throttle does not conform.
+   * - 16
+     - ``OPEN_BUY``
+     - new, replace (buy)
+     - The open-buy limit would be exceeded.
+   * - 17
+     - ``OPEN_SELL``
+     - new, replace (sell)
+     - The open-sell limit would be exceeded.
+   * - 18
+     - ``LONG``
+     - new, replace (buy)
+     - The long limit would be exceeded.
+   * - 19
+     - ``SHORT``
+     - new, replace (sell)
+     - The short limit would be exceeded.
+   * - 20
+     - ``TABLE_FULL``
+     - new
+     - All sixteen candidate slots of the open-order table are occupied.
+
+A cancel is checked only for ``MALFORMED``, ``FIELD``, ``UNKNOWN_ORDER`` and ``PENDING``. Cancels pass the kill switch and are never throttled.
+
+Serial order and commit
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Messages from all order lanes are processed as if one at a time, in order of arrival cycle and, within a cycle, of lane index. Malformed messages take their place in this order too. The issue cycle ``I`` of each message follows from that order:
+
+``I(k) = max(A(k) + 2, I(k-1) + 1)``
+
+The commit cycle is ``C = I + 9``. At the commit, every check is evaluated against the state left by every earlier commit, of orders and of execution reports (see Execution reports for their commit cycle). If every check passes, the message is accepted and its updates (open-order table, throttles, exposure) are applied at once. A rejected message changes no state.
+
+The instrument record and the band that a new order or replace is checked against are those in force in its arrival cycle (see Visibility). Account limits and throttle parameters are those in force in its issue cycle.
+
+Pass latency
+~~~~~~~~~~~~
+
+The first beat of every outcome, accept or reject, is presented on its output in cycle ``A + 20``, provided the output's ``tready`` has not held back an earlier message of the lane. The pass latency from last beat in to first beat out is then exactly 20 cycles. Outcomes of one lane leave in arrival order. Under backpressure they are delayed, never reordered or lost.
+
+Notional and collar
+~~~~~~~~~~~~~~~~~~~
+
+Tick size ``t`` is the value of one price tick in account currency units, from the instrument record. The notional of a new order or replace is ``price * quantity * t``, computed exactly. Its unit notional is ``price * t`` (48 bits). The notional must be below ``2^63`` and not above the instrument's maximum notional.
+
+Exposure
+~~~~~~~~
+
+Each account has four limits in currency units (63 bits each): maximum open buy, maximum open sell, maximum long and maximum short. The gate keeps per account the open buy and open sell reservations and the position (signed, saturating at plus and minus ``2^63 - 1``).
+
+Every open order reserves an amount that is a function of its entry:
+
+* Without a replace pending, ``R = Ql * ul``, where ``Ql`` is the live open quantity and ``ul`` the live unit notional.
+* With a replace pending, ``R = max(Ql, Qp) * max(ul, up)``, where ``Qp`` and ``up`` are the pending open quantity and unit notional.
+
+``R`` saturates at ``2^63 - 1``. The open buy (or sell) of an account is always the sum of ``R`` over its open buy (or sell) orders. Each event changes it by exactly the change in ``R``.
+
+A message with side buy and amount ``d`` passes if both hold, with exact signed arithmetic:
+
+* ``open_buy + d <= max_open_buy`` (else ``OPEN_BUY``)
+* ``position + open_buy + d <= max_long`` (else ``LONG``)
+
+A sell passes if ``open_sell + d <= max_open_sell`` (else ``OPEN_SELL``) and ``open_sell - position + d <= max_short`` (else ``SHORT``).
+
+For a new order, ``d`` is its notional. For a replace, ``R_old = Ql * ul`` and ``R_new = max(Ql, Qp) * max(ul, up)`` are taken from the target with ``Qp`` the replace's quantity and ``up`` its unit notional. If ``R_new <= R_old`` the replace passes the exposure checks whatever the limits, and reserves nothing. Otherwise ``d = R_new - R_old``. A limit lowered below current exposure therefore rejects every increase, lets every cancel and every replace that does not increase ``R`` through, and changes no reservation.
+
+The open buy and sell that an order is checked against include every earlier accepted order exactly. The releases and position changes of execution reports are included when the report's merge cycle ``R`` satisfies ``R + 16 <= I`` for the order's issue cycle ``I``, and not otherwise.
+
+Open-order table
+~~~~~~~~~~~~~~~~
+
+The table holds open orders keyed by the full 64-bit client order ID. It has four banks, each with ``S`` sets (1,024 small, 8,192 large) of four ways, so an ID has sixteen candidate slots. The set of ID ``x`` in bank ``b`` has bit ``j`` equal to the parity of ``x & H[b][j]`` for ``j`` from 0 to ``log2(S) - 1``. The masks ``H`` are listed in the appendix.
+
+An accepted new order takes a free slot. The bank is the one whose candidate set has the most free ways, the lowest bank on ties, and the way is the lowest free way of that set. A slot is free when it has never been used since reset or its order has closed. The entry holds the ID, side, account, instrument, tick size, state (pending new or live), the cancel-pending and replace-pending flags, the live terms (``Ql``, ``ul``) and, while a replace is pending, the pending terms (``Qp``, ``up``). A new order starts pending new with ``Ql`` its quantity and ``ul`` its unit notional.
+
+An accepted cancel sets cancel pending. An accepted replace sets replace pending with ``Qp`` the replace's quantity and ``up`` its unit notional.
+
+Execution reports
+~~~~~~~~~~~~~~~~~
+
+A report is malformed when it does not have exactly four beats, ``tkeep`` is not all ones on a beat, the type is not ``0x20`` to ``0x25``, a rejected report names a request type other than 1, 2 or 3, or a fill has a price or quantity of zero. Malformed reports are dropped and counted.
+
+Well-formed reports from all report lanes are merged into one stream in order of arrival cycle and, within a cycle, of lane index. The merge cycle of each report is ``R(k) = max(A(k) + 2, R(k-1) + 1)``, and its commit cycle is ``R + 9``. When an order and a report commit in the same cycle, the report is applied first.
+
+A report is looked up by ID among open orders. If none has the ID, it is dropped and counted as unknown. Otherwise it is applied if the entry's state expects it, and dropped and counted as unexpected if not:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Report
+     - Expected when
+     - Effect on the entry
+   * - Acknowledged
+     - pending new
+     - State live
+   * - Partial fill of ``q`` at ``p``
+     - open
+     - ``Ql = max(Ql - q, 0)``, and ``Qp = max(Qp - q, 0)`` if a replace is pending. State live.
+   * - Full fill of ``q`` at ``p``
+     - open
+     - Order closes
+   * - Cancelled
+     - open
+     - Order closes
+   * - Replaced
+     - replace pending
+     - ``Ql = Qp``, ``ul = up``, replace pending cleared, state live
+   * - Rejected, request new
+     - pending new
+     - Order closes
+   * - Rejected, request cancel
+     - cancel pending
+     - Cancel pending cleared
+   * - Rejected, request replace
+     - replace pending
+     - Replace pending cleared, pending terms dropped
+
+An applied report releases ``R_before - R_after`` from the open buy or sell of the entry's account (a closed order has ``R_after = 0``). A fill of ``q`` at ``p`` also moves the position by ``q * p * t`` with the tick size ``t`` recorded in the entry when it opened, up for a buy and down for a sell, saturating.
+
+Throttles
+~~~~~~~~~
+
+Each session and each account has a token bucket in theoretical-arrival-time form, with interval ``T`` and tolerance ``B`` in nanoseconds (32 bits each) and a 64-bit theoretical arrival time ``TAT`` that is zero after reset. A new order or replace with time ``t`` (``time_ns`` sampled in its arrival cycle) conforms to a bucket when ``T = 0`` or ``t + B >= TAT``. An accepted new order or replace sets ``TAT = max(TAT, t) + T`` in both its session's and its account's bucket, unless ``T = 0`` for that bucket.
+
+Kill switch
+~~~~~~~~~~~
+
+The kill state in cycle ``n`` is ``kill_i`` sampled in cycle ``n`` ORed with ``CTRL.KILL`` as in force in cycle ``n`` (see Visibility). A new order or replace is rejected with ``KILL`` when the kill state was active in its arrival cycle. Cancels pass, and nothing is cancelled by the gate.
+
+Volatility band
+---------------
+
+Every well-formed market-data message updates its instrument's volatility state and writes a new band for it. A message is malformed when it does not have exactly four beats, ``tkeep`` is not all ones on a beat, the type is not ``0x30`` or ``0x31``, the instrument is not below the build's count, a trade price is zero, or a quote has a zero bid or ask or a bid above the ask. Malformed messages are dropped and counted. The instrument's valid flag is not checked on this path.
+
+Merge
+~~~~~
+
+Well-formed updates from all market-data lanes merge into one stream in order of arrival cycle and, within a cycle, of lane index. The merge cycle of each update is ``U(k) = max(A(k) + 2, U(k-1) + 1)``.
+
+State
+~~~~~
+
+Each instrument keeps the following, all zero after reset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``last_valid``, ``last``
+     - 1, 32
+     - Last trade price
+   * - ``ref_valid``, ``ref``
+     - 1, 32
+     - Reference price
+   * - ``n``
+     - 11
+     - Tick changes seen during warm-up
+   * - ``kw``
+     - 4
+     - Warm-up exponent, recorded at the first tick change
+   * - ``ew``
+     - 1
+     - Exponentially weighted form active
+   * - ``m1``
+     - 34, signed
+     - Warm-up: sum of tick changes. Weighted form: mean, 16 fraction bits.
+   * - ``m2``
+     - 48
+     - Warm-up: sum of squared tick changes. Weighted form: mean square, 16 fraction bits.
+
+Updates
+~~~~~~~
+
+The effective exponent ``k`` of a class is its ``K`` field clamped to 4 to 10. Shifts written ``>>>`` are arithmetic (rounding toward minus infinity), and ``>>`` is logical.
+
+A trade at price ``p``:
+
+1. If ``last_valid`` is clear, it sets ``last = p``, ``last_valid``, ``ref = p`` and ``ref_valid``, and nothing else.
+2. Otherwise the tick change is ``d = p - last``, saturated to the signed 16-bit range. It sets ``last = p``, ``ref = p`` and ``ref_valid``.
+3. If ``ew`` is clear, the cumulative form is updated. When ``n = 0``, ``kw`` is set to the class's ``k``. Then ``n = n + 1``, ``m1 = m1 + d`` and ``m2 = m2 + d*d``. If the new ``n`` equals ``2^kw``, the state converts to the weighted form in the same update: ``m1 = m1 << (16 - kw)``, ``m2 = m2 << (16 - kw)`` and ``ew`` is set.
+4. If ``ew`` was already set, the weighted form is updated with the class's current ``k``: ``m1 = m1 - (m1 >>> k) + (d << (16 - k))`` and ``m2 = m2 - (m2 >> k) + ((d*d) << (16 - k))``.
+
+The cumulative form gives the same mean and variance as Welford's update in exact arithmetic. Exact integer sums are kept instead, so that every loop-carried field takes one addition per update. Recording ``kw`` at the first tick change keeps the conversion a shift when a class's ``K`` is changed during warm-up.
+
+A quote with bid ``b`` and ask ``a`` sets ``ref = (b + a) >> 1`` (sum taken in 33 bits) and ``ref_valid``, and changes nothing else.
+
+Variance and band
+~~~~~~~~~~~~~~~~~
+
+After each update, and for each re-band operation, the band is computed from the new state. ``RECIP[n] = floor(2^24 / n)``.
+
+1. The variance is defined when ``ew`` is set or ``n >= 2``.
+2. With ``ew`` set, ``mean = m1`` and ``msq = m2``. Otherwise ``mean = (m1 * RECIP[n]) >>> 8`` and ``msq = (m2 * RECIP[n]) >> 8``.
+3. ``var = msq - ((mean * mean) >> 16)``, or 0 if that is negative. It is an unsigned 48-bit value with 16 fraction bits.
+4. ``sigma = floor(sqrt(var))``, 24 bits with 8 fraction bits.
+5. ``w = (sigma * factor) >> 16``, with the class's Q4.8 ``FACTOR``. Then ``w = min(max(w, MIN_WIDTH), MAX_WIDTH)``. If the variance is not defined, ``w = MAX_WIDTH``.
+6. If ``ref_valid`` is clear, the band is written not valid, so every new order and replace on the instrument fails ``PRICE_BAND``. Otherwise it is valid with ``low = ref - w`` saturated at 0 and ``high = ref + w`` saturated at ``2^32 - 1``.
+
+The class parameters and the instrument's class used are those in force in the update's merge cycle.
+
+Re-band sweep
+~~~~~~~~~~~~~
+
+A class commit or an instrument commit starts a re-band sweep, which rewrites bands that no market data may touch soon. The sweep keeps a position ``s`` and a count ``r``, both zero after reset. A commit in cycle ``W`` sets ``r`` to the number of instruments at the start of cycle ``W + 3``. In every cycle with ``r > 0`` in which no market-data update has its merge cycle, a re-band operation for instrument ``s`` takes that cycle as its merge cycle, ``s`` advances by one (wrapping to 0 after the last instrument) and ``r`` decrements. A re-band operation changes no state. It writes the band computed from the state and the parameters in force, exactly as an update does. At full market-data rate a sweep completes within ``2 * instruments + 40`` cycles of its commit.
+
+Visibility
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Seen by
+   * - Band written by an update or re-band operation with merge cycle ``U``
+     - New orders and replaces with ``A >= U + 34``
+   * - Commit of an instrument record in cycle ``W``
+     - Orders with ``A >= W + 3``, and market-data operations with ``U >= W + 3``
+   * - Commit of a class in cycle ``W``
+     - Market-data operations with ``U >= W + 3``
+   * - Commit of an account record in cycle ``W`` (limits and throttle)
+     - Orders with ``I >= W + 3``
+   * - Commit of a session record in cycle ``W``
+     - Orders with ``I >= W + 3``
+   * - Write of ``CTRL.KILL`` in cycle ``W``
+     - Kill state from cycle ``W + 3``
+   * - Execution report with merge cycle ``R`` (exposure and position)
+     - Orders with ``I >= R + 16``
+   * - Execution report with merge cycle ``R`` (open-order entry)
+     - Orders committing after ``R + 9``, and in the same cycle (report first)
+
+A market-data update is therefore seen by every order that arrives 37 or more cycles after the update's last beat (``U <= A_md + 3``), within the 41-cycle bound.
+
+Registers
+---------
+
+The AXI4-Lite port has 32-bit registers at 4-byte aligned addresses. ``wstrb`` is ignored, and every write writes the whole register. The slave accepts a write address and its data in the same cycle, and accepts no further write until the write's response has been taken. The write response is given in the cycle after the write is accepted, except for a commit that must wait (see Reset). The cycle ``W`` of a write is the cycle before its ``bvalid`` is first asserted. A read returns data in the cycle after its address is accepted. Reads and writes proceed independently. A read in the same cycle as a write to the same register returns the value before the write.
+
+An access to an unmapped address, a write to a read-only register and a read of a write-only register get ``SLVERR``. Reads with ``SLVERR`` return zero, and writes with ``SLVERR`` change nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x0000``
+     - ``ID``
+     - RO
+     - ``0x4D524750``
+     - Block identifier
+   * - ``0x0004``
+     - ``VERSION``
+     - RO
+     - ``0x00010000``
+     - Interface version
+   * - ``0x0008``
+     - ``BUILD``
+     - RO
+     - build
+     - 3:0 order lanes, 7:4 report lanes, 11:8 market-data lanes
+   * - ``0x000C``
+     - ``INSTRUMENTS``
+     - RO
+     - build
+     - Number of instruments
+   * - ``0x0010``
+     - ``ACCOUNTS``
+     - RO
+     - build
+     - Number of accounts
+   * - ``0x0014``
+     - ``SESSIONS``
+     - RO
+     - build
+     - Number of sessions
+   * - ``0x0020``
+     - ``CTRL``
+     - RW
+     - 0
+     - 0 ``KILL``
+   * - ``0x0024``
+     - ``STATUS``
+     - RO
+     - 0
+     - 0 ``INIT_DONE``, 1 ``KILL_ACTIVE`` (kill state), 2 ``SWEEP_BUSY`` (``r > 0``)
+   * - ``0x0100``
+     - ``INS_INDEX``
+     - RW
+     - 0
+     - 15:0 instrument
+   * - ``0x0104``
+     - ``INS_FLAGS``
+     - RW
+     - 0
+     - 0 ``VALID``, 1 ``RESTRICTED``, 7:4 ``CLASS``
+   * - ``0x0108``
+     - ``INS_TICK``
+     - RW
+     - 0
+     - 15:0 tick size
+   * - ``0x010C``
+     - ``INS_MAX_QTY``
+     - RW
+     - 0
+     - Maximum quantity
+   * - ``0x0110``, ``0x0114``
+     - ``INS_MAX_NOTIONAL_LO``, ``_HI``
+     - RW
+     - 0
+     - Maximum notional, bits 31:0 and 62:32
+   * - ``0x0118``
+     - ``INS_COMMIT``
+     - WO
+     -
+     - Any write commits the staged instrument record
+   * - ``0x0200``
+     - ``ACC_INDEX``
+     - RW
+     - 0
+     - 15:0 account
+   * - ``0x0208``, ``0x020C``
+     - ``ACC_MAX_OPEN_BUY_LO``, ``_HI``
+     - RW
+     - 0
+     - Maximum open buy, bits 31:0 and 62:32
+   * - ``0x0210``, ``0x0214``
+     - ``ACC_MAX_OPEN_SELL_LO``, ``_HI``
+     - RW
+     - 0
+     - Maximum open sell
+   * - ``0x0218``, ``0x021C``
+     - ``ACC_MAX_LONG_LO``, ``_HI``
+     - RW
+     - 0
+     - Maximum long
+   * - ``0x0220``, ``0x0224``
+     - ``ACC_MAX_SHORT_LO``, ``_HI``
+     - RW
+     - 0
+     - Maximum short
+   * - ``0x0228``
+     - ``ACC_THR_INTERVAL``
+     - RW
+     - 0
+     - Throttle interval ``T`` in ns
+   * - ``0x022C``
+     - ``ACC_THR_BURST``
+     - RW
+     - 0
+     - Throttle tolerance ``B`` in ns
+   * - ``0x0230``
+     - ``ACC_COMMIT``
+     - WO
+     -
+     - Any write commits the staged account record
+   * - ``0x0300``
+     - ``CLS_INDEX``
+     - RW
+     - 0
+     - 3:0 class
+   * - ``0x0304``
+     - ``CLS_K``
+     - RW
+     - 0
+     - 3:0 ``K``
+   * - ``0x0308``
+     - ``CLS_FACTOR``
+     - RW
+     - 0
+     - 11:0 ``FACTOR``, Q4.8
+   * - ``0x030C``
+     - ``CLS_MIN_WIDTH``
+     - RW
+     - 0
+     - 23:0 minimum band half-width in ticks
+   * - ``0x0310``
+     - ``CLS_MAX_WIDTH``
+     - RW
+     - 0
+     - 23:0 maximum band half-width in ticks
+   * - ``0x0314``
+     - ``CLS_COMMIT``
+     - WO
+     -
+     - Any write commits the staged class
+   * - ``0x0400``
+     - ``SES_INDEX``
+     - RW
+     - 0
+     - 7:0 session
+   * - ``0x0404``
+     - ``SES_THR_INTERVAL``
+     - RW
+     - 0
+     - Throttle interval ``T`` in ns
+   * - ``0x0408``
+     - ``SES_THR_BURST``
+     - RW
+     - 0
+     - Throttle tolerance ``B`` in ns
+   * - ``0x040C``
+     - ``SES_COMMIT``
+     - WO
+     -
+     - Any write commits the staged session record
+   * - ``0x1000`` to ``0x13FC``
+     - counters
+     - RO
+     - 0
+     - See Counters
+
+Bits not listed read as zero and are ignored on writes. An index at or above the build's count is accepted, and its commit changes nothing. The staging registers keep their values after a commit. Each commit writes its record to every copy of its table in one cycle, so an order sees either the old record or the new one, never a mix. Class records reset to zero (``K`` then takes effect as 4, and the band is 0 ticks wide).
+
+Counters
+~~~~~~~~
+
+Counters are 64 bits wide and are cleared only by reset. Counter ``i`` sits at ``0x1000 + 8*i``. A read of its low word returns bits 31:0 and loads bits 63:32 into a snapshot, and a read at ``+4`` returns the snapshot. A read in the cycle of an increment returns the value before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - ``ORD_ACCEPTED``
+     - Messages forwarded on ``ord_out``
+   * - 1
+     - ``ORD_REJECTED``
+     - Messages answered on ``rej_out``
+   * - 2
+     - ``RPT_APPLIED``
+     - Execution reports applied
+   * - 3
+     - ``RPT_MALFORMED``
+     - Execution reports dropped as malformed
+   * - 4
+     - ``RPT_UNKNOWN``
+     - Execution reports dropped for an unknown ID
+   * - 5
+     - ``RPT_UNEXPECTED``
+     - Execution reports dropped as unexpected
+   * - 6
+     - ``MD_APPLIED``
+     - Market-data updates applied
+   * - 7
+     - ``MD_MALFORMED``
+     - Market-data messages dropped as malformed
+   * - ``32 + c``
+     - ``REJECT_c``
+     - Rejects with reason code ``c`` (1 to 20)
+
+An order outcome is counted at its commit, a report at its commit or, when malformed, at its ``tlast``, and a market-data message at its merge or, when malformed, at its ``tlast``.
+
+Reset
+-----
+
+``rst_n`` resets the whole block. Its deassertion is synchronized, and the block leaves reset at the second rising edge at which ``rst_n`` is seen high. A reset in mid-traffic discards partial messages and all work in flight, drops every output ``tvalid`` at once, clears the registers and counters and starts the initialization.
+
+The AXI4-Lite port accepts accesses from the first cycle after the block leaves reset. The tables held in memory are then cleared by an initialization that takes at most ``instruments + 64`` cycles. Until it ends, ``STATUS.INIT_DONE`` is clear and ``ord_in_tready``, ``rpt_in_tready`` and ``md_in_tready`` are low. A commit written during the initialization waits for its end: its ``bvalid`` is held until the record has been written, and no further write is accepted before that.
+
+After the initialization, every instrument record is not valid, every band is not valid, every account limit and throttle parameter is zero, the open-order table is empty and every volatility state is zero. A new order is then rejected until its instrument, its account and a band are set up.
+
+Appendix: open-order hash masks
+-------------------------------
+
+``H[b][j]`` for bank ``b`` and set bit ``j``. The small build uses ``j`` from 0 to 9 and the large build from 0 to 12.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``j``
+     - Bank 0
+     - Bank 1
+     - Bank 2
+     - Bank 3
+   * - 0
+     - ``0x7B72CD6DEC4A549F``
+     - ``0x33D5868FE1AE5CD1``
+     - ``0x1F5CA74561A0CBB6``
+     - ``0x7977C21CCF6AD539``
+   * - 1
+     - ``0x2554A2779A578DCE``
+     - ``0x30F90AA1E9CEEB54``
+     - ``0x15CABDA6CA210045``
+     - ``0x4941771D86E69EB6``
+   * - 2
+     - ``0xA882B8D9BC86DDCC``
+     - ``0x62E33E2C1CF09D5C``
+     - ``0x36C17818BD618CFE``
+     - ``0x33459B51F9AA130E``
+   * - 3
+     - ``0xE54AF6A657F9DAB0``
+     - ``0xC6E9C00285E92A46``
+     - ``0x53E5E04FAE6F9FC5``
+     - ``0x4DDA670143B3DCDD``
+   * - 4
+     - ``0x57C7F47BE9CEECF1``
+     - ``0xF3CFCA373F6C1C04``
+     - ``0x03B71CFB878362AC``
+     - ``0xE8BA815BF0A87A4D``
+   * - 5
+     - ``0x70850C80ECF2C677``
+     - ``0x026DE4BDFBD4D741``
+     - ``0xF4C8D8DE32A95861``
+     - ``0x083DDAEC42AA12AA``
+   * - 6
+     - ``0x288810CF631403E7``
+     - ``0x594429D95781C787``
+     - ``0x475DD582F56C8D74``
+     - ``0x973632C8EF59DEF7``
+   * - 7
+     - ``0x9806A42CBF45E718``
+     - ``0x257B3E4469D04AC3``
+     - ``0xC2AACFC147401CE9``
+     - ``0x7FB85C53A5F9BC3D``
+   * - 8
+     - ``0x83D68661B1FBE0D2``
+     - ``0x9A4FA1AA497D4277``
+     - ``0xFFBFD3A681CD779A``
+     - ``0x90A761AE64BB2ECD``
+   * - 9
+     - ``0xEFA3EA0FA8D602CC``
+     - ``0xB777AF9DAA4E59B2``
+     - ``0x2187FDC33003620A``
+     - ``0x5D5283E473CA60CE``
+   * - 10
+     - ``0xA14CE96815D7F609``
+     - ``0x9443F3A379D2FAF0``
+     - ``0x21237D9E481A16D0``
+     - ``0x2A543DF5E3E06F77``
+   * - 11
+     - ``0xFA0E96923565E566``
+     - ``0x2743CF59018BFA71``
+     - ``0x205F509B221120B3``
+     - ``0x4DF3875D1D613EB2``
+   * - 12
+     - ``0xE4EAFDC40A04AC6E``
+     - ``0x0E04AA3E7799C560``
+     - ``0x931F8E00E211CB1D``
+     - ``0x6D16280FB2B2B389``
+
+The masks are arbitrary constants drawn once from a seeded generator (``scripts/gen_hash_masks.py``).

@@ -1,0 +1,429 @@
+// Merenguix-PTR package
+
+package mrg_pkg;
+
+  // Build configuration
+  typedef struct packed {
+    int unsigned ord_lanes;
+    int unsigned rpt_lanes;
+    int unsigned md_lanes;
+    int unsigned instruments;
+    int unsigned accounts;
+    int unsigned open_orders;
+    int unsigned oid_sets;
+    int unsigned sessions;
+    int unsigned classes;
+  } mrg_cfg_t;
+
+  localparam mrg_cfg_t CFG_SMALL = '{
+      ord_lanes: 1,
+      rpt_lanes: 1,
+      md_lanes: 1,
+      instruments: 2048,
+      accounts: 64,
+      open_orders: 8192,
+      oid_sets: 1024,
+      sessions: 16,
+      classes: 16
+  };
+
+  localparam mrg_cfg_t CFG_LARGE = '{
+      ord_lanes: 4,
+      rpt_lanes: 4,
+      md_lanes: 2,
+      instruments: 16384,
+      accounts: 1024,
+      open_orders: 65536,
+      oid_sets: 8192,
+      sessions: 64,
+      classes: 16
+  };
+
+  // Fixed widths of message fields and internal records
+  localparam int unsigned BeatWidth = 64;
+  localparam int unsigned MsgBeats = 4;
+  localparam int unsigned MsgWidth = BeatWidth * MsgBeats;
+  localparam int unsigned LaneWidth = 2;
+  localparam int unsigned InstrWidth = 16;
+  localparam int unsigned AcctWidth = 16;
+  localparam int unsigned SessWidth = 8;
+  localparam int unsigned PriceWidth = 32;
+  localparam int unsigned QtyWidth = 32;
+  localparam int unsigned IdWidth = 64;
+  localparam int unsigned TickWidth = 16;
+  localparam int unsigned UnitWidth = PriceWidth + TickWidth;
+  localparam int unsigned AmountWidth = 63;
+  localparam int unsigned TotalWidth = 64;
+  localparam int unsigned TimeWidth = 64;
+  localparam int unsigned ClassWidth = 4;
+  localparam int unsigned ReasonWidth = 8;
+  localparam int unsigned WidthWidth = 24;
+  localparam int unsigned FactorWidth = 12;
+  localparam int unsigned KWidth = 4;
+  localparam int unsigned IntervalWidth = 32;
+
+  // Open-order table geometry
+  localparam int unsigned OidBanks = 4;
+  localparam int unsigned OidWays = 4;
+  localparam int unsigned OidSetWidthMax = 13;
+  localparam int unsigned OidSlotWidth = 2 + OidSetWidthMax + 2;
+
+  // Volatility and band arithmetic
+  localparam int unsigned DeltaWidth = 16;
+  localparam int unsigned CountWidth = 11;
+  localparam int unsigned Moment1Width = 34;
+  localparam int unsigned Moment2Width = 48;
+  localparam int unsigned VarWidth = 48;
+  localparam int unsigned SigmaWidth = 24;
+  localparam int unsigned RecipWidth = 25;
+  localparam int unsigned RecipShift = 24;
+  localparam int unsigned KMin = 4;
+  localparam int unsigned KMax = 10;
+
+  // Pipeline and visibility constants, in cycles
+  localparam int unsigned PassLatency = 20;
+  localparam int unsigned SerialEntry = 2;
+  localparam int unsigned LaneResultOffset = 4;
+  localparam int unsigned OidLookupOffset = 4;
+  localparam int unsigned CommitOffset = 9;
+  localparam int unsigned RptMergeEntry = 2;
+  localparam int unsigned RptCommitOffset = 9;
+  localparam int unsigned RptResultOffset = 10;
+  localparam int unsigned RptAmountOffset = 14;
+  localparam int unsigned RptVisible = 16;
+  localparam int unsigned BusyWindow = 8;
+  localparam int unsigned MdMergeEntry = 2;
+  localparam int unsigned VolResultOffset = 12;
+  localparam int unsigned MdVisible = 34;
+  localparam int unsigned CollarResultOffset = 6;
+  localparam int unsigned CfgVisible = 3;
+
+  // Order message types
+  typedef enum logic [7:0] {
+    ORD_NEW     = 8'h01,
+    ORD_CANCEL  = 8'h02,
+    ORD_REPLACE = 8'h03,
+    ORD_REJECT  = 8'h80
+  } ord_type_e;
+
+  // Execution report types
+  typedef enum logic [7:0] {
+    RPT_ACK       = 8'h20,
+    RPT_PARTIAL   = 8'h21,
+    RPT_FILL      = 8'h22,
+    RPT_CANCELLED = 8'h23,
+    RPT_REPLACED  = 8'h24,
+    RPT_REJECTED  = 8'h25
+  } rpt_type_e;
+
+  // Market-data types
+  typedef enum logic [7:0] {
+    MD_TRADE = 8'h30,
+    MD_QUOTE = 8'h31
+  } md_type_e;
+
+  // Reject reasons, lowest code wins
+  typedef enum logic [ReasonWidth-1:0] {
+    RSN_NONE          = 8'd0,
+    RSN_MALFORMED     = 8'd1,
+    RSN_FIELD         = 8'd2,
+    RSN_KILL          = 8'd3,
+    RSN_INSTRUMENT    = 8'd4,
+    RSN_RESTRICTED    = 8'd5,
+    RSN_DUPLICATE     = 8'd6,
+    RSN_UNKNOWN_ORDER = 8'd7,
+    RSN_MISMATCH      = 8'd8,
+    RSN_PENDING       = 8'd9,
+    RSN_BUSY          = 8'd10,
+    RSN_PRICE_BAND    = 8'd11,
+    RSN_MAX_QTY       = 8'd12,
+    RSN_MAX_NOTIONAL  = 8'd13,
+    RSN_THR_SESSION   = 8'd14,
+    RSN_THR_ACCOUNT   = 8'd15,
+    RSN_OPEN_BUY      = 8'd16,
+    RSN_OPEN_SELL     = 8'd17,
+    RSN_LONG          = 8'd18,
+    RSN_SHORT         = 8'd19,
+    RSN_TABLE_FULL    = 8'd20
+  } reason_e;
+
+  localparam int unsigned ReasonCount = 21;
+
+  // Order kinds inside the pipeline
+  typedef enum logic [1:0] {
+    KIND_NONE    = 2'd0,
+    KIND_NEW     = 2'd1,
+    KIND_CANCEL  = 2'd2,
+    KIND_REPLACE = 2'd3
+  } ord_kind_e;
+
+  // Report outcomes
+  typedef enum logic [1:0] {
+    RPT_OUT_APPLIED    = 2'd0,
+    RPT_OUT_MALFORMED  = 2'd1,
+    RPT_OUT_UNKNOWN    = 2'd2,
+    RPT_OUT_UNEXPECTED = 2'd3
+  } rpt_outcome_e;
+
+  // Order message as decoded by the lane
+  typedef struct packed {
+    logic [MsgWidth-1:0]    raw;
+    ord_kind_e              kind;
+    logic [ReasonWidth-1:0] reason;
+    logic                   sell;
+    logic [SessWidth-1:0]   session;
+    logic [AcctWidth-1:0]   account;
+    logic [InstrWidth-1:0]  instrument;
+    logic [PriceWidth-1:0]  price;
+    logic [QtyWidth-1:0]    qty;
+    logic [IdWidth-1:0]     id;
+    logic [TimeWidth-1:0]   time_ns;
+    logic                   kill;
+  } ord_msg_t;
+
+  // Early price and quantity, valid on the beat-1 handshake
+  typedef struct packed {
+    logic [PriceWidth-1:0] price;
+    logic [QtyWidth-1:0]   qty;
+  } ord_early_t;
+
+  // Instrument static record
+  typedef struct packed {
+    logic                   valid;
+    logic                   restricted;
+    logic [ClassWidth-1:0]  iclass;
+    logic [TickWidth-1:0]   tick;
+    logic [QtyWidth-1:0]    max_qty;
+    logic [AmountWidth-1:0] max_notional;
+  } instr_rec_t;
+
+  // Committed band
+  typedef struct packed {
+    logic                  valid;
+    logic [PriceWidth-1:0] low;
+    logic [PriceWidth-1:0] high;
+  } band_rec_t;
+
+  // Instrument table requests and responses
+  typedef struct packed {logic [InstrWidth-1:0] instrument;} ref_req_t;
+
+  typedef struct packed {
+    instr_rec_t instr;
+    band_rec_t  band;
+  } ref_rsp_t;
+
+  typedef struct packed {
+    logic [InstrWidth-1:0] instrument;
+    instr_rec_t            instr;
+  } instr_wr_t;
+
+  typedef struct packed {
+    logic [InstrWidth-1:0] instrument;
+    band_rec_t             band;
+  } band_wr_t;
+
+  // Lane check result, presented to the shared units at issue + LaneResultOffset
+  typedef struct packed {
+    logic [ReasonWidth-1:0] reason;
+    logic [AmountWidth-1:0] notional;
+    logic [UnitWidth-1:0]   unit_notional;
+    logic [TickWidth-1:0]   tick;
+  } lane_res_t;
+
+  // Serialized order issue
+  typedef struct packed {
+    ord_kind_e             kind;
+    logic [LaneWidth-1:0]  lane;
+    logic                  sell;
+    logic [SessWidth-1:0]  session;
+    logic [AcctWidth-1:0]  account;
+    logic [InstrWidth-1:0] instrument;
+    logic [PriceWidth-1:0] price;
+    logic [QtyWidth-1:0]   qty;
+    logic [IdWidth-1:0]    id;
+    logic [TimeWidth-1:0]  time_ns;
+  } ord_iss_t;
+
+  // Open-order lookup summary for the exposure unit, at issue + OidLookupOffset
+  typedef struct packed {
+    logic                 hit;
+    logic [QtyWidth-1:0]  live_qty;
+    logic [UnitWidth-1:0] live_unit;
+  } oid_look_t;
+
+  // Merged execution report
+  typedef struct packed {
+    rpt_type_e             rtype;
+    ord_kind_e             rej_kind;
+    logic [PriceWidth-1:0] price;
+    logic [QtyWidth-1:0]   qty;
+    logic [IdWidth-1:0]    id;
+  } rpt_iss_t;
+
+  // Logical terms of an open order
+  typedef struct packed {
+    logic [QtyWidth-1:0]  qty;
+    logic [UnitWidth-1:0] unit_notional;
+  } terms_t;
+
+  // Report commit result, from the open-order table to report amounts
+  typedef struct packed {
+    rpt_outcome_e          outcome;
+    logic [AcctWidth-1:0]  account;
+    logic                  sell;
+    logic [TickWidth-1:0]  tick;
+    logic [PriceWidth-1:0] fill_price;
+    logic [QtyWidth-1:0]   fill_qty;
+    logic                  is_fill;
+    terms_t                live_before;
+    terms_t                pend_before;
+    logic                  pending_before;
+    terms_t                live_after;
+    terms_t                pend_after;
+    logic                  pending_after;
+  } oid_rpt_res_t;
+
+  // Report-side exposure update
+  typedef struct packed {
+    logic [AcctWidth-1:0]   account;
+    logic                   sell;
+    logic [AmountWidth-1:0] released;
+    logic                   pos_valid;
+    logic [AmountWidth-1:0] pos_delta;
+  } rpt_amt_t;
+
+  // Account limits and throttle parameters
+  typedef struct packed {
+    logic [AmountWidth-1:0] max_open_buy;
+    logic [AmountWidth-1:0] max_open_sell;
+    logic [AmountWidth-1:0] max_long;
+    logic [AmountWidth-1:0] max_short;
+  } acct_lim_t;
+
+  typedef struct packed {
+    logic [IntervalWidth-1:0] interval;
+    logic [IntervalWidth-1:0] burst;
+  } thr_par_t;
+
+  typedef struct packed {
+    logic [AcctWidth-1:0] account;
+    acct_lim_t            limits;
+    thr_par_t             thr;
+  } acct_wr_t;
+
+  typedef struct packed {
+    logic [SessWidth-1:0] session;
+    thr_par_t             thr;
+  } sess_wr_t;
+
+  // Class parameters
+  typedef struct packed {
+    logic [KWidth-1:0]      k;
+    logic [FactorWidth-1:0] factor;
+    logic [WidthWidth-1:0]  min_width;
+    logic [WidthWidth-1:0]  max_width;
+  } class_rec_t;
+
+  // Volatility result for one operation, to the band stage
+  typedef struct packed {
+    logic [InstrWidth-1:0]  instrument;
+    logic                   ref_valid;
+    logic [PriceWidth-1:0]  ref_price;
+    logic                   var_defined;
+    logic [VarWidth-1:0]    variance;
+    class_rec_t             params;
+  } vol_res_t;
+
+  // Counter events
+  typedef struct packed {
+    logic                   ord_valid;
+    logic [ReasonWidth-1:0] ord_reason;
+    logic                   rpt_valid;
+    rpt_outcome_e           rpt_outcome;
+    logic [3:0]             rpt_malformed;
+    logic                   md_applied;
+    logic [1:0]             md_malformed;
+  } cnt_ev_t;
+
+  // Open-order hash masks, set bit j of bank b is the parity of id & OidHashMask[b][j]
+  localparam logic [IdWidth-1:0] OidHashMask[OidBanks][OidSetWidthMax] = '{
+      '{
+          64'h7B72CD6DEC4A549F,
+          64'h2554A2779A578DCE,
+          64'hA882B8D9BC86DDCC,
+          64'hE54AF6A657F9DAB0,
+          64'h57C7F47BE9CEECF1,
+          64'h70850C80ECF2C677,
+          64'h288810CF631403E7,
+          64'h9806A42CBF45E718,
+          64'h83D68661B1FBE0D2,
+          64'hEFA3EA0FA8D602CC,
+          64'hA14CE96815D7F609,
+          64'hFA0E96923565E566,
+          64'hE4EAFDC40A04AC6E
+      },
+      '{
+          64'h33D5868FE1AE5CD1,
+          64'h30F90AA1E9CEEB54,
+          64'h62E33E2C1CF09D5C,
+          64'hC6E9C00285E92A46,
+          64'hF3CFCA373F6C1C04,
+          64'h026DE4BDFBD4D741,
+          64'h594429D95781C787,
+          64'h257B3E4469D04AC3,
+          64'h9A4FA1AA497D4277,
+          64'hB777AF9DAA4E59B2,
+          64'h9443F3A379D2FAF0,
+          64'h2743CF59018BFA71,
+          64'h0E04AA3E7799C560
+      },
+      '{
+          64'h1F5CA74561A0CBB6,
+          64'h15CABDA6CA210045,
+          64'h36C17818BD618CFE,
+          64'h53E5E04FAE6F9FC5,
+          64'h03B71CFB878362AC,
+          64'hF4C8D8DE32A95861,
+          64'h475DD582F56C8D74,
+          64'hC2AACFC147401CE9,
+          64'hFFBFD3A681CD779A,
+          64'h2187FDC33003620A,
+          64'h21237D9E481A16D0,
+          64'h205F509B221120B3,
+          64'h931F8E00E211CB1D
+      },
+      '{
+          64'h7977C21CCF6AD539,
+          64'h4941771D86E69EB6,
+          64'h33459B51F9AA130E,
+          64'h4DDA670143B3DCDD,
+          64'hE8BA815BF0A87A4D,
+          64'h083DDAEC42AA12AA,
+          64'h973632C8EF59DEF7,
+          64'h7FB85C53A5F9BC3D,
+          64'h90A761AE64BB2ECD,
+          64'h5D5283E473CA60CE,
+          64'h2A543DF5E3E06F77,
+          64'h4DF3875D1D613EB2,
+          64'h6D16280FB2B2B389
+      }
+  };
+
+  // Open-order set index of one bank
+  function automatic logic [OidSetWidthMax-1:0] oid_hash(input int unsigned bank,
+                                                         input logic [IdWidth-1:0] id);
+    logic [OidSetWidthMax-1:0] set;
+    for (int j = 0; j < OidSetWidthMax; j++) begin
+      set[j] = ^(id & OidHashMask[bank][j]);
+    end
+    return set;
+  endfunction
+
+  // Effective exponent of a class
+  function automatic logic [KWidth-1:0] clamp_k(input logic [KWidth-1:0] k);
+    if (k < KWidth'(KMin)) return KWidth'(KMin);
+    if (k > KWidth'(KMax)) return KWidth'(KMax);
+    return k;
+  endfunction
+
+endpackage
