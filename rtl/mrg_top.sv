@@ -1,0 +1,461 @@
+// Merenguix-PTR top level
+
+module mrg_top
+  import mrg_pkg::*;
+#(
+    parameter mrg_cfg_t CFG = CFG_SMALL,
+    localparam int unsigned L = CFG.ord_lanes,
+    localparam int unsigned P = CFG.rpt_lanes,
+    localparam int unsigned M = CFG.md_lanes
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Orders in
+    input  logic [L-1:0]          ord_in_tvalid,
+    output logic [L-1:0]          ord_in_tready,
+    input  logic [L-1:0][BeatWidth-1:0] ord_in_tdata,
+    input  logic [L-1:0][7:0]     ord_in_tkeep,
+    input  logic [L-1:0]          ord_in_tlast,
+
+    // Accepted orders out
+    output logic [L-1:0]          ord_out_tvalid,
+    input  logic [L-1:0]          ord_out_tready,
+    output logic [L-1:0][BeatWidth-1:0] ord_out_tdata,
+    output logic [L-1:0][7:0]     ord_out_tkeep,
+    output logic [L-1:0]          ord_out_tlast,
+
+    // Rejects out
+    output logic [L-1:0]          rej_out_tvalid,
+    input  logic [L-1:0]          rej_out_tready,
+    output logic [L-1:0][BeatWidth-1:0] rej_out_tdata,
+    output logic [L-1:0][7:0]     rej_out_tkeep,
+    output logic [L-1:0]          rej_out_tlast,
+
+    // Execution reports in
+    input  logic [P-1:0]          rpt_in_tvalid,
+    output logic [P-1:0]          rpt_in_tready,
+    input  logic [P-1:0][BeatWidth-1:0] rpt_in_tdata,
+    input  logic [P-1:0][7:0]     rpt_in_tkeep,
+    input  logic [P-1:0]          rpt_in_tlast,
+
+    // Market data in
+    input  logic [M-1:0]          md_in_tvalid,
+    output logic [M-1:0]          md_in_tready,
+    input  logic [M-1:0][BeatWidth-1:0] md_in_tdata,
+    input  logic [M-1:0][7:0]     md_in_tkeep,
+    input  logic [M-1:0]          md_in_tlast,
+
+    // Configuration
+    input  logic [15:0] s_axil_awaddr,
+    input  logic [2:0]  s_axil_awprot,
+    input  logic        s_axil_awvalid,
+    output logic        s_axil_awready,
+    input  logic [31:0] s_axil_wdata,
+    input  logic [3:0]  s_axil_wstrb,
+    input  logic        s_axil_wvalid,
+    output logic        s_axil_wready,
+    output logic [1:0]  s_axil_bresp,
+    output logic        s_axil_bvalid,
+    input  logic        s_axil_bready,
+    input  logic [15:0] s_axil_araddr,
+    input  logic [2:0]  s_axil_arprot,
+    input  logic        s_axil_arvalid,
+    output logic        s_axil_arready,
+    output logic [31:0] s_axil_rdata,
+    output logic [1:0]  s_axil_rresp,
+    output logic        s_axil_rvalid,
+    input  logic        s_axil_rready,
+
+    // Time and kill
+    input logic [TimeWidth-1:0] time_ns,
+    input logic                 kill_i
+);
+
+  // Synchronize reset release
+  logic rst_sync_n;
+
+  mrg_rst_sync u_rst_sync (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  // Initialization done
+  logic ref_init_done;
+  logic oid_init_done;
+  logic expo_init_done;
+  logic thr_init_done;
+  logic vol_init_done;
+  logic init_done;
+
+  assign init_done = ref_init_done & oid_init_done & expo_init_done & thr_init_done & vol_init_done;
+
+  // Configuration commits
+  logic                                 ins_wr_valid;
+  instr_wr_t                            ins_wr;
+  logic                                 acct_wr_valid;
+  acct_wr_t                             acct_wr;
+  logic                                 sess_wr_valid;
+  sess_wr_t                             sess_wr;
+  class_rec_t [CFG.classes-1:0]         class_tab;
+  logic                                 sweep_trigger;
+  logic                                 sweep_busy;
+  logic                                 kill_reg;
+  logic                                 kill_reg_q1;
+  logic                                 kill_reg_q2;
+  logic                                 kill_state;
+  cnt_ev_t                              cnt_ev;
+
+  // Delay the kill bit so it takes effect three cycles after its write
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      kill_reg_q1 <= 1'b0;
+      kill_reg_q2 <= 1'b0;
+    end else begin
+      kill_reg_q1 <= kill_reg;
+      kill_reg_q2 <= kill_reg_q1;
+    end
+  end
+
+  assign kill_state = kill_i | kill_reg_q2;
+
+  // Order lanes
+  logic       [L-1:0] credit_ok;
+  logic       [L-1:0] early_valid;
+  ord_early_t [L-1:0] early;
+  logic       [L-1:0] msg_valid;
+  ord_msg_t   [L-1:0] msg;
+  ref_req_t   [L-1:0] ref_req;
+  ref_rsp_t   [L-1:0] ref_rsp;
+  logic       [L-1:0] lane_res_valid;
+  lane_res_t  [L-1:0] lane_res;
+
+  for (genvar lane = 0; lane < L; lane++) begin : g_lane
+    mrg_ord_rx #(
+        .CFG    (CFG),
+        .LANE   (lane),
+        .msg_t  (ord_msg_t),
+        .early_t(ord_early_t)
+    ) u_ord_rx (
+        .clk          (clk),
+        .rst_n        (rst_sync_n),
+        .init_done_i  (init_done),
+        .time_ns_i    (time_ns),
+        .kill_i       (kill_state),
+        .credit_ok_i  (credit_ok[lane]),
+        .s_tvalid_i   (ord_in_tvalid[lane]),
+        .s_tready_o   (ord_in_tready[lane]),
+        .s_tdata_i    (ord_in_tdata[lane]),
+        .s_tkeep_i    (ord_in_tkeep[lane]),
+        .s_tlast_i    (ord_in_tlast[lane]),
+        .early_valid_o(early_valid[lane]),
+        .early_o      (early[lane]),
+        .msg_valid_o  (msg_valid[lane]),
+        .msg_o        (msg[lane])
+    );
+
+    assign ref_req[lane].instrument = msg[lane].instrument;
+
+    mrg_collar #(
+        .CFG    (CFG),
+        .msg_t  (ord_msg_t),
+        .early_t(ord_early_t),
+        .rsp_t  (ref_rsp_t),
+        .res_t  (lane_res_t)
+    ) u_collar (
+        .clk          (clk),
+        .rst_n        (rst_sync_n),
+        .early_valid_i(early_valid[lane]),
+        .early_i      (early[lane]),
+        .msg_valid_i  (msg_valid[lane]),
+        .msg_i        (msg[lane]),
+        .ref_rsp_i    (ref_rsp[lane]),
+        .res_valid_o  (lane_res_valid[lane]),
+        .res_o        (lane_res[lane])
+    );
+  end
+
+  // Instrument table
+  logic                  cls_rd_valid;
+  logic [InstrWidth-1:0] cls_rd_instrument;
+  logic [ClassWidth-1:0] cls_rd_class;
+  logic                  band_wr_valid;
+  band_wr_t              band_wr;
+
+  mrg_ref #(
+      .CFG     (CFG),
+      .req_t   (ref_req_t),
+      .rsp_t   (ref_rsp_t),
+      .ins_wr_t(instr_wr_t),
+      .band_wr_t(band_wr_t)
+  ) u_ref (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .init_done_o      (ref_init_done),
+      .ins_wr_valid_i   (ins_wr_valid),
+      .ins_wr_i         (ins_wr),
+      .band_wr_valid_i  (band_wr_valid),
+      .band_wr_i        (band_wr),
+      .rd_valid_i       (msg_valid),
+      .rd_req_i         (ref_req),
+      .rd_rsp_o         (ref_rsp),
+      .cls_rd_valid_i   (cls_rd_valid),
+      .cls_rd_instrument_i(cls_rd_instrument),
+      .cls_rd_class_o   (cls_rd_class)
+  );
+
+  // Decision, serializer and egress
+  logic                   iss_valid;
+  ord_iss_t               iss;
+  logic                   iss_lane_valid;
+  lane_res_t              iss_lane;
+  logic [ReasonWidth-1:0] oid_reason;
+  logic [ReasonWidth-1:0] thr_reason;
+  logic [ReasonWidth-1:0] expo_reason;
+  logic                   commit_valid;
+  logic                   commit_accept;
+
+  mrg_dec #(
+      .CFG  (CFG),
+      .msg_t(ord_msg_t),
+      .res_t(lane_res_t),
+      .iss_t(ord_iss_t)
+  ) u_dec (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .msg_valid_i     (msg_valid),
+      .msg_i           (msg),
+      .lane_res_valid_i(lane_res_valid),
+      .lane_res_i      (lane_res),
+      .iss_valid_o     (iss_valid),
+      .iss_o           (iss),
+      .iss_lane_valid_o(iss_lane_valid),
+      .iss_lane_o      (iss_lane),
+      .oid_reason_i    (oid_reason),
+      .thr_reason_i    (thr_reason),
+      .expo_reason_i   (expo_reason),
+      .commit_valid_o  (commit_valid),
+      .commit_accept_o (commit_accept),
+      .credit_ok_o     (credit_ok),
+      .ord_out_tvalid  (ord_out_tvalid),
+      .ord_out_tready  (ord_out_tready),
+      .ord_out_tdata   (ord_out_tdata),
+      .ord_out_tkeep   (ord_out_tkeep),
+      .ord_out_tlast   (ord_out_tlast),
+      .rej_out_tvalid  (rej_out_tvalid),
+      .rej_out_tready  (rej_out_tready),
+      .rej_out_tdata   (rej_out_tdata),
+      .rej_out_tkeep   (rej_out_tkeep),
+      .rej_out_tlast   (rej_out_tlast),
+      .cnt_valid_o     (cnt_ev.ord_valid),
+      .cnt_reason_o    (cnt_ev.ord_reason)
+  );
+
+  // Open-order table
+  logic         look_valid;
+  oid_look_t    look;
+  logic         rpt_valid;
+  rpt_iss_t     rpt;
+  logic         rpt_res_valid;
+  oid_rpt_res_t rpt_res;
+
+  mrg_oid #(
+      .CFG      (CFG),
+      .iss_t    (ord_iss_t),
+      .lane_t   (lane_res_t),
+      .look_t   (oid_look_t),
+      .rpt_t    (rpt_iss_t),
+      .rpt_res_t(oid_rpt_res_t)
+  ) u_oid (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .init_done_o     (oid_init_done),
+      .iss_valid_i     (iss_valid),
+      .iss_i           (iss),
+      .iss_lane_valid_i(iss_lane_valid),
+      .iss_lane_i      (iss_lane),
+      .look_valid_o    (look_valid),
+      .look_o          (look),
+      .reason_o        (oid_reason),
+      .commit_valid_i  (commit_valid),
+      .commit_accept_i (commit_accept),
+      .rpt_valid_i     (rpt_valid),
+      .rpt_i           (rpt),
+      .rpt_res_valid_o (rpt_res_valid),
+      .rpt_res_o       (rpt_res)
+  );
+
+  // Execution reports
+  logic     amt_valid;
+  rpt_amt_t amt;
+
+  mrg_exec #(
+      .CFG      (CFG),
+      .rpt_t    (rpt_iss_t),
+      .rpt_res_t(oid_rpt_res_t),
+      .amt_t    (rpt_amt_t)
+  ) u_exec (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .init_done_i    (init_done),
+      .s_tvalid_i     (rpt_in_tvalid),
+      .s_tready_o     (rpt_in_tready),
+      .s_tdata_i      (rpt_in_tdata),
+      .s_tkeep_i      (rpt_in_tkeep),
+      .s_tlast_i      (rpt_in_tlast),
+      .rpt_valid_o    (rpt_valid),
+      .rpt_o          (rpt),
+      .rpt_res_valid_i(rpt_res_valid),
+      .rpt_res_i      (rpt_res),
+      .amt_valid_o    (amt_valid),
+      .amt_o          (amt),
+      .cnt_valid_o    (cnt_ev.rpt_valid),
+      .cnt_outcome_o  (cnt_ev.rpt_outcome),
+      .cnt_malformed_o(cnt_ev.rpt_malformed[P-1:0])
+  );
+
+  if (P < 4) begin : g_rpt_cnt_pad
+    assign cnt_ev.rpt_malformed[3:P] = '0;
+  end
+
+  // Throttles
+  mrg_thr #(
+      .CFG      (CFG),
+      .iss_t    (ord_iss_t),
+      .acct_wr_t(acct_wr_t),
+      .sess_wr_t(sess_wr_t)
+  ) u_thr (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .init_done_o    (thr_init_done),
+      .acct_wr_valid_i(acct_wr_valid),
+      .acct_wr_i      (acct_wr),
+      .sess_wr_valid_i(sess_wr_valid),
+      .sess_wr_i      (sess_wr),
+      .iss_valid_i    (iss_valid),
+      .iss_i          (iss),
+      .reason_o       (thr_reason),
+      .commit_valid_i (commit_valid),
+      .commit_accept_i(commit_accept)
+  );
+
+  // Exposure
+  mrg_expo #(
+      .CFG      (CFG),
+      .iss_t    (ord_iss_t),
+      .lane_t   (lane_res_t),
+      .look_t   (oid_look_t),
+      .amt_t    (rpt_amt_t),
+      .acct_wr_t(acct_wr_t)
+  ) u_expo (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .init_done_o     (expo_init_done),
+      .acct_wr_valid_i (acct_wr_valid),
+      .acct_wr_i       (acct_wr),
+      .iss_valid_i     (iss_valid),
+      .iss_i           (iss),
+      .iss_lane_valid_i(iss_lane_valid),
+      .iss_lane_i      (iss_lane),
+      .look_valid_i    (look_valid),
+      .look_i          (look),
+      .reason_o        (expo_reason),
+      .commit_valid_i  (commit_valid),
+      .commit_accept_i (commit_accept),
+      .amt_valid_i     (amt_valid),
+      .amt_i           (amt)
+  );
+
+  // Volatility and band
+  logic     vol_res_valid;
+  vol_res_t vol_res;
+
+  mrg_vol #(
+      .CFG  (CFG),
+      .res_t(vol_res_t)
+  ) u_vol (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .init_done_i        (init_done),
+      .init_done_o        (vol_init_done),
+      .s_tvalid_i         (md_in_tvalid),
+      .s_tready_o         (md_in_tready),
+      .s_tdata_i          (md_in_tdata),
+      .s_tkeep_i          (md_in_tkeep),
+      .s_tlast_i          (md_in_tlast),
+      .cls_rd_valid_o     (cls_rd_valid),
+      .cls_rd_instrument_o(cls_rd_instrument),
+      .cls_rd_class_i     (cls_rd_class),
+      .class_tab_i        (class_tab),
+      .sweep_trigger_i    (sweep_trigger),
+      .sweep_busy_o       (sweep_busy),
+      .res_valid_o        (vol_res_valid),
+      .res_o              (vol_res),
+      .cnt_applied_o      (cnt_ev.md_applied),
+      .cnt_malformed_o    (cnt_ev.md_malformed[M-1:0])
+  );
+
+  if (M < 2) begin : g_md_cnt_pad
+    assign cnt_ev.md_malformed[1:M] = '0;
+  end
+
+  mrg_band #(
+      .CFG      (CFG),
+      .res_t    (vol_res_t),
+      .band_wr_t(band_wr_t)
+  ) u_band (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .res_valid_i    (vol_res_valid),
+      .res_i          (vol_res),
+      .band_wr_valid_o(band_wr_valid),
+      .band_wr_o      (band_wr)
+  );
+
+  // Registers and counters
+  mrg_cfg #(
+      .CFG       (CFG),
+      .ins_wr_t  (instr_wr_t),
+      .acct_wr_t (acct_wr_t),
+      .sess_wr_t (sess_wr_t),
+      .class_t   (class_rec_t),
+      .cnt_ev_t  (cnt_ev_t)
+  ) u_cfg (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awprot  (s_axil_awprot),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arprot  (s_axil_arprot),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .init_done_i    (init_done),
+      .kill_state_i   (kill_state),
+      .sweep_busy_i   (sweep_busy),
+      .cnt_ev_i       (cnt_ev),
+      .ins_wr_valid_o (ins_wr_valid),
+      .ins_wr_o       (ins_wr),
+      .acct_wr_valid_o(acct_wr_valid),
+      .acct_wr_o      (acct_wr),
+      .sess_wr_valid_o(sess_wr_valid),
+      .sess_wr_o      (sess_wr),
+      .class_tab_o    (class_tab),
+      .sweep_trigger_o(sweep_trigger),
+      .kill_reg_o     (kill_reg)
+  );
+
+endmodule
