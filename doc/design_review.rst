@@ -1,0 +1,97 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through the plan and reported only faults they could show with a failing case. A second reading of the plan produced six more cases. The table keeps every finding, its fix and the test or run that covers it. Tests named ``tb_*`` are unit testbenches in ``dv/unit``, and the others are top-level tests of the small build in ``dv/tb`` (``make test``).
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - An open-order table sharded by lane, 4,096 sets of 4 ways per shard under one hash, finds 14% of sets full at 32,768 open orders, never reaches 65,536, and overflows when one lane carries 20,000 orders.
+     - high
+     - One pooled table of four banks, each with its own XOR-matrix hash and 4-way sets (131,072 slots large, 16,384 small), insert into the candidate set with the most free ways.
+     - ``tb_mrg_oid`` (fill to 8,192 random IDs with no ``TABLE_FULL``, 17 IDs colliding in every bank)
+   * - 2
+     - Account limits and reserved totals shared one row and one write port, as did instrument fields and band, and throttle parameters and arrival times. A limit commit at full rate stalls, steals an order's write or writes back a stale row.
+     - high
+     - Every table has one writer. Configuration tables are written only from the register block, datapath tables only by their stream.
+     - ``cfg_commits`` (commits every few hundred cycles under random traffic, scored), ``exposure`` (limit lowered in mid-stream)
+   * - 3
+     - Every order read its account in all four per-shard report tables each cycle, leaving a report's read-modify-write no read slot.
+     - high
+     - Reports merge into one stream, and the report-side totals are one table in two copies written together.
+     - ``random`` (full-rate reports, every release and position scored), ``tb_mrg_expo``
+   * - 4
+     - Runt pacing counted from the runt's first beat, so an order ending in cycle 3 and a one-beat runt in cycle 4 on every lane put eight outcomes into two cycles.
+     - high
+     - A beat carrying ``tlast`` is accepted only four or more cycles after the lane's previous ``tlast`` transfer, with an assertion on the spacing.
+     - ``malformed`` (runts right after full messages, latency checked on every outcome)
+   * - 5
+     - A fill's position change needs the tick size, but the entry held none and the report path has no instrument read, so a tick-size change would unbalance releases.
+     - medium
+     - The entry records account and tick size at insert.
+     - ``tick_change`` (tick-size change with open orders, then fills and cancels, scored)
+   * - 6
+     - The commit at issue + 4 came before the notional was ready, which put the notional subtraction inside the one-cycle loop.
+     - low
+     - The price-times-quantity product starts at beat 1 and the commit is at issue + 9.
+     - Fixed-latency check in every top-level test. Synthesis timing of the commit loop is not yet run (see the known issues).
+   * - 7
+     - A replace reserved its new terms in full, so a risk-reducing replace under a lowered limit was rejected.
+     - medium
+     - While a replace is pending the entry reserves ``max(Ql, Qp) * max(ul, up)``, and a replace reserves only the increase. A report applied to the target between the replace's lookup and its commit makes the replace ``BUSY``, so its amount is always exact.
+     - ``exposure`` (risk-reducing replace accepted, increasing one rejected), ``busy`` (a fill in the replace's window), ``tb_mrg_oid``
+   * - 8
+     - After a class's maximum width was cut from 200 to 20 ticks, a quiet instrument kept its 200-tick band.
+     - medium
+     - A class or instrument commit starts a re-band sweep over every instrument in idle market-data cycles, with a stated completion bound.
+     - ``sweep`` (width cut with no market data, orders outside the new band rejected after the bound)
+   * - 9
+     - The commit loop compared a reserved total kept modulo 2^64 against a limit term, so after the totals wrap an order that takes exposure to 60u against a limit of 50u is accepted.
+     - medium
+     - The stages before the loop form exact headroom, and the loop compares forwarded headroom against the amount.
+     - ``tb_mrg_expo`` (reserve and release past 2^64)
+   * - 10
+     - A replace naming another instrument or account passed the collar on the other instrument's band and charged the other account, leaving both accounts' totals wrong.
+     - high
+     - The entry records the instrument. A replace whose side, account or instrument differs from the target's is rejected with ``MISMATCH``.
+     - ``reasons`` (``MISMATCH`` for each field)
+   * - 11
+     - A fill racing a pending replace took the account past its long limit, because the pending terms kept their full quantity and only the larger of the two products was reserved.
+     - high
+     - Fills reduce the open quantity of both terms, and while a replace is pending the entry reserves the larger quantity at the larger unit notional.
+     - ``exposure`` (the case worked through with a fill before the replaced report)
+   * - 12
+     - The re-band sweep opened a band around price zero for an instrument that had no trade or quote yet.
+     - medium
+     - The volatility state keeps a reference-valid flag, and a band is written not valid until the first trade or quote.
+     - ``sweep``, ``tb_mrg_vol_band``
+   * - 13
+     - Lowering ``K`` during warm-up required a conversion with ``1/n`` inside the single-cycle loop.
+     - medium
+     - The warm-up exponent is recorded at the first tick change and used until warm-up ends, so the conversion is always a shift.
+     - ``tb_mrg_vol_band`` (``K`` changed during warm-up)
+   * - 14
+     - A table commit that waited for initialization returned its write response at once, so the next staging writes could mix into it or its record was lost.
+     - medium
+     - The write response of a commit is held until its record is written, and no other write is accepted meanwhile.
+     - ``reset`` (commits written during initialization)
+   * - 15
+     - The exposure compare rejected the risk-reducing replaces that a lowered limit is meant to let through.
+     - medium
+     - A replace that does not increase the entry's reservation passes every exposure check.
+     - ``exposure``, ``tb_mrg_expo``
+
+Checked with no finding
+-----------------------
+
+The reviewers found margin on market-data visibility (about 30 to 33 cycles against 41), the pass latency (about 18 cycles against 24), the square root at two iterations per stage, the single-add volatility loops and the 48-bit variance and 24-bit root widths.
