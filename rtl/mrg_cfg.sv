@@ -1,0 +1,551 @@
+// Configuration registers and counters
+
+module mrg_cfg
+  import mrg_pkg::*;
+#(
+    parameter mrg_cfg_t CFG = CFG_SMALL,
+    parameter type ins_wr_t = instr_wr_t,
+    parameter type acct_wr_t = mrg_pkg::acct_wr_t,
+    parameter type sess_wr_t = mrg_pkg::sess_wr_t,
+    parameter type class_t = class_rec_t,
+    parameter type cnt_ev_t = mrg_pkg::cnt_ev_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [15:0] s_axil_awaddr,
+    input  logic [ 2:0] s_axil_awprot,
+    input  logic        s_axil_awvalid,
+    output logic        s_axil_awready,
+    input  logic [31:0] s_axil_wdata,
+    input  logic [ 3:0] s_axil_wstrb,
+    input  logic        s_axil_wvalid,
+    output logic        s_axil_wready,
+    output logic [ 1:0] s_axil_bresp,
+    output logic        s_axil_bvalid,
+    input  logic        s_axil_bready,
+    input  logic [15:0] s_axil_araddr,
+    input  logic [ 2:0] s_axil_arprot,
+    input  logic        s_axil_arvalid,
+    output logic        s_axil_arready,
+    output logic [31:0] s_axil_rdata,
+    output logic [ 1:0] s_axil_rresp,
+    output logic        s_axil_rvalid,
+    input  logic        s_axil_rready,
+
+    input logic    init_done_i,
+    input logic    kill_state_i,
+    input logic    sweep_busy_i,
+    input cnt_ev_t cnt_ev_i,
+
+    output logic                         ins_wr_valid_o,
+    output ins_wr_t                      ins_wr_o,
+    output logic                         acct_wr_valid_o,
+    output acct_wr_t                     acct_wr_o,
+    output logic                         sess_wr_valid_o,
+    output sess_wr_t                     sess_wr_o,
+    output class_t   [CFG.classes-1:0]   class_tab_o,
+    output logic                         sweep_trigger_o,
+    output logic                         kill_reg_o
+);
+
+  // Register map
+  localparam logic [15:0] AddrId = 16'h0000;
+  localparam logic [15:0] AddrVersion = 16'h0004;
+  localparam logic [15:0] AddrBuild = 16'h0008;
+  localparam logic [15:0] AddrInstruments = 16'h000C;
+  localparam logic [15:0] AddrAccounts = 16'h0010;
+  localparam logic [15:0] AddrSessions = 16'h0014;
+  localparam logic [15:0] AddrCtrl = 16'h0020;
+  localparam logic [15:0] AddrStatus = 16'h0024;
+  localparam logic [15:0] AddrInsIndex = 16'h0100;
+  localparam logic [15:0] AddrInsFlags = 16'h0104;
+  localparam logic [15:0] AddrInsTick = 16'h0108;
+  localparam logic [15:0] AddrInsMaxQty = 16'h010C;
+  localparam logic [15:0] AddrInsMaxNotionalLo = 16'h0110;
+  localparam logic [15:0] AddrInsMaxNotionalHi = 16'h0114;
+  localparam logic [15:0] AddrInsCommit = 16'h0118;
+  localparam logic [15:0] AddrAccIndex = 16'h0200;
+  localparam logic [15:0] AddrAccOpenBuyLo = 16'h0208;
+  localparam logic [15:0] AddrAccOpenBuyHi = 16'h020C;
+  localparam logic [15:0] AddrAccOpenSellLo = 16'h0210;
+  localparam logic [15:0] AddrAccOpenSellHi = 16'h0214;
+  localparam logic [15:0] AddrAccLongLo = 16'h0218;
+  localparam logic [15:0] AddrAccLongHi = 16'h021C;
+  localparam logic [15:0] AddrAccShortLo = 16'h0220;
+  localparam logic [15:0] AddrAccShortHi = 16'h0224;
+  localparam logic [15:0] AddrAccThrInterval = 16'h0228;
+  localparam logic [15:0] AddrAccThrBurst = 16'h022C;
+  localparam logic [15:0] AddrAccCommit = 16'h0230;
+  localparam logic [15:0] AddrClsIndex = 16'h0300;
+  localparam logic [15:0] AddrClsK = 16'h0304;
+  localparam logic [15:0] AddrClsFactor = 16'h0308;
+  localparam logic [15:0] AddrClsMinWidth = 16'h030C;
+  localparam logic [15:0] AddrClsMaxWidth = 16'h0310;
+  localparam logic [15:0] AddrClsCommit = 16'h0314;
+  localparam logic [15:0] AddrSesIndex = 16'h0400;
+  localparam logic [15:0] AddrSesThrInterval = 16'h0404;
+  localparam logic [15:0] AddrSesThrBurst = 16'h0408;
+  localparam logic [15:0] AddrSesCommit = 16'h040C;
+  localparam logic [15:0] AddrCounterBase = 16'h1000;
+  localparam logic [15:0] AddrCounterLimit = 16'h1400;
+
+  localparam logic [31:0] IdValue = 32'h4D52_4750;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlvErr = 2'b10;
+
+  // Counter indexes
+  localparam int unsigned CntOrdAccepted = 0;
+  localparam int unsigned CntOrdRejected = 1;
+  localparam int unsigned CntRptApplied = 2;
+  localparam int unsigned CntRptMalformed = 3;
+  localparam int unsigned CntRptUnknown = 4;
+  localparam int unsigned CntRptUnexpected = 5;
+  localparam int unsigned CntMdApplied = 6;
+  localparam int unsigned CntMdMalformed = 7;
+  localparam int unsigned CntRejectBase = 32;
+  localparam int unsigned CounterCount = CntRejectBase + ReasonCount;
+  localparam int unsigned CounterIndexWidth = 7;
+
+  // Commit kinds
+  typedef enum logic [1:0] {
+    COMMIT_INS  = 2'd0,
+    COMMIT_ACC  = 2'd1,
+    COMMIT_CLS  = 2'd2,
+    COMMIT_SES  = 2'd3
+  } commit_kind_e;
+
+  // Staging registers
+  logic [InstrWidth-1:0]    ins_index;
+  logic                     ins_valid;
+  logic                     ins_restricted;
+  logic [ClassWidth-1:0]    ins_class;
+  logic [TickWidth-1:0]     ins_tick;
+  logic [QtyWidth-1:0]      ins_max_qty;
+  logic [AmountWidth-1:0]   ins_max_notional;
+  logic [AcctWidth-1:0]     acc_index;
+  acct_lim_t                acc_limits;
+  thr_par_t                 acc_thr;
+  logic [ClassWidth-1:0]    cls_index;
+  class_rec_t               cls_staged;
+  logic [SessWidth-1:0]     ses_index;
+  thr_par_t                 ses_thr;
+  logic                     ctrl_kill;
+
+  // Write channel state
+  logic                     wr_fire;
+  logic                     bvalid_q;
+  logic [1:0]               bresp_q;
+  logic                     commit_wait;
+  commit_kind_e             commit_wait_kind;
+  logic                     commit_now;
+  commit_kind_e             commit_now_kind;
+  logic                     wr_is_commit;
+  commit_kind_e             wr_commit_kind;
+  logic                     wr_known;
+  logic                     wr_read_only;
+
+  // Read channel state
+  logic                     rd_fire;
+  logic                     rvalid_q;
+  logic [31:0]              rdata_q;
+  logic [1:0]               rresp_q;
+  logic [31:0]              rd_value;
+  logic                     rd_known;
+  logic                     rd_write_only;
+  logic [31:0]              counter_snapshot;
+  logic                     rd_counter_lo;
+
+  // Counters
+  logic [63:0]              counter[CounterCount];
+  logic [CounterIndexWidth-1:0] rd_counter_index;
+  logic [$clog2(CounterCount)-1:0] rd_counter_slot;
+
+  // Accept a write only with address and data together and no response outstanding
+  assign s_axil_awready = s_axil_awvalid && s_axil_wvalid && !bvalid_q && !commit_wait;
+  assign s_axil_wready  = s_axil_awready;
+  assign wr_fire        = s_axil_awready;
+  assign s_axil_bvalid  = bvalid_q;
+  assign s_axil_bresp   = bresp_q;
+
+  // Decode the write address
+  always_comb begin
+    wr_known       = 1'b1;
+    wr_read_only   = 1'b0;
+    wr_is_commit   = 1'b0;
+    wr_commit_kind = COMMIT_INS;
+    unique case (s_axil_awaddr)
+      AddrId, AddrVersion, AddrBuild, AddrInstruments, AddrAccounts, AddrSessions, AddrStatus: begin
+        wr_read_only = 1'b1;
+      end
+      AddrCtrl, AddrInsIndex, AddrInsFlags, AddrInsTick, AddrInsMaxQty, AddrInsMaxNotionalLo,
+          AddrInsMaxNotionalHi, AddrAccIndex, AddrAccOpenBuyLo, AddrAccOpenBuyHi,
+          AddrAccOpenSellLo, AddrAccOpenSellHi, AddrAccLongLo, AddrAccLongHi, AddrAccShortLo,
+          AddrAccShortHi, AddrAccThrInterval, AddrAccThrBurst, AddrClsIndex, AddrClsK,
+          AddrClsFactor, AddrClsMinWidth, AddrClsMaxWidth, AddrSesIndex, AddrSesThrInterval,
+          AddrSesThrBurst: begin
+      end
+      AddrInsCommit: begin
+        wr_is_commit   = 1'b1;
+        wr_commit_kind = COMMIT_INS;
+      end
+      AddrAccCommit: begin
+        wr_is_commit   = 1'b1;
+        wr_commit_kind = COMMIT_ACC;
+      end
+      AddrClsCommit: begin
+        wr_is_commit   = 1'b1;
+        wr_commit_kind = COMMIT_CLS;
+      end
+      AddrSesCommit: begin
+        wr_is_commit   = 1'b1;
+        wr_commit_kind = COMMIT_SES;
+      end
+      default: begin
+        wr_read_only = s_axil_awaddr >= AddrCounterBase && s_axil_awaddr < AddrCounterLimit;
+        wr_known     = wr_read_only;
+      end
+    endcase
+  end
+
+  // Pick the commit that takes place this cycle
+  always_comb begin
+    commit_now      = 1'b0;
+    commit_now_kind = wr_commit_kind;
+    if (commit_wait) begin
+      commit_now      = init_done_i;
+      commit_now_kind = commit_wait_kind;
+    end else if (wr_fire && wr_is_commit) begin
+      commit_now      = init_done_i;
+      commit_now_kind = wr_commit_kind;
+    end
+  end
+
+  // Write response and held commits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bvalid_q         <= 1'b0;
+      bresp_q          <= RespOkay;
+      commit_wait      <= 1'b0;
+      commit_wait_kind <= COMMIT_INS;
+    end else begin
+      if (bvalid_q && s_axil_bready) begin
+        bvalid_q <= 1'b0;
+      end
+
+      if (wr_fire) begin
+        bresp_q <= (wr_known && !wr_read_only) ? RespOkay : RespSlvErr;
+        if (wr_is_commit && !init_done_i) begin
+          commit_wait      <= 1'b1;
+          commit_wait_kind <= wr_commit_kind;
+        end else begin
+          bvalid_q <= 1'b1;
+        end
+      end
+
+      if (commit_wait && init_done_i) begin
+        commit_wait <= 1'b0;
+        bvalid_q    <= 1'b1;
+      end
+    end
+  end
+
+  // Staging register writes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_kill        <= 1'b0;
+      ins_index        <= '0;
+      ins_valid        <= 1'b0;
+      ins_restricted   <= 1'b0;
+      ins_class        <= '0;
+      ins_tick         <= '0;
+      ins_max_qty      <= '0;
+      ins_max_notional <= '0;
+      acc_index        <= '0;
+      acc_limits       <= '0;
+      acc_thr          <= '0;
+      cls_index        <= '0;
+      cls_staged       <= '0;
+      ses_index        <= '0;
+      ses_thr          <= '0;
+    end else if (wr_fire) begin
+      unique case (s_axil_awaddr)
+        AddrCtrl:             ctrl_kill <= s_axil_wdata[0];
+        AddrInsIndex:         ins_index <= s_axil_wdata[InstrWidth-1:0];
+        AddrInsFlags: begin
+          ins_valid      <= s_axil_wdata[0];
+          ins_restricted <= s_axil_wdata[1];
+          ins_class      <= s_axil_wdata[7:4];
+        end
+        AddrInsTick:          ins_tick <= s_axil_wdata[TickWidth-1:0];
+        AddrInsMaxQty:        ins_max_qty <= s_axil_wdata;
+        AddrInsMaxNotionalLo: ins_max_notional[31:0] <= s_axil_wdata;
+        AddrInsMaxNotionalHi: ins_max_notional[62:32] <= s_axil_wdata[30:0];
+        AddrAccIndex:         acc_index <= s_axil_wdata[AcctWidth-1:0];
+        AddrAccOpenBuyLo:     acc_limits.max_open_buy[31:0] <= s_axil_wdata;
+        AddrAccOpenBuyHi:     acc_limits.max_open_buy[62:32] <= s_axil_wdata[30:0];
+        AddrAccOpenSellLo:    acc_limits.max_open_sell[31:0] <= s_axil_wdata;
+        AddrAccOpenSellHi:    acc_limits.max_open_sell[62:32] <= s_axil_wdata[30:0];
+        AddrAccLongLo:        acc_limits.max_long[31:0] <= s_axil_wdata;
+        AddrAccLongHi:        acc_limits.max_long[62:32] <= s_axil_wdata[30:0];
+        AddrAccShortLo:       acc_limits.max_short[31:0] <= s_axil_wdata;
+        AddrAccShortHi:       acc_limits.max_short[62:32] <= s_axil_wdata[30:0];
+        AddrAccThrInterval:   acc_thr.interval <= s_axil_wdata;
+        AddrAccThrBurst:      acc_thr.burst <= s_axil_wdata;
+        AddrClsIndex:         cls_index <= s_axil_wdata[ClassWidth-1:0];
+        AddrClsK:             cls_staged.k <= s_axil_wdata[KWidth-1:0];
+        AddrClsFactor:        cls_staged.factor <= s_axil_wdata[FactorWidth-1:0];
+        AddrClsMinWidth:      cls_staged.min_width <= s_axil_wdata[WidthWidth-1:0];
+        AddrClsMaxWidth:      cls_staged.max_width <= s_axil_wdata[WidthWidth-1:0];
+        AddrSesIndex:         ses_index <= s_axil_wdata[SessWidth-1:0];
+        AddrSesThrInterval:   ses_thr.interval <= s_axil_wdata;
+        AddrSesThrBurst:      ses_thr.burst <= s_axil_wdata;
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign kill_reg_o = ctrl_kill;
+
+  // Commit strobes, one cycle after the commit takes place
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ins_wr_valid_o  <= 1'b0;
+      acct_wr_valid_o <= 1'b0;
+      sess_wr_valid_o <= 1'b0;
+      sweep_trigger_o <= 1'b0;
+      ins_wr_o        <= '0;
+      acct_wr_o       <= '0;
+      sess_wr_o       <= '0;
+    end else begin
+      ins_wr_valid_o  <= commit_now && commit_now_kind == COMMIT_INS &&
+          32'(ins_index) < CFG.instruments;
+      acct_wr_valid_o <= commit_now && commit_now_kind == COMMIT_ACC &&
+          32'(acc_index) < CFG.accounts;
+      sess_wr_valid_o <= commit_now && commit_now_kind == COMMIT_SES &&
+          32'(ses_index) < CFG.sessions;
+      sweep_trigger_o <= commit_now &&
+          ((commit_now_kind == COMMIT_INS && 32'(ins_index) < CFG.instruments) ||
+           commit_now_kind == COMMIT_CLS);
+
+      ins_wr_o.instrument         <= ins_index;
+      ins_wr_o.instr.valid        <= ins_valid;
+      ins_wr_o.instr.restricted   <= ins_restricted;
+      ins_wr_o.instr.iclass       <= ins_class;
+      ins_wr_o.instr.tick         <= ins_tick;
+      ins_wr_o.instr.max_qty      <= ins_max_qty;
+      ins_wr_o.instr.max_notional <= ins_max_notional;
+      acct_wr_o.account           <= acc_index;
+      acct_wr_o.limits            <= acc_limits;
+      acct_wr_o.thr               <= acc_thr;
+      sess_wr_o.session           <= ses_index;
+      sess_wr_o.thr               <= ses_thr;
+    end
+  end
+
+  // Class table, new from the cycle after the strobe
+  logic                  cls_commit_q;
+  logic [ClassWidth-1:0] cls_commit_index;
+  class_rec_t            cls_commit_rec;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cls_commit_q     <= 1'b0;
+      cls_commit_index <= '0;
+      cls_commit_rec   <= '0;
+    end else begin
+      cls_commit_q     <= commit_now && commit_now_kind == COMMIT_CLS;
+      cls_commit_index <= cls_index;
+      cls_commit_rec   <= cls_staged;
+    end
+  end
+
+  for (genvar cls = 0; cls < CFG.classes; cls++) begin : g_class
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        class_tab_o[cls] <= '0;
+      end else if (cls_commit_q && cls_commit_index == ClassWidth'(cls)) begin
+        class_tab_o[cls] <= cls_commit_rec;
+      end
+    end
+  end
+
+  // Register the events because the order reason arrives late in its cycle
+  cnt_ev_t cnt_ev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_ev_q <= '0;
+    end else begin
+      cnt_ev_q <= cnt_ev_i;
+    end
+  end
+
+  // Count events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int idx = 0; idx < CounterCount; idx++) begin
+        counter[idx] <= '0;
+      end
+    end else begin
+      if (cnt_ev_q.ord_valid) begin
+        if (cnt_ev_q.ord_reason == RSN_NONE) begin
+          counter[CntOrdAccepted] <= counter[CntOrdAccepted] + 64'd1;
+        end else begin
+          counter[CntOrdRejected] <= counter[CntOrdRejected] + 64'd1;
+        end
+      end
+
+      for (int rsn = 1; rsn < ReasonCount; rsn++) begin
+        if (cnt_ev_q.ord_valid && cnt_ev_q.ord_reason == ReasonWidth'(rsn)) begin
+          counter[CntRejectBase+rsn] <= counter[CntRejectBase+rsn] + 64'd1;
+        end
+      end
+
+      if (cnt_ev_q.rpt_valid) begin
+        unique case (cnt_ev_q.rpt_outcome)
+          RPT_OUT_APPLIED:    counter[CntRptApplied] <= counter[CntRptApplied] + 64'd1;
+          RPT_OUT_UNKNOWN:    counter[CntRptUnknown] <= counter[CntRptUnknown] + 64'd1;
+          RPT_OUT_UNEXPECTED: counter[CntRptUnexpected] <= counter[CntRptUnexpected] + 64'd1;
+          default: begin
+          end
+        endcase
+      end
+
+      counter[CntRptMalformed] <= counter[CntRptMalformed] + 64'($countones(cnt_ev_q.rpt_malformed));
+
+      if (cnt_ev_q.md_applied) begin
+        counter[CntMdApplied] <= counter[CntMdApplied] + 64'd1;
+      end
+
+      counter[CntMdMalformed] <= counter[CntMdMalformed] + 64'($countones(cnt_ev_q.md_malformed));
+    end
+  end
+
+  // Decode the read address
+  assign rd_fire          = s_axil_arvalid && s_axil_arready;
+  assign rd_counter_index = s_axil_araddr[CounterIndexWidth+2:3];
+  assign rd_counter_slot  = rd_counter_index[$clog2(CounterCount)-1:0];
+  assign rd_counter_lo    = !s_axil_araddr[2];
+
+  always_comb begin
+    rd_value      = '0;
+    rd_known      = 1'b1;
+    rd_write_only = 1'b0;
+    unique case (s_axil_araddr)
+      AddrId:               rd_value = IdValue;
+      AddrVersion:          rd_value = VersionValue;
+      AddrBuild: begin
+        rd_value[3:0]  = 4'(CFG.ord_lanes);
+        rd_value[7:4]  = 4'(CFG.rpt_lanes);
+        rd_value[11:8] = 4'(CFG.md_lanes);
+      end
+      AddrInstruments:      rd_value = CFG.instruments;
+      AddrAccounts:         rd_value = CFG.accounts;
+      AddrSessions:         rd_value = CFG.sessions;
+      AddrCtrl:             rd_value = {31'd0, ctrl_kill};
+      AddrStatus:           rd_value = {29'd0, sweep_busy_i, kill_state_i, init_done_i};
+      AddrInsIndex:         rd_value = 32'(ins_index);
+      AddrInsFlags:         rd_value = {24'd0, ins_class, 2'd0, ins_restricted, ins_valid};
+      AddrInsTick:          rd_value = 32'(ins_tick);
+      AddrInsMaxQty:        rd_value = ins_max_qty;
+      AddrInsMaxNotionalLo: rd_value = ins_max_notional[31:0];
+      AddrInsMaxNotionalHi: rd_value = {1'b0, ins_max_notional[62:32]};
+      AddrAccIndex:         rd_value = 32'(acc_index);
+      AddrAccOpenBuyLo:     rd_value = acc_limits.max_open_buy[31:0];
+      AddrAccOpenBuyHi:     rd_value = {1'b0, acc_limits.max_open_buy[62:32]};
+      AddrAccOpenSellLo:    rd_value = acc_limits.max_open_sell[31:0];
+      AddrAccOpenSellHi:    rd_value = {1'b0, acc_limits.max_open_sell[62:32]};
+      AddrAccLongLo:        rd_value = acc_limits.max_long[31:0];
+      AddrAccLongHi:        rd_value = {1'b0, acc_limits.max_long[62:32]};
+      AddrAccShortLo:       rd_value = acc_limits.max_short[31:0];
+      AddrAccShortHi:       rd_value = {1'b0, acc_limits.max_short[62:32]};
+      AddrAccThrInterval:   rd_value = acc_thr.interval;
+      AddrAccThrBurst:      rd_value = acc_thr.burst;
+      AddrClsIndex:         rd_value = 32'(cls_index);
+      AddrClsK:             rd_value = 32'(cls_staged.k);
+      AddrClsFactor:        rd_value = 32'(cls_staged.factor);
+      AddrClsMinWidth:      rd_value = 32'(cls_staged.min_width);
+      AddrClsMaxWidth:      rd_value = 32'(cls_staged.max_width);
+      AddrSesIndex:         rd_value = 32'(ses_index);
+      AddrSesThrInterval:   rd_value = ses_thr.interval;
+      AddrSesThrBurst:      rd_value = ses_thr.burst;
+      AddrInsCommit, AddrAccCommit, AddrClsCommit, AddrSesCommit: begin
+        rd_write_only = 1'b1;
+      end
+      default: begin
+        rd_known = 1'b0;
+        if (s_axil_araddr >= AddrCounterBase && s_axil_araddr < AddrCounterLimit &&
+            32'(rd_counter_index) < CounterCount) begin
+          rd_known = 1'b1;
+          rd_value = rd_counter_lo ? counter[rd_counter_slot][31:0] : counter_snapshot;
+        end
+      end
+    endcase
+  end
+
+  // Read response and counter snapshot
+  assign s_axil_arready = !rvalid_q;
+  assign s_axil_rvalid  = rvalid_q;
+  assign s_axil_rdata   = rdata_q;
+  assign s_axil_rresp   = rresp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rvalid_q         <= 1'b0;
+      rdata_q          <= '0;
+      rresp_q          <= RespOkay;
+      counter_snapshot <= '0;
+    end else begin
+      if (rvalid_q && s_axil_rready) begin
+        rvalid_q <= 1'b0;
+      end
+
+      if (rd_fire) begin
+        rvalid_q <= 1'b1;
+        if (rd_known && !rd_write_only) begin
+          rdata_q <= rd_value;
+          rresp_q <= RespOkay;
+        end else begin
+          rdata_q <= '0;
+          rresp_q <= RespSlvErr;
+        end
+
+        if (rd_known && rd_counter_lo && s_axil_araddr >= AddrCounterBase) begin
+          counter_snapshot <= counter[rd_counter_slot][63:32];
+        end
+      end
+    end
+  end
+
+  // Protection and strobes carry no meaning here
+  logic unused_inputs;
+  assign unused_inputs = ^{s_axil_awprot, s_axil_arprot, s_axil_wstrb, rd_counter_index[CounterIndexWidth-1]};
+
+`ifndef SYNTHESIS
+  // Handshake and response rules
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+  else $error("bvalid dropped before its transfer");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata))
+  else $error("rvalid dropped before its transfer");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_awready |-> !s_axil_bvalid && !commit_wait)
+  else $error("write accepted with a response outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_now |=> s_axil_bvalid)
+  else $error("commit without its write response");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({ins_wr_valid_o, acct_wr_valid_o, sess_wr_valid_o}))
+  else $error("two commits in one cycle");
+`endif
+
+endmodule

@@ -1,0 +1,121 @@
+/* Merenguix-PTR register map */
+
+#ifndef MRG_REGS_H
+#define MRG_REGS_H
+
+#include <stdint.h>
+
+/* Identification and status */
+#define MRG_ID                      0x0000u
+#define MRG_VERSION                 0x0004u
+#define MRG_BUILD                   0x0008u
+#define MRG_INSTRUMENTS             0x000Cu
+#define MRG_ACCOUNTS                0x0010u
+#define MRG_SESSIONS                0x0014u
+#define MRG_CTRL                    0x0020u
+#define MRG_STATUS                  0x0024u
+
+#define MRG_ID_VALUE                0x4D524750u
+#define MRG_CTRL_KILL               (1u << 0)
+#define MRG_STATUS_INIT_DONE        (1u << 0)
+#define MRG_STATUS_KILL_ACTIVE      (1u << 1)
+#define MRG_STATUS_SWEEP_BUSY       (1u << 2)
+
+#define MRG_BUILD_ORD_LANES(v)      ((v) & 0xFu)
+#define MRG_BUILD_RPT_LANES(v)      (((v) >> 4) & 0xFu)
+#define MRG_BUILD_MD_LANES(v)       (((v) >> 8) & 0xFu)
+
+/* Instrument staging */
+#define MRG_INS_INDEX               0x0100u
+#define MRG_INS_FLAGS               0x0104u
+#define MRG_INS_TICK                0x0108u
+#define MRG_INS_MAX_QTY             0x010Cu
+#define MRG_INS_MAX_NOTIONAL_LO     0x0110u
+#define MRG_INS_MAX_NOTIONAL_HI     0x0114u
+#define MRG_INS_COMMIT              0x0118u
+
+#define MRG_INS_FLAGS_VALID         (1u << 0)
+#define MRG_INS_FLAGS_RESTRICTED    (1u << 1)
+#define MRG_INS_FLAGS_CLASS(c)      (((uint32_t)(c) & 0xFu) << 4)
+
+/* Account staging */
+#define MRG_ACC_INDEX               0x0200u
+#define MRG_ACC_MAX_OPEN_BUY_LO     0x0208u
+#define MRG_ACC_MAX_OPEN_BUY_HI     0x020Cu
+#define MRG_ACC_MAX_OPEN_SELL_LO    0x0210u
+#define MRG_ACC_MAX_OPEN_SELL_HI    0x0214u
+#define MRG_ACC_MAX_LONG_LO         0x0218u
+#define MRG_ACC_MAX_LONG_HI         0x021Cu
+#define MRG_ACC_MAX_SHORT_LO        0x0220u
+#define MRG_ACC_MAX_SHORT_HI        0x0224u
+#define MRG_ACC_THR_INTERVAL        0x0228u
+#define MRG_ACC_THR_BURST           0x022Cu
+#define MRG_ACC_COMMIT              0x0230u
+
+/* Class staging */
+#define MRG_CLS_INDEX               0x0300u
+#define MRG_CLS_K                   0x0304u
+#define MRG_CLS_FACTOR              0x0308u
+#define MRG_CLS_MIN_WIDTH           0x030Cu
+#define MRG_CLS_MAX_WIDTH           0x0310u
+#define MRG_CLS_COMMIT              0x0314u
+
+/* Session staging */
+#define MRG_SES_INDEX               0x0400u
+#define MRG_SES_THR_INTERVAL        0x0404u
+#define MRG_SES_THR_BURST           0x0408u
+#define MRG_SES_COMMIT              0x040Cu
+
+/* Counters, 64 bits each; read the low word first */
+#define MRG_COUNTER_LO(i)           (0x1000u + 8u * (uint32_t)(i))
+#define MRG_COUNTER_HI(i)           (0x1004u + 8u * (uint32_t)(i))
+
+#define MRG_CNT_ORD_ACCEPTED        0u
+#define MRG_CNT_ORD_REJECTED        1u
+#define MRG_CNT_RPT_APPLIED         2u
+#define MRG_CNT_RPT_MALFORMED       3u
+#define MRG_CNT_RPT_UNKNOWN         4u
+#define MRG_CNT_RPT_UNEXPECTED      5u
+#define MRG_CNT_MD_APPLIED          6u
+#define MRG_CNT_MD_MALFORMED        7u
+#define MRG_CNT_REJECT(reason)      (32u + (uint32_t)(reason))
+
+/* Reject reasons, carried in byte 3 of a reject message */
+enum mrg_reason {
+  MRG_RSN_MALFORMED = 1,
+  MRG_RSN_FIELD = 2,
+  MRG_RSN_KILL = 3,
+  MRG_RSN_INSTRUMENT = 4,
+  MRG_RSN_RESTRICTED = 5,
+  MRG_RSN_DUPLICATE = 6,
+  MRG_RSN_UNKNOWN_ORDER = 7,
+  MRG_RSN_MISMATCH = 8,
+  MRG_RSN_PENDING = 9,
+  MRG_RSN_BUSY = 10,
+  MRG_RSN_PRICE_BAND = 11,
+  MRG_RSN_MAX_QTY = 12,
+  MRG_RSN_MAX_NOTIONAL = 13,
+  MRG_RSN_THR_SESSION = 14,
+  MRG_RSN_THR_ACCOUNT = 15,
+  MRG_RSN_OPEN_BUY = 16,
+  MRG_RSN_OPEN_SELL = 17,
+  MRG_RSN_LONG = 18,
+  MRG_RSN_SHORT = 19,
+  MRG_RSN_TABLE_FULL = 20
+};
+
+/* Message types */
+#define MRG_MSG_NEW                 0x01u
+#define MRG_MSG_CANCEL              0x02u
+#define MRG_MSG_REPLACE             0x03u
+#define MRG_MSG_REJECT              0x80u
+#define MRG_RPT_ACK                 0x20u
+#define MRG_RPT_PARTIAL_FILL        0x21u
+#define MRG_RPT_FULL_FILL           0x22u
+#define MRG_RPT_CANCELLED           0x23u
+#define MRG_RPT_REPLACED            0x24u
+#define MRG_RPT_REJECTED            0x25u
+#define MRG_MD_TRADE                0x30u
+#define MRG_MD_QUOTE                0x31u
+
+#endif
