@@ -410,7 +410,7 @@ Open-order table
 
 The table holds open orders keyed by the full 64-bit client order ID. It has four banks, each with ``S`` sets (1,024 small, 8,192 large) of four ways, so an ID has sixteen candidate slots. The set of ID ``x`` in bank ``b`` has bit ``j`` equal to the parity of ``x & H[b][j]`` for ``j`` from 0 to ``log2(S) - 1``. The masks ``H`` are listed in the appendix.
 
-An accepted new order takes a free slot. The bank is the one whose candidate set has the most free ways, the lowest bank on ties, and the way is the lowest free way of that set. A slot is free when it has never been used since reset or its order has closed. The entry holds the ID, side, account, instrument, tick size, state (pending new or live), the cancel-pending and replace-pending flags, the live terms (``Ql``, ``ul``) and, while a replace is pending, the pending terms (``Qp``, ``up``). A new order starts pending new with ``Ql`` its quantity and ``ul`` its unit notional.
+The table is sized for the committed number of open orders, but no reject is tied to that number. A new order is refused only by ``TABLE_FULL``. An accepted new order takes a free slot. The bank is the one whose candidate set has the most free ways, the lowest bank on ties, and the way is the lowest free way of that set. A slot is free when it has never been used since reset or its order has closed. The entry holds the ID, side, account, instrument, tick size, state (pending new or live), the cancel-pending and replace-pending flags, the live terms (``Ql``, ``ul``) and, while a replace is pending, the pending terms (``Qp``, ``up``). A new order starts pending new with ``Ql`` its quantity and ``ul`` its unit notional.
 
 An accepted cancel sets cancel pending. An accepted replace sets replace pending with ``Qp`` the replace's quantity and ``up`` its unit notional.
 
@@ -535,7 +535,7 @@ After each update, and for each re-band operation, the band is computed from the
 3. ``var = msq - ((mean * mean) >> 16)``, or 0 if that is negative. It is an unsigned 48-bit value with 16 fraction bits.
 4. ``sigma = floor(sqrt(var))``, 24 bits with 8 fraction bits.
 5. ``w = (sigma * factor) >> 16``, with the class's Q4.8 ``FACTOR``. Then ``w = min(max(w, MIN_WIDTH), MAX_WIDTH)``. If the variance is not defined, ``w = MAX_WIDTH``.
-6. If ``ref_valid`` is clear, the band is written not valid, so every new order and replace on the instrument fails ``PRICE_BAND``. Otherwise it is valid with ``low = ref - w`` saturated at 0 and ``high = ref + w`` saturated at ``2^32 - 1``.
+6. If ``ref_valid`` is clear, the band is written not valid with low and high zero, so every new order and replace on the instrument fails ``PRICE_BAND``. Otherwise it is valid with ``low = ref - w`` saturated at 0 and ``high = ref + w`` saturated at ``2^32 - 1``.
 
 The class parameters and the instrument's class used are those in force in the update's merge cycle.
 
@@ -752,7 +752,7 @@ An access to an unmapped address, a write to a read-only register and a read of 
      - 0
      - See Counters
 
-Bits not listed read as zero and are ignored on writes. An index at or above the build's count is accepted, and its commit changes nothing. The staging registers keep their values after a commit. Each commit writes its record to every copy of its table in one cycle, so an order sees either the old record or the new one, never a mix. Class records reset to zero (``K`` then takes effect as 4, and the band is 0 ticks wide).
+Bits not listed read as zero and are ignored on writes. An index at or above the build's count is accepted, and its commit changes nothing and starts no re-band sweep. The staging registers keep their values after a commit. Each commit writes its record to every copy of its table in one cycle, so an order sees either the old record or the new one, never a mix. Class records reset to zero (``K`` then takes effect as 4, and the band is 0 ticks wide).
 
 Counters
 ~~~~~~~~
@@ -785,7 +785,7 @@ Counters are 64 bits wide and are cleared only by reset. Counter ``i`` sits at `
      - Execution reports dropped as unexpected
    * - 6
      - ``MD_APPLIED``
-     - Market-data updates applied
+     - Market-data updates applied (re-band operations are not counted)
    * - 7
      - ``MD_MALFORMED``
      - Market-data messages dropped as malformed

@@ -411,6 +411,7 @@ package mrg_pkg;
   };
 
   // Open-order set index of one bank
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [OidSetWidthMax-1:0] oid_hash(input int unsigned bank,
                                                          input logic [IdWidth-1:0] id);
     logic [OidSetWidthMax-1:0] set;
@@ -419,6 +420,7 @@ package mrg_pkg;
     end
     return set;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Effective exponent of a class
   function automatic logic [KWidth-1:0] clamp_k(input logic [KWidth-1:0] k);
