@@ -1,0 +1,1316 @@
+/* Merenguix-PTR reference model */
+#include "mrg_model.h"
+
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+#include <limits.h>
+
+__extension__ typedef __int128 i128;
+__extension__ typedef unsigned __int128 u128;
+
+#define SAT63 ((i128)INT64_MAX)
+#define NEVER (LLONG_MIN / 4)
+
+/* Build parameters */
+typedef struct {
+    int lanes;
+    int report_lanes;
+    int md_lanes;
+    int instruments;
+    int accounts;
+    int sessions;
+    int sets;
+    int set_bits;
+} build_t;
+
+static const build_t build_small = {1, 1, 1, 2048, 64, 16, 1024, 10};
+static const build_t build_large = {4, 4, 2, 16384, 1024, 64, 8192, 13};
+
+static const uint64_t hash_mask[4][13] = {
+    {0x7B72CD6DEC4A549FULL, 0x2554A2779A578DCEULL, 0xA882B8D9BC86DDCCULL, 0xE54AF6A657F9DAB0ULL,
+     0x57C7F47BE9CEECF1ULL, 0x70850C80ECF2C677ULL, 0x288810CF631403E7ULL, 0x9806A42CBF45E718ULL,
+     0x83D68661B1FBE0D2ULL, 0xEFA3EA0FA8D602CCULL, 0xA14CE96815D7F609ULL, 0xFA0E96923565E566ULL,
+     0xE4EAFDC40A04AC6EULL},
+    {0x33D5868FE1AE5CD1ULL, 0x30F90AA1E9CEEB54ULL, 0x62E33E2C1CF09D5CULL, 0xC6E9C00285E92A46ULL,
+     0xF3CFCA373F6C1C04ULL, 0x026DE4BDFBD4D741ULL, 0x594429D95781C787ULL, 0x257B3E4469D04AC3ULL,
+     0x9A4FA1AA497D4277ULL, 0xB777AF9DAA4E59B2ULL, 0x9443F3A379D2FAF0ULL, 0x2743CF59018BFA71ULL,
+     0x0E04AA3E7799C560ULL},
+    {0x1F5CA74561A0CBB6ULL, 0x15CABDA6CA210045ULL, 0x36C17818BD618CFEULL, 0x53E5E04FAE6F9FC5ULL,
+     0x03B71CFB878362ACULL, 0xF4C8D8DE32A95861ULL, 0x475DD582F56C8D74ULL, 0xC2AACFC147401CE9ULL,
+     0xFFBFD3A681CD779AULL, 0x2187FDC33003620AULL, 0x21237D9E481A16D0ULL, 0x205F509B221120B3ULL,
+     0x931F8E00E211CB1DULL},
+    {0x7977C21CCF6AD539ULL, 0x4941771D86E69EB6ULL, 0x33459B51F9AA130EULL, 0x4DDA670143B3DCDDULL,
+     0xE8BA815BF0A87A4DULL, 0x083DDAEC42AA12AAULL, 0x973632C8EF59DEF7ULL, 0x7FB85C53A5F9BC3DULL,
+     0x90A761AE64BB2ECDULL, 0x5D5283E473CA60CEULL, 0x2A543DF5E3E06F77ULL, 0x4DF3875D1D613EB2ULL,
+     0x6D16280FB2B2B389ULL},
+};
+
+/* Message and record types */
+typedef struct {
+    uint64_t beat[4];
+    int nbeats;
+    int keep_ok;
+} msg_t;
+
+typedef struct {
+    long long arrival;
+    int lane;
+    msg_t msg;
+    uint64_t time_ns;
+    int kill_in;
+    long long cycle;
+} input_t;
+
+typedef struct {
+    int valid;
+    int restricted;
+    int cls;
+    uint32_t tick;
+    uint32_t max_qty;
+    uint64_t max_notional;
+} instrument_t;
+
+typedef struct {
+    uint64_t max_open_buy;
+    uint64_t max_open_sell;
+    uint64_t max_long;
+    uint64_t max_short;
+    uint32_t interval;
+    uint32_t burst;
+} account_t;
+
+typedef struct {
+    uint32_t k;
+    uint32_t factor;
+    uint32_t min_width;
+    uint32_t max_width;
+} class_t;
+
+typedef struct {
+    uint32_t interval;
+    uint32_t burst;
+} session_t;
+
+typedef struct {
+    long long effective;
+    int index;
+    union {
+        instrument_t instrument;
+        account_t account;
+        class_t cls;
+        session_t session;
+        int kill;
+    } rec;
+} commit_t;
+
+typedef struct {
+    long long effective;
+    int instrument;
+    int valid;
+    uint32_t low;
+    uint32_t high;
+} band_t;
+
+typedef struct {
+    long long visible;
+    int account;
+    int sell;
+    i128 release;
+    i128 position_move;
+} exposure_delta_t;
+
+typedef struct {
+    uint64_t beat[4];
+    long long arrival;
+} output_t;
+
+typedef struct {
+    int last_valid;
+    uint32_t last;
+    int ref_valid;
+    uint32_t ref;
+    uint32_t n;
+    uint32_t kw;
+    int ew;
+    int64_t m1;
+    uint64_t m2;
+} vol_t;
+
+typedef struct {
+    int used;
+    uint64_t id;
+    int sell;
+    int account;
+    int instrument;
+    uint32_t tick;
+    int live;
+    int cancel_pending;
+    int replace_pending;
+    uint64_t ql;
+    uint64_t ul;
+    uint64_t qp;
+    uint64_t up;
+    long long last_applied;
+} entry_t;
+
+typedef struct {
+    i128 open_buy;
+    i128 open_sell;
+    i128 position;
+} exposure_t;
+
+/* Growable FIFO */
+typedef struct {
+    char *data;
+    size_t elem;
+    size_t head;
+    size_t tail;
+    size_t cap;
+} fifo_t;
+
+static void fifo_init(fifo_t *f, size_t elem)
+{
+    free(f->data);
+    f->data = NULL;
+    f->elem = elem;
+    f->head = f->tail = f->cap = 0;
+}
+
+static size_t fifo_count(const fifo_t *f) { return f->tail - f->head; }
+
+static void *fifo_at(const fifo_t *f, size_t i) { return f->data + (f->head + i) * f->elem; }
+
+static void *fifo_peek(const fifo_t *f) { return fifo_count(f) ? fifo_at(f, 0) : NULL; }
+
+static void *fifo_push(fifo_t *f)
+{
+    if (f->tail == f->cap) {
+        if (f->head > f->cap / 2) {
+            memmove(f->data, f->data + f->head * f->elem, fifo_count(f) * f->elem);
+            f->tail -= f->head;
+            f->head = 0;
+        } else {
+            size_t cap = f->cap ? f->cap * 2 : 64;
+            char *data = (char *)realloc(f->data, cap * f->elem);
+            if (!data)
+                abort();
+            f->data = data;
+            f->cap = cap;
+        }
+    }
+    void *slot = f->data + f->tail * f->elem;
+    f->tail++;
+    memset(slot, 0, f->elem);
+    return slot;
+}
+
+static void fifo_pop(fifo_t *f)
+{
+    if (fifo_count(f))
+        f->head++;
+    if (f->head == f->tail)
+        f->head = f->tail = 0;
+}
+
+/* Commit history read through a cursor */
+typedef struct {
+    fifo_t *history;
+    size_t next;
+} view_t;
+
+/* Model state */
+static struct {
+    build_t cfg;
+    int ready;
+
+    fifo_t order_arrivals, report_arrivals, md_arrivals;
+    fifo_t orders, reports, md;
+    long long last_issue, last_report_merge, last_md_merge;
+
+    fifo_t instrument_history, account_history, class_history, session_history, kill_history;
+    view_t instrument_order_view, instrument_md_view, class_md_view;
+    view_t account_view, session_view, kill_view;
+    instrument_t *instrument_order, *instrument_md;
+    account_t *account;
+    session_t *session;
+    class_t cls[16];
+    int kill;
+
+    instrument_t stage_instrument;
+    int stage_instrument_index;
+    account_t stage_account;
+    int stage_account_index;
+    class_t stage_class;
+    int stage_class_index;
+    session_t stage_session;
+    int stage_session_index;
+
+    fifo_t sweep_starts;
+    long long sweep_cycle;
+    int sweep_position;
+    int sweep_remaining;
+    vol_t *vol;
+
+    fifo_t band_pending;
+    band_t *band;
+    fifo_t band_writes;
+
+    entry_t *table;
+    exposure_t *exposure_now;
+    exposure_t *exposure_seen;
+    fifo_t exposure_deltas;
+    uint64_t *session_tat;
+    uint64_t *account_tat;
+
+    fifo_t outputs[4][2];
+    long long counters[128];
+} model;
+
+/* Arithmetic helpers */
+static i128 floor_shift(i128 value, int shift)
+{
+    if (value >= 0)
+        return value >> shift;
+    return -((-value + (((i128)1 << shift) - 1)) >> shift);
+}
+
+static int64_t wrap_signed(i128 value, int bits)
+{
+    u128 mask = ((u128)1 << bits) - 1;
+    u128 raw = (u128)value & mask;
+    if (raw >> (bits - 1))
+        return (int64_t)((i128)raw - ((i128)1 << bits));
+    return (int64_t)raw;
+}
+
+static uint64_t wrap_unsigned(i128 value, int bits)
+{
+    return (uint64_t)((u128)value & (((u128)1 << bits) - 1));
+}
+
+static i128 saturate(i128 value, i128 limit)
+{
+    if (value > limit)
+        return limit;
+    if (value < -limit)
+        return -limit;
+    return value;
+}
+
+static uint64_t isqrt48(uint64_t value)
+{
+    uint64_t root = 0;
+    uint64_t rem = value;
+    uint64_t bit = (uint64_t)1 << 46;
+
+    /* Restoring square root, two bits per step */
+    while (bit > value)
+        bit >>= 2;
+    while (bit) {
+        if (rem >= root + bit) {
+            rem -= root + bit;
+            root = (root >> 1) + bit;
+        } else {
+            root >>= 1;
+        }
+        bit >>= 2;
+    }
+    return root;
+}
+
+static uint64_t beat_of(const svBitVecVal *beats, int i)
+{
+    if (!beats)
+        return 0;
+    return (uint64_t)beats[2 * i] | ((uint64_t)beats[2 * i + 1] << 32);
+}
+
+static void load_msg(msg_t *m, const svBitVecVal *beats, int nbeats, int keep_ok)
+{
+    for (int i = 0; i < 4; i++)
+        m->beat[i] = beat_of(beats, i);
+    m->nbeats = nbeats;
+    m->keep_ok = keep_ok;
+}
+
+static int well_shaped(const msg_t *m) { return m->nbeats == 4 && m->keep_ok; }
+
+/* Insert in (arrival, lane) order */
+static input_t *arrival_insert(fifo_t *f, long long cycle, int lane)
+{
+    input_t *slot = (input_t *)fifo_push(f);
+    size_t i = fifo_count(f) - 1;
+    while (i > 0) {
+        input_t *prev = (input_t *)fifo_at(f, i - 1);
+        if (prev->arrival < cycle || (prev->arrival == cycle && prev->lane <= lane))
+            break;
+        memcpy(fifo_at(f, i), prev, sizeof(input_t));
+        i--;
+    }
+    slot = (input_t *)fifo_at(f, i);
+    memset(slot, 0, sizeof(*slot));
+    slot->arrival = cycle;
+    slot->lane = lane;
+    return slot;
+}
+
+/* Commit histories */
+static commit_t *history_push(fifo_t *f, long long effective, int index)
+{
+    commit_t *c = (commit_t *)fifo_push(f);
+    c->effective = effective;
+    c->index = index;
+    return c;
+}
+
+static const commit_t *view_next(view_t *v, long long cycle)
+{
+    if (v->next >= fifo_count(v->history))
+        return NULL;
+    const commit_t *c = (const commit_t *)fifo_at(v->history, v->next);
+    if (c->effective > cycle)
+        return NULL;
+    v->next++;
+    return c;
+}
+
+static void catch_up_instrument_order(long long arrival)
+{
+    const commit_t *c;
+    while ((c = view_next(&model.instrument_order_view, arrival)))
+        model.instrument_order[c->index] = c->rec.instrument;
+}
+
+static void catch_up_md(long long merge)
+{
+    const commit_t *c;
+    while ((c = view_next(&model.instrument_md_view, merge)))
+        model.instrument_md[c->index] = c->rec.instrument;
+    while ((c = view_next(&model.class_md_view, merge)))
+        model.cls[c->index] = c->rec.cls;
+}
+
+static void catch_up_issue(long long issue)
+{
+    const commit_t *c;
+    while ((c = view_next(&model.account_view, issue)))
+        model.account[c->index] = c->rec.account;
+    while ((c = view_next(&model.session_view, issue)))
+        model.session[c->index] = c->rec.session;
+
+    /* Reports become visible to exposure at R + 16 */
+    exposure_delta_t *d;
+    while ((d = (exposure_delta_t *)fifo_peek(&model.exposure_deltas)) && d->visible <= issue) {
+        exposure_t *e = &model.exposure_seen[d->account];
+        if (d->sell)
+            e->open_sell -= d->release;
+        else
+            e->open_buy -= d->release;
+        e->position = saturate(e->position + d->position_move, SAT63);
+        fifo_pop(&model.exposure_deltas);
+    }
+}
+
+static int kill_at(long long arrival)
+{
+    const commit_t *c;
+    while ((c = view_next(&model.kill_view, arrival)))
+        model.kill = c->rec.kill;
+    return model.kill;
+}
+
+static void catch_up_band(long long arrival)
+{
+    band_t *b;
+    while ((b = (band_t *)fifo_peek(&model.band_pending)) && b->effective <= arrival) {
+        model.band[b->instrument] = *b;
+        fifo_pop(&model.band_pending);
+    }
+}
+
+/* Volatility and band */
+static uint32_t effective_k(uint32_t k)
+{
+    if (k < 4)
+        return 4;
+    if (k > 10)
+        return 10;
+    return k;
+}
+
+/* Return the Q16 variance, or -1 when it is not defined */
+static int64_t variance(const vol_t *v)
+{
+    if (!v->ew && v->n < 2)
+        return -1;
+
+    i128 mean, msq;
+    if (v->ew) {
+        mean = v->m1;
+        msq = v->m2;
+    } else {
+        i128 recip = ((i128)1 << 24) / v->n;
+        mean = floor_shift((i128)v->m1 * recip, 8);
+        msq = ((i128)v->m2 * recip) >> 8;
+    }
+    i128 var = msq - ((mean * mean) >> 16);
+    if (var < 0)
+        var = 0;
+    return (int64_t)wrap_unsigned(var, 48);
+}
+
+static void write_band(int instrument, long long merge)
+{
+    const vol_t *v = &model.vol[instrument];
+    const class_t *c = &model.cls[model.instrument_md[instrument].cls & 15];
+    int64_t var = variance(v);
+    uint64_t width;
+
+    if (var >= 0) {
+        uint64_t sigma = isqrt48((uint64_t)var);
+        width = (sigma * c->factor) >> 16;
+        if (width < c->min_width)
+            width = c->min_width;
+        if (width > c->max_width)
+            width = c->max_width;
+    } else {
+        width = c->max_width;
+    }
+
+    band_t b = {merge + 34, instrument, 0, 0, 0};
+    if (v->ref_valid) {
+        i128 low = (i128)v->ref - width;
+        i128 high = (i128)v->ref + width;
+        b.valid = 1;
+        b.low = low < 0 ? 0 : (uint32_t)low;
+        b.high = high > 0xFFFFFFFF ? 0xFFFFFFFFu : (uint32_t)high;
+    }
+    *(band_t *)fifo_push(&model.band_pending) = b;
+    *(band_t *)fifo_push(&model.band_writes) = b;
+}
+
+static void apply_md(const input_t *in)
+{
+    const uint64_t *beat = in->msg.beat;
+    int instrument = (int)(beat[0] >> 48);
+    uint32_t price = (uint32_t)beat[1];
+    uint32_t ask = (uint32_t)(beat[1] >> 32);
+    vol_t *v = &model.vol[instrument];
+
+    catch_up_md(in->cycle);
+
+    if ((beat[0] & 0xFF) == 0x31) {
+        v->ref = (uint32_t)(((uint64_t)price + ask) >> 1);
+        v->ref_valid = 1;
+    } else if (!v->last_valid) {
+        v->last = price;
+        v->last_valid = 1;
+        v->ref = price;
+        v->ref_valid = 1;
+    } else {
+        uint32_t k = effective_k(model.cls[model.instrument_md[instrument].cls & 15].k);
+        int64_t d = (int64_t)price - (int64_t)v->last;
+        if (d > 32767)
+            d = 32767;
+        if (d < -32768)
+            d = -32768;
+        v->last = price;
+        v->ref = price;
+        v->ref_valid = 1;
+
+        if (!v->ew) {
+            if (v->n == 0)
+                v->kw = k;
+            v->n++;
+            v->m1 = wrap_signed((i128)v->m1 + d, 34);
+            v->m2 = wrap_unsigned((i128)v->m2 + d * d, 48);
+            if (v->n == (1u << v->kw)) {
+                v->m1 = wrap_signed((i128)v->m1 * ((i128)1 << (16 - v->kw)), 34);
+                v->m2 = wrap_unsigned((i128)v->m2 << (16 - v->kw), 48);
+                v->ew = 1;
+            }
+        } else {
+            v->m1 = wrap_signed((i128)v->m1 - floor_shift(v->m1, (int)k) + (i128)d * ((i128)1 << (16 - k)), 34);
+            v->m2 = wrap_unsigned((i128)v->m2 - (v->m2 >> k) + ((i128)(d * d) << (16 - k)), 48);
+        }
+    }
+
+    model.counters[6]++;
+    write_band(instrument, in->cycle);
+}
+
+/* Run market-data merges and sweep operations up to cycle */
+static void run_md(long long until)
+{
+    long long c = model.sweep_cycle;
+
+    while (c <= until) {
+        long long *start = (long long *)fifo_peek(&model.sweep_starts);
+        input_t *md = (input_t *)fifo_peek(&model.md);
+
+        /* Skip idle cycles */
+        if (model.sweep_remaining == 0) {
+            long long next = until + 1;
+            if (start && *start < next)
+                next = *start;
+            if (md && md->cycle < next)
+                next = md->cycle;
+            if (next > c)
+                c = next;
+            if (c > until)
+                break;
+        }
+
+        while ((start = (long long *)fifo_peek(&model.sweep_starts)) && *start <= c) {
+            model.sweep_remaining = model.cfg.instruments;
+            fifo_pop(&model.sweep_starts);
+        }
+
+        md = (input_t *)fifo_peek(&model.md);
+        if (md && md->cycle == c) {
+            apply_md(md);
+            fifo_pop(&model.md);
+        } else if (model.sweep_remaining > 0) {
+            catch_up_md(c);
+            write_band(model.sweep_position, c);
+            model.sweep_position = (model.sweep_position + 1) % model.cfg.instruments;
+            model.sweep_remaining--;
+        }
+        c++;
+    }
+    if (c > model.sweep_cycle)
+        model.sweep_cycle = c;
+}
+
+/* Open-order table */
+static int set_of(uint64_t id, int bank)
+{
+    int set = 0;
+    for (int j = 0; j < model.cfg.set_bits; j++)
+        set |= __builtin_parityll(id & hash_mask[bank][j]) << j;
+    return set;
+}
+
+static entry_t *table_slot(int bank, int set, int way)
+{
+    return &model.table[((size_t)bank * model.cfg.sets + set) * 4 + way];
+}
+
+static entry_t *lookup(uint64_t id)
+{
+    for (int bank = 0; bank < 4; bank++) {
+        int set = set_of(id, bank);
+        for (int way = 0; way < 4; way++) {
+            entry_t *e = table_slot(bank, set, way);
+            if (e->used && e->id == id)
+                return e;
+        }
+    }
+    return NULL;
+}
+
+static entry_t *free_slot(uint64_t id)
+{
+    int best_bank = -1, best_free = 0, best_set = 0;
+    for (int bank = 0; bank < 4; bank++) {
+        int set = set_of(id, bank);
+        int free_ways = 0;
+        for (int way = 0; way < 4; way++)
+            free_ways += !table_slot(bank, set, way)->used;
+        if (free_ways > best_free) {
+            best_free = free_ways;
+            best_bank = bank;
+            best_set = set;
+        }
+    }
+    if (best_bank < 0)
+        return NULL;
+    for (int way = 0; way < 4; way++)
+        if (!table_slot(best_bank, best_set, way)->used)
+            return table_slot(best_bank, best_set, way);
+    return NULL;
+}
+
+static i128 reservation(const entry_t *e)
+{
+    i128 r;
+    if (e->replace_pending) {
+        uint64_t q = e->ql > e->qp ? e->ql : e->qp;
+        uint64_t u = e->ul > e->up ? e->ul : e->up;
+        r = (i128)q * u;
+    } else {
+        r = (i128)e->ql * e->ul;
+    }
+    return r > SAT63 ? SAT63 : r;
+}
+
+/* Execution reports */
+static void apply_report(const input_t *in)
+{
+    const uint64_t *beat = in->msg.beat;
+    int type = (int)(beat[0] & 0xFF);
+    int request = (int)((beat[0] >> 8) & 0xFF);
+    uint32_t price = (uint32_t)beat[1];
+    uint32_t qty = (uint32_t)(beat[1] >> 32);
+    long long merge = in->cycle;
+    entry_t *e = lookup(beat[2]);
+
+    if (!e) {
+        model.counters[4]++;
+        return;
+    }
+
+    int expected = 0;
+    switch (type) {
+    case 0x20:
+        expected = !e->live;
+        break;
+    case 0x21:
+    case 0x22:
+    case 0x23:
+        expected = 1;
+        break;
+    case 0x24:
+        expected = e->replace_pending;
+        break;
+    case 0x25:
+        expected = request == 1 ? !e->live : request == 2 ? e->cancel_pending : e->replace_pending;
+        break;
+    }
+    if (!expected) {
+        model.counters[5]++;
+        return;
+    }
+
+    i128 before = reservation(e);
+    i128 move = 0;
+    int closes = 0;
+
+    switch (type) {
+    case 0x20:
+        e->live = 1;
+        break;
+    case 0x21:
+        e->ql = e->ql > qty ? e->ql - qty : 0;
+        if (e->replace_pending)
+            e->qp = e->qp > qty ? e->qp - qty : 0;
+        e->live = 1;
+        move = (i128)qty * price * e->tick;
+        break;
+    case 0x22:
+        move = (i128)qty * price * e->tick;
+        closes = 1;
+        break;
+    case 0x23:
+        closes = 1;
+        break;
+    case 0x24:
+        e->ql = e->qp;
+        e->ul = e->up;
+        e->replace_pending = 0;
+        e->qp = e->up = 0;
+        e->live = 1;
+        break;
+    case 0x25:
+        if (request == 1) {
+            closes = 1;
+        } else if (request == 2) {
+            e->cancel_pending = 0;
+        } else {
+            e->replace_pending = 0;
+            e->qp = e->up = 0;
+        }
+        break;
+    }
+
+    i128 after = closes ? 0 : reservation(e);
+    i128 release = before - after;
+    if (e->sell)
+        move = -move;
+
+    exposure_t *now = &model.exposure_now[e->account];
+    if (e->sell)
+        now->open_sell -= release;
+    else
+        now->open_buy -= release;
+    now->position = saturate(now->position + move, SAT63);
+
+    exposure_delta_t *d = (exposure_delta_t *)fifo_push(&model.exposure_deltas);
+    d->visible = merge + 16;
+    d->account = e->account;
+    d->sell = e->sell;
+    d->release = release;
+    d->position_move = move;
+
+    e->last_applied = merge + 9;
+    if (closes)
+        e->used = 0;
+    model.counters[2]++;
+}
+
+/* Order checks */
+static int throttle_ok(uint32_t interval, uint32_t burst, uint64_t tat, uint64_t t)
+{
+    return interval == 0 || (u128)t + burst >= tat;
+}
+
+static void throttle_take(uint32_t interval, uint64_t *tat, uint64_t t)
+{
+    if (interval != 0)
+        *tat = (*tat > t ? *tat : t) + interval;
+}
+
+static int check_order(const input_t *in, long long commit, entry_t **target_out, i128 *amount_out, uint64_t *unit_out)
+{
+    const uint64_t *beat = in->msg.beat;
+    int type = (int)(beat[0] & 0xFF);
+    int sell = (int)((beat[0] >> 8) & 1);
+    int session = (int)((beat[0] >> 16) & 0xFF);
+    int account = (int)((beat[0] >> 32) & 0xFFFF);
+    int instrument = (int)(beat[0] >> 48);
+    uint32_t price = (uint32_t)beat[1];
+    uint32_t qty = (uint32_t)(beat[1] >> 32);
+    uint64_t id = beat[2];
+    int is_new = type == 1, is_cancel = type == 2, is_replace = type == 3;
+
+    catch_up_issue(in->cycle);
+    catch_up_instrument_order(in->arrival);
+    catch_up_band(in->arrival);
+    int killed = kill_at(in->arrival) || in->kill_in;
+
+    if (!well_shaped(&in->msg))
+        return 1;
+    if (!(is_new || is_cancel || is_replace) || session >= model.cfg.sessions || account >= model.cfg.accounts ||
+        instrument >= model.cfg.instruments || (!is_cancel && (price == 0 || qty == 0)))
+        return 2;
+
+    entry_t *target = NULL;
+    if (is_cancel) {
+        target = lookup(id);
+        *target_out = target;
+        if (!target)
+            return 7;
+        if (target->cancel_pending)
+            return 9;
+        return 0;
+    }
+
+    const instrument_t *ins = &model.instrument_order[instrument];
+    if (killed)
+        return 3;
+    if (!ins->valid)
+        return 4;
+    if (ins->restricted)
+        return 5;
+    if (is_new && lookup(id))
+        return 6;
+    if (is_replace) {
+        target = lookup(id);
+        *target_out = target;
+        if (!target)
+            return 7;
+        if (target->sell != sell || target->account != account || target->instrument != instrument)
+            return 8;
+        if (target->cancel_pending || target->replace_pending)
+            return 9;
+        if (target->last_applied >= commit - 8)
+            return 10;
+    }
+
+    const band_t *band = &model.band[instrument];
+    if (!band->valid || price < band->low || price > band->high)
+        return 11;
+    if (qty > ins->max_qty)
+        return 12;
+    uint64_t unit = (uint64_t)price * ins->tick;
+    i128 notional = (i128)unit * qty;
+    if (notional > SAT63 || notional > (i128)ins->max_notional)
+        return 13;
+    *unit_out = unit;
+
+    uint64_t t = (uint64_t)in->time_ns;
+    if (!throttle_ok(model.session[session].interval, model.session[session].burst, model.session_tat[session], t))
+        return 14;
+    if (!throttle_ok(model.account[account].interval, model.account[account].burst, model.account_tat[account], t))
+        return 15;
+
+    i128 d = notional;
+    if (is_replace) {
+        entry_t probe = *target;
+        probe.replace_pending = 1;
+        probe.qp = qty;
+        probe.up = unit;
+        i128 r_old = reservation(target);
+        i128 r_new = reservation(&probe);
+        d = r_new > r_old ? r_new - r_old : 0;
+    }
+    *amount_out = d;
+    if (d > 0) {
+        const account_t *acc = &model.account[account];
+        const exposure_t *e = &model.exposure_seen[account];
+        if (!sell) {
+            if (e->open_buy + d > (i128)acc->max_open_buy)
+                return 16;
+            if (e->position + e->open_buy + d > (i128)acc->max_long)
+                return 18;
+        } else {
+            if (e->open_sell + d > (i128)acc->max_open_sell)
+                return 17;
+            if (e->open_sell - e->position + d > (i128)acc->max_short)
+                return 19;
+        }
+    }
+
+    if (is_new && !free_slot(id))
+        return 20;
+    return 0;
+}
+
+static void emit(const input_t *in, int stream, int reason)
+{
+    output_t *o = (output_t *)fifo_push(&model.outputs[in->lane & 3][stream]);
+    memcpy(o->beat, in->msg.beat, sizeof(o->beat));
+    o->arrival = in->arrival;
+    if (stream == 1) {
+        uint64_t type = o->beat[0] & 0xFF;
+        uint64_t code = (type >= 1 && type <= 3) ? (0x80 | type) : 0x80;
+        o->beat[0] = (o->beat[0] & ~0xFF0000FFULL) | code | ((uint64_t)reason << 24);
+    }
+}
+
+static void commit_order(const input_t *in, long long commit)
+{
+    entry_t *target = NULL;
+    i128 amount = 0;
+    uint64_t unit = 0;
+    int reason = check_order(in, commit, &target, &amount, &unit);
+
+    if (reason) {
+        model.counters[1]++;
+        model.counters[32 + reason]++;
+        emit(in, 1, reason);
+        return;
+    }
+
+    const uint64_t *beat = in->msg.beat;
+    int type = (int)(beat[0] & 0xFF);
+    int sell = (int)((beat[0] >> 8) & 1);
+    int session = (int)((beat[0] >> 16) & 0xFF);
+    int account = (int)((beat[0] >> 32) & 0xFFFF);
+    int instrument = (int)(beat[0] >> 48);
+    uint32_t qty = (uint32_t)(beat[1] >> 32);
+
+    if (type == 2) {
+        target->cancel_pending = 1;
+    } else {
+        if (type == 1) {
+            entry_t *e = free_slot(beat[2]);
+            memset(e, 0, sizeof(*e));
+            e->used = 1;
+            e->id = beat[2];
+            e->sell = sell;
+            e->account = account;
+            e->instrument = instrument;
+            e->tick = model.instrument_order[instrument].tick;
+            e->ql = qty;
+            e->ul = unit;
+            e->last_applied = NEVER;
+        } else {
+            target->replace_pending = 1;
+            target->qp = qty;
+            target->up = unit;
+        }
+
+        exposure_t *sides[2] = {&model.exposure_now[account], &model.exposure_seen[account]};
+        for (int i = 0; i < 2; i++) {
+            if (sell)
+                sides[i]->open_sell += amount;
+            else
+                sides[i]->open_buy += amount;
+        }
+
+        uint64_t t = (uint64_t)in->time_ns;
+        throttle_take(model.session[session].interval, &model.session_tat[session], t);
+        throttle_take(model.account[account].interval, &model.account_tat[account], t);
+    }
+
+    model.counters[0]++;
+    emit(in, 0, 0);
+}
+
+/* Commit orders and reports in cycle order, the report first */
+static void run_commits(long long until)
+{
+    for (;;) {
+        input_t *order = (input_t *)fifo_peek(&model.orders);
+        input_t *report = (input_t *)fifo_peek(&model.reports);
+        long long order_commit = order ? order->cycle + 9 : LLONG_MAX;
+        long long report_commit = report ? report->cycle + 9 : LLONG_MAX;
+
+        if (report && report_commit <= until && report_commit <= order_commit) {
+            apply_report(report);
+            fifo_pop(&model.reports);
+        } else if (order && order_commit <= until) {
+            commit_order(order, order_commit);
+            fifo_pop(&model.orders);
+        } else {
+            break;
+        }
+    }
+}
+
+/* Turn arrivals into the serial streams */
+static void merge_arrivals(fifo_t *arrivals, fifo_t *stream, long long *last, long long until)
+{
+    input_t *in;
+    while ((in = (input_t *)fifo_peek(arrivals)) && in->arrival <= until) {
+        long long cycle = in->arrival + 2;
+        if (cycle < *last + 1)
+            cycle = *last + 1;
+        *last = cycle;
+        in->cycle = cycle;
+        *(input_t *)fifo_push(stream) = *in;
+        fifo_pop(arrivals);
+    }
+}
+
+/* Public interface */
+void mrg_model_init(int build)
+{
+    model.cfg = build ? build_large : build_small;
+
+    fifo_t *fifos[] = {&model.order_arrivals, &model.report_arrivals, &model.md_arrivals, &model.orders,
+                       &model.reports, &model.md};
+    for (size_t i = 0; i < sizeof(fifos) / sizeof(fifos[0]); i++)
+        fifo_init(fifos[i], sizeof(input_t));
+    fifo_t *histories[] = {&model.instrument_history, &model.account_history, &model.class_history,
+                           &model.session_history, &model.kill_history};
+    for (size_t i = 0; i < sizeof(histories) / sizeof(histories[0]); i++)
+        fifo_init(histories[i], sizeof(commit_t));
+    fifo_init(&model.sweep_starts, sizeof(long long));
+    fifo_init(&model.band_pending, sizeof(band_t));
+    fifo_init(&model.band_writes, sizeof(band_t));
+    fifo_init(&model.exposure_deltas, sizeof(exposure_delta_t));
+    for (int lane = 0; lane < 4; lane++)
+        for (int stream = 0; stream < 2; stream++)
+            fifo_init(&model.outputs[lane][stream], sizeof(output_t));
+
+    view_t *views[] = {&model.instrument_order_view, &model.instrument_md_view, &model.class_md_view,
+                       &model.account_view, &model.session_view, &model.kill_view};
+    fifo_t *sources[] = {&model.instrument_history, &model.instrument_history, &model.class_history,
+                         &model.account_history, &model.session_history, &model.kill_history};
+    for (size_t i = 0; i < sizeof(views) / sizeof(views[0]); i++) {
+        views[i]->history = sources[i];
+        views[i]->next = 0;
+    }
+
+    int n = model.cfg.instruments;
+    free(model.instrument_order);
+    free(model.instrument_md);
+    free(model.account);
+    free(model.session);
+    free(model.vol);
+    free(model.band);
+    free(model.table);
+    free(model.exposure_now);
+    free(model.exposure_seen);
+    free(model.session_tat);
+    free(model.account_tat);
+    model.instrument_order = (instrument_t *)calloc(n, sizeof(instrument_t));
+    model.instrument_md = (instrument_t *)calloc(n, sizeof(instrument_t));
+    model.account = (account_t *)calloc(model.cfg.accounts, sizeof(account_t));
+    model.session = (session_t *)calloc(model.cfg.sessions, sizeof(session_t));
+    model.vol = (vol_t *)calloc(n, sizeof(vol_t));
+    model.band = (band_t *)calloc(n, sizeof(band_t));
+    model.table = (entry_t *)calloc((size_t)16 * model.cfg.sets, sizeof(entry_t));
+    model.exposure_now = (exposure_t *)calloc(model.cfg.accounts, sizeof(exposure_t));
+    model.exposure_seen = (exposure_t *)calloc(model.cfg.accounts, sizeof(exposure_t));
+    model.session_tat = (uint64_t *)calloc(model.cfg.sessions, sizeof(uint64_t));
+    model.account_tat = (uint64_t *)calloc(model.cfg.accounts, sizeof(uint64_t));
+    if (!model.instrument_order || !model.instrument_md || !model.account || !model.session || !model.vol ||
+        !model.band || !model.table || !model.exposure_now || !model.exposure_seen || !model.session_tat ||
+        !model.account_tat)
+        abort();
+
+    memset(model.cls, 0, sizeof(model.cls));
+    model.kill = 0;
+    memset(&model.stage_instrument, 0, sizeof(model.stage_instrument));
+    memset(&model.stage_account, 0, sizeof(model.stage_account));
+    memset(&model.stage_class, 0, sizeof(model.stage_class));
+    memset(&model.stage_session, 0, sizeof(model.stage_session));
+    model.stage_instrument_index = model.stage_account_index = 0;
+    model.stage_class_index = model.stage_session_index = 0;
+    model.last_issue = model.last_report_merge = model.last_md_merge = NEVER;
+    model.sweep_cycle = NEVER;
+    model.sweep_position = 0;
+    model.sweep_remaining = 0;
+    memset(model.counters, 0, sizeof(model.counters));
+    model.ready = 1;
+}
+
+static void ensure_ready(void)
+{
+    if (!model.ready)
+        mrg_model_init(0);
+}
+
+void mrg_model_order(int lane, long long cycle, const svBitVecVal *beats, int nbeats, int keep_ok, long long time_ns,
+                     int kill_in)
+{
+    ensure_ready();
+    input_t *in = arrival_insert(&model.order_arrivals, cycle, lane);
+    load_msg(&in->msg, beats, nbeats, keep_ok);
+    in->time_ns = (uint64_t)time_ns;
+    in->kill_in = kill_in != 0;
+}
+
+void mrg_model_report(int lane, long long cycle, const svBitVecVal *beats, int nbeats, int keep_ok)
+{
+    ensure_ready();
+    msg_t m;
+    load_msg(&m, beats, nbeats, keep_ok);
+    int type = (int)(m.beat[0] & 0xFF);
+    int request = (int)((m.beat[0] >> 8) & 0xFF);
+    int fill = type == 0x21 || type == 0x22;
+    uint32_t price = (uint32_t)m.beat[1];
+    uint32_t qty = (uint32_t)(m.beat[1] >> 32);
+
+    if (!well_shaped(&m) || type < 0x20 || type > 0x25 || (type == 0x25 && (request < 1 || request > 3)) ||
+        (fill && (price == 0 || qty == 0))) {
+        model.counters[3]++;
+        return;
+    }
+    input_t *in = arrival_insert(&model.report_arrivals, cycle, lane);
+    in->msg = m;
+}
+
+void mrg_model_md(int lane, long long cycle, const svBitVecVal *beats, int nbeats, int keep_ok)
+{
+    ensure_ready();
+    msg_t m;
+    load_msg(&m, beats, nbeats, keep_ok);
+    int type = (int)(m.beat[0] & 0xFF);
+    int instrument = (int)(m.beat[0] >> 48);
+    uint32_t price = (uint32_t)m.beat[1];
+    uint32_t ask = (uint32_t)(m.beat[1] >> 32);
+
+    if (!well_shaped(&m) || (type != 0x30 && type != 0x31) || instrument >= model.cfg.instruments ||
+        (type == 0x30 && price == 0) || (type == 0x31 && (price == 0 || ask == 0 || price > ask))) {
+        model.counters[7]++;
+        return;
+    }
+    input_t *in = arrival_insert(&model.md_arrivals, cycle, lane);
+    in->msg = m;
+}
+
+void mrg_model_write(long long cycle_w, int addr, int data)
+{
+    ensure_ready();
+    uint32_t value = (uint32_t)data;
+    long long effective = cycle_w + 3;
+    commit_t *c;
+
+    switch (addr & 0xFFFF) {
+    case 0x0020:
+        c = history_push(&model.kill_history, effective, 0);
+        c->rec.kill = value & 1;
+        break;
+
+    /* Instrument staging */
+    case 0x0100:
+        model.stage_instrument_index = value & 0xFFFF;
+        break;
+    case 0x0104:
+        model.stage_instrument.valid = value & 1;
+        model.stage_instrument.restricted = (value >> 1) & 1;
+        model.stage_instrument.cls = (value >> 4) & 15;
+        break;
+    case 0x0108:
+        model.stage_instrument.tick = value & 0xFFFF;
+        break;
+    case 0x010C:
+        model.stage_instrument.max_qty = value;
+        break;
+    case 0x0110:
+        model.stage_instrument.max_notional = (model.stage_instrument.max_notional & ~0xFFFFFFFFULL) | value;
+        break;
+    case 0x0114:
+        model.stage_instrument.max_notional =
+            (model.stage_instrument.max_notional & 0xFFFFFFFFULL) | ((uint64_t)(value & 0x7FFFFFFF) << 32);
+        break;
+    case 0x0118:
+        if (model.stage_instrument_index < model.cfg.instruments) {
+            c = history_push(&model.instrument_history, effective, model.stage_instrument_index);
+            c->rec.instrument = model.stage_instrument;
+            *(long long *)fifo_push(&model.sweep_starts) = effective;
+        }
+        break;
+
+    /* Account staging */
+    case 0x0200:
+        model.stage_account_index = value & 0xFFFF;
+        break;
+    case 0x0208:
+    case 0x020C:
+    case 0x0210:
+    case 0x0214:
+    case 0x0218:
+    case 0x021C:
+    case 0x0220:
+    case 0x0224: {
+        int field = ((addr & 0xFFFF) - 0x0208) / 8;
+        int high = ((addr & 0xFFFF) - 0x0208) % 8 != 0;
+        uint64_t *limits[4] = {&model.stage_account.max_open_buy, &model.stage_account.max_open_sell,
+                               &model.stage_account.max_long, &model.stage_account.max_short};
+        uint64_t *limit = limits[field];
+        if (high)
+            *limit = (*limit & 0xFFFFFFFFULL) | ((uint64_t)(value & 0x7FFFFFFF) << 32);
+        else
+            *limit = (*limit & ~0xFFFFFFFFULL) | value;
+        break;
+    }
+    case 0x0228:
+        model.stage_account.interval = value;
+        break;
+    case 0x022C:
+        model.stage_account.burst = value;
+        break;
+    case 0x0230:
+        if (model.stage_account_index < model.cfg.accounts) {
+            c = history_push(&model.account_history, effective, model.stage_account_index);
+            c->rec.account = model.stage_account;
+        }
+        break;
+
+    /* Class staging */
+    case 0x0300:
+        model.stage_class_index = value & 15;
+        break;
+    case 0x0304:
+        model.stage_class.k = value & 15;
+        break;
+    case 0x0308:
+        model.stage_class.factor = value & 0xFFF;
+        break;
+    case 0x030C:
+        model.stage_class.min_width = value & 0xFFFFFF;
+        break;
+    case 0x0310:
+        model.stage_class.max_width = value & 0xFFFFFF;
+        break;
+    case 0x0314:
+        c = history_push(&model.class_history, effective, model.stage_class_index);
+        c->rec.cls = model.stage_class;
+        *(long long *)fifo_push(&model.sweep_starts) = effective;
+        break;
+
+    /* Session staging */
+    case 0x0400:
+        model.stage_session_index = value & 0xFF;
+        break;
+    case 0x0404:
+        model.stage_session.interval = value;
+        break;
+    case 0x0408:
+        model.stage_session.burst = value;
+        break;
+    case 0x040C:
+        if (model.stage_session_index < model.cfg.sessions) {
+            c = history_push(&model.session_history, effective, model.stage_session_index);
+            c->rec.session = model.stage_session;
+        }
+        break;
+
+    default:
+        break;
+    }
+}
+
+void mrg_model_advance(long long cycle)
+{
+    ensure_ready();
+
+    /* Inputs up to cycle fix merges up to cycle + 2 and commits up to cycle + 11 */
+    merge_arrivals(&model.order_arrivals, &model.orders, &model.last_issue, cycle);
+    merge_arrivals(&model.report_arrivals, &model.reports, &model.last_report_merge, cycle);
+    merge_arrivals(&model.md_arrivals, &model.md, &model.last_md_merge, cycle);
+    run_md(cycle + 2);
+    run_commits(cycle + 11);
+}
+
+int mrg_model_expect(int lane, int stream, svBitVecVal *beats, long long *arrival_cycle)
+{
+    ensure_ready();
+    if (lane < 0 || lane > 3 || stream < 0 || stream > 1)
+        return 0;
+    fifo_t *f = &model.outputs[lane][stream];
+    output_t *o = (output_t *)fifo_peek(f);
+    if (!o)
+        return 0;
+    for (int i = 0; i < 4; i++) {
+        beats[2 * i] = (svBitVecVal)(o->beat[i] & 0xFFFFFFFFu);
+        beats[2 * i + 1] = (svBitVecVal)(o->beat[i] >> 32);
+    }
+    *arrival_cycle = o->arrival;
+    fifo_pop(f);
+    return 1;
+}
+
+int mrg_model_pending(void)
+{
+    size_t total = 0;
+    for (int lane = 0; lane < 4; lane++)
+        for (int stream = 0; stream < 2; stream++)
+            total += fifo_count(&model.outputs[lane][stream]);
+    return (int)total;
+}
+
+long long mrg_model_counter(int index)
+{
+    if (index < 0 || index >= 128)
+        return 0;
+    return model.counters[index];
+}
+
+int mrg_model_band_write(int *instrument, int *valid, int *low, int *high, long long *cycle)
+{
+    band_t *b = (band_t *)fifo_peek(&model.band_writes);
+    if (!b)
+        return 0;
+    *instrument = b->instrument;
+    *valid = b->valid;
+    *low = (int)b->low;
+    *high = (int)b->high;
+    *cycle = b->effective;
+    fifo_pop(&model.band_writes);
+    return 1;
+}
+
+long long mrg_model_open_buy(int account)
+{
+    if (!model.ready || account < 0 || account >= model.cfg.accounts)
+        return 0;
+    return (long long)model.exposure_now[account].open_buy;
+}
+
+long long mrg_model_open_sell(int account)
+{
+    if (!model.ready || account < 0 || account >= model.cfg.accounts)
+        return 0;
+    return (long long)model.exposure_now[account].open_sell;
+}
+
+long long mrg_model_position(int account)
+{
+    if (!model.ready || account < 0 || account >= model.cfg.accounts)
+        return 0;
+    return (long long)model.exposure_now[account].position;
+}
+
+int mrg_model_is_open(long long id)
+{
+    if (!model.ready)
+        return 0;
+    return lookup((uint64_t)id) != NULL;
+}
