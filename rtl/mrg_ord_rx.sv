@@ -1,0 +1,266 @@
+// Order lane receiver
+
+module mrg_ord_rx
+  import mrg_pkg::*;
+#(
+    parameter mrg_cfg_t CFG = CFG_SMALL,
+    parameter int unsigned LANE = 0,
+    parameter type msg_t = ord_msg_t,
+    parameter type early_t = ord_early_t
+) (
+    input logic clk,
+    // The assertions also read the reset in their disable condition.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input logic init_done_i,
+    input logic [TimeWidth-1:0] time_ns_i,
+    input logic kill_i,
+    input logic credit_ok_i,
+
+    input  logic                   s_tvalid_i,
+    output logic                   s_tready_o,
+    input  logic [  BeatWidth-1:0] s_tdata_i,
+    input  logic [BeatWidth/8-1:0] s_tkeep_i,
+    input  logic                   s_tlast_i,
+
+    output logic   early_valid_o,
+    output early_t early_o,
+    output logic   msg_valid_o,
+    output msg_t   msg_o
+);
+
+  localparam int unsigned BeatCountWidth = $clog2(MsgBeats + 1);
+  localparam int unsigned TlastSpacing = MsgBeats;
+  localparam int unsigned HoldWidth = $clog2(TlastSpacing);
+
+  // Field positions
+  localparam int unsigned TypeLsb = 0;
+  localparam int unsigned TypeWidth = 8;
+  localparam int unsigned SideBit = 8;
+  localparam int unsigned SessLsb = 16;
+  localparam int unsigned AcctLsb = 32;
+  localparam int unsigned InstrLsb = 48;
+  localparam int unsigned PriceLsb = 0;
+  localparam int unsigned QtyLsb = 32;
+
+  localparam logic [BeatCountWidth-1:0] LastBeatIndex = BeatCountWidth'(MsgBeats - 1);
+  localparam logic [BeatCountWidth-1:0] CountFull = BeatCountWidth'(MsgBeats);
+  localparam logic [BeatCountWidth-1:0] PriceBeat = BeatCountWidth'(1'b1);
+  localparam logic [HoldWidth-1:0] HoldStart = HoldWidth'(TlastSpacing - 1);
+
+  logic [MsgBeats-1:0][BeatWidth-1:0] beat_q;
+  logic [BeatCountWidth-1:0] count_q;
+  logic keep_bad_q;
+  logic [HoldWidth-1:0] hold_q;
+  logic early_valid_q;
+  logic msg_valid_q;
+  ord_kind_e kind_q;
+  logic [ReasonWidth-1:0] reason_q;
+  logic [TimeWidth-1:0] time_q;
+  logic kill_q;
+
+  logic xfer;
+  logic last_xfer;
+  logic first_beat;
+  logic pace_hold;
+  logic credit_hold;
+
+  // Handshake
+  assign first_beat = count_q == '0;
+  assign pace_hold = s_tlast_i && hold_q != '0;
+  assign credit_hold = first_beat && !credit_ok_i;
+  assign s_tready_o = init_done_i && !pace_hold && !credit_hold;
+  assign xfer = s_tvalid_i && s_tready_o;
+  assign last_xfer = xfer && s_tlast_i;
+
+  // Decode stored beats
+  logic [ TypeWidth-1:0] msg_type;
+  logic [ SessWidth-1:0] session;
+  logic [ AcctWidth-1:0] account;
+  logic [InstrWidth-1:0] instrument;
+  logic [PriceWidth-1:0] price;
+  logic [  QtyWidth-1:0] qty;
+
+  assign msg_type = beat_q[0][TypeLsb+:TypeWidth];
+  assign session = beat_q[0][SessLsb+:SessWidth];
+  assign account = beat_q[0][AcctLsb+:AcctWidth];
+  assign instrument = beat_q[0][InstrLsb+:InstrWidth];
+  assign price = beat_q[1][PriceLsb+:PriceWidth];
+  assign qty = beat_q[1][QtyLsb+:QtyWidth];
+
+  // Check framing and fields at tlast
+  logic framing_bad;
+  logic type_ok;
+  logic priced;
+  logic range_bad;
+  logic field_bad;
+  ord_kind_e kind;
+
+  assign framing_bad = count_q != LastBeatIndex || keep_bad_q || s_tkeep_i != '1;
+
+  always_comb begin
+    type_ok = 1'b1;
+    priced = 1'b0;
+    kind = KIND_NONE;
+    case (msg_type)
+      TypeWidth'(ORD_NEW): begin
+        kind   = KIND_NEW;
+        priced = 1'b1;
+      end
+      TypeWidth'(ORD_CANCEL): kind = KIND_CANCEL;
+      TypeWidth'(ORD_REPLACE): begin
+        kind   = KIND_REPLACE;
+        priced = 1'b1;
+      end
+      default: type_ok = 1'b0;
+    endcase
+  end
+
+  assign range_bad = 32'(session) >= CFG.sessions || 32'(account) >= CFG.accounts ||
+      32'(instrument) >= CFG.instruments;
+  assign field_bad = !type_ok || range_bad || (priced && (price == '0 || qty == '0));
+
+  // Framing state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+      keep_bad_q <= 1'b0;
+      hold_q <= '0;
+    end else begin
+      if (last_xfer) begin
+        count_q <= '0;
+        keep_bad_q <= 1'b0;
+      end else if (xfer) begin
+        if (count_q != CountFull) count_q <= count_q + 1'b1;
+        keep_bad_q <= keep_bad_q || s_tkeep_i != '1;
+      end
+
+      if (last_xfer) hold_q <= HoldStart;
+      else if (hold_q != '0) hold_q <= hold_q - 1'b1;
+    end
+  end
+
+  // Store the first four beats and clear the rest on a first beat
+  always_ff @(posedge clk) begin
+    if (xfer) begin
+      for (int unsigned beat = 0; beat < MsgBeats; beat++) begin
+        if (count_q == BeatCountWidth'(beat)) beat_q[beat] <= s_tdata_i;
+        else if (first_beat) beat_q[beat] <= '0;
+      end
+    end
+  end
+
+  // Message and early strobes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_valid_q <= 1'b0;
+      msg_valid_q <= 1'b0;
+      kind_q <= KIND_NONE;
+      reason_q <= RSN_NONE;
+    end else begin
+      early_valid_q <= xfer && count_q == PriceBeat;
+      msg_valid_q   <= last_xfer;
+      if (last_xfer) begin
+        if (framing_bad) begin
+          kind_q   <= KIND_NONE;
+          reason_q <= RSN_MALFORMED;
+        end else if (field_bad) begin
+          kind_q   <= KIND_NONE;
+          reason_q <= RSN_FIELD;
+        end else begin
+          kind_q   <= kind;
+          reason_q <= RSN_NONE;
+        end
+      end
+    end
+  end
+
+  // Sample time and kill in the arrival cycle
+  always_ff @(posedge clk) begin
+    if (last_xfer) begin
+      time_q <= time_ns_i;
+      kill_q <= kill_i;
+    end
+  end
+
+  // Outputs
+  always_comb begin
+    early_o = '0;
+    early_o.price = price;
+    early_o.qty = qty;
+  end
+
+  always_comb begin
+    msg_o = '0;
+    msg_o.raw = MsgWidth'(beat_q);
+    msg_o.kind = kind_q;
+    msg_o.reason = reason_q;
+    msg_o.sell = beat_q[0][SideBit];
+    msg_o.session = session;
+    msg_o.account = account;
+    msg_o.instrument = instrument;
+    msg_o.price = price;
+    msg_o.qty = qty;
+    msg_o.id = beat_q[2];
+    msg_o.time_ns = time_q;
+    msg_o.kill = kill_q;
+  end
+
+  assign early_valid_o = early_valid_q;
+  assign msg_valid_o   = msg_valid_q;
+
+`ifndef SYNTHESIS
+  // Assertions
+  logic [TlastSpacing-2:0] last_history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_history_q <= '0;
+    else last_history_q <= {last_history_q[TlastSpacing-3:0], last_xfer};
+  end
+
+  a_tlast_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) last_xfer |-> last_history_q == '0)
+  else $error("lane %0d: tlast transfers closer than %0d cycles", LANE, TlastSpacing);
+
+  a_one_msg_per_tlast :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_valid_o == last_history_q[0])
+  else $error("lane %0d: msg_valid_o does not follow a tlast transfer", LANE);
+
+  a_ready_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done_i |-> !s_tready_o)
+  else $error("lane %0d: tready high during initialization", LANE);
+
+  a_ready_causes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done_i && s_tvalid_i && !s_tready_o |-> pace_hold || credit_hold)
+  else $error("lane %0d: tready low without pacing or credit", LANE);
+
+  a_credit_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done_i && s_tvalid_i && !s_tlast_i && !first_beat |-> s_tready_o)
+  else $error("lane %0d: tready low inside a message", LANE);
+
+  a_held_beat_no_change :
+  assert property (@(posedge clk) disable iff (!rst_n) !xfer |=> $stable(
+      count_q
+  ) && $stable(
+      keep_bad_q
+  ) && !msg_valid_o)
+  else $error("lane %0d: receiver state changed without a transfer", LANE);
+
+  // The master must keep a held beat stable, so a paced tlast is released within three cycles
+  a_pace_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done_i && s_tvalid_i && s_tlast_i && !first_beat && !s_tready_o |->
+      ##[1:TlastSpacing-1] (s_tready_o || !s_tvalid_i || !s_tlast_i || !init_done_i))
+  else $error("lane %0d: paced tlast held too long", LANE);
+
+  a_early_follows_beat1 :
+  assert property (@(posedge clk) disable iff (!rst_n) early_valid_o |-> $past(
+      xfer && count_q == PriceBeat
+  ))
+  else $error("lane %0d: early strobe without a beat-1 transfer", LANE);
+`endif
+
+endmodule
