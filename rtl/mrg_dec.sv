@@ -1,0 +1,574 @@
+// Order decision and release
+
+module mrg_dec
+  import mrg_pkg::*;
+#(
+    parameter mrg_cfg_t CFG = CFG_SMALL,
+    parameter type msg_t = ord_msg_t,
+    parameter type res_t = lane_res_t,
+    parameter type iss_t = ord_iss_t,
+    localparam int unsigned L = CFG.ord_lanes
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [L-1:0] msg_valid_i,
+    input msg_t [L-1:0] msg_i,
+    input logic [L-1:0] lane_res_valid_i,
+    input res_t [L-1:0] lane_res_i,
+
+    output logic iss_valid_o,
+    output iss_t iss_o,
+    output logic iss_lane_valid_o,
+    output res_t iss_lane_o,
+
+    input  logic [ReasonWidth-1:0] oid_reason_i,
+    input  logic [ReasonWidth-1:0] thr_reason_i,
+    input  logic [ReasonWidth-1:0] expo_reason_i,
+    output logic                   commit_valid_o,
+    output logic                   commit_accept_o,
+
+    output logic [L-1:0] credit_ok_o,
+
+    output logic [L-1:0]                ord_out_tvalid,
+    input  logic [L-1:0]                ord_out_tready,
+    output logic [L-1:0][BeatWidth-1:0] ord_out_tdata,
+    output logic [L-1:0][          7:0] ord_out_tkeep,
+    output logic [L-1:0]                ord_out_tlast,
+
+    output logic [L-1:0]                rej_out_tvalid,
+    input  logic [L-1:0]                rej_out_tready,
+    output logic [L-1:0][BeatWidth-1:0] rej_out_tdata,
+    output logic [L-1:0][          7:0] rej_out_tkeep,
+    output logic [L-1:0]                rej_out_tlast,
+
+    output logic                   cnt_valid_o,
+    output logic [ReasonWidth-1:0] cnt_reason_o
+);
+
+  // Lane and queue sizes
+  localparam int unsigned LaneSelWidth = (L > 1) ? $clog2(L) : 1;
+  localparam int unsigned QueueDepth = L;
+  localparam int unsigned CandDepth = QueueDepth + L;
+  localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned CandCountWidth = $clog2(CandDepth + 1);
+
+  // Serializer wait, with headroom in the age so an overrun is visible
+  localparam int unsigned WaitMax = 3;
+  localparam int unsigned WaitWidth = 2;
+  localparam int unsigned AgeWidth = 3;
+
+  // Raw message buffer per lane
+  localparam int unsigned SlotCount = 8;
+  localparam int unsigned SlotWidth = $clog2(SlotCount);
+
+  // Release timing. Stage p of the pad line holds the outcome of arrival A in cycle
+  // A + PadBase + p. The last stage reads the raw buffer, and the egress path adds the
+  // read, its FIFO and its output register before the first beat.
+  localparam int unsigned PadBase = SerialEntry + CommitOffset + 1;
+  localparam int unsigned EgressDelay = 3;
+  localparam int unsigned PadLast = PassLatency - PadBase - EgressDelay;
+  localparam int unsigned PadStages = PadLast + 1;
+  localparam int unsigned PadIndexWidth = $clog2(PadStages);
+  localparam int unsigned PushOffset = PadBase + PadLast;
+
+  // Egress buffers and credit
+  localparam int unsigned EgressDepth = 8;
+  localparam int unsigned FreeWidth = $clog2(EgressDepth + 1);
+  localparam int unsigned FlightWidth = $clog2(EgressDepth + 1);
+  localparam int unsigned CreditWidth = FlightWidth + 1;
+
+  // When credit drops, a lane can still deliver one message whose tlast has passed but
+  // is not yet counted, and one whose first beat was taken. One more is kept in hand so
+  // that the receiver may register credit_ok. Eight entries then never run short with
+  // both outputs ready, because at most five messages per lane are counted at once.
+  localparam int unsigned CreditSlack = 3;
+
+  // Reject message fields in beat 0
+  localparam int unsigned TypeLsb = 0;
+  localparam int unsigned ReasonLsb = 24;
+  localparam int unsigned ByteWidth = 8;
+
+  if (PadLast < WaitMax) begin : g_latency_check
+    $error("mrg_dec: pass latency too short for the release pipeline");
+  end
+
+  // Issue-stage tracking record
+  typedef struct packed {
+    logic [LaneSelWidth-1:0] lane;
+    logic [SlotWidth-1:0]    slot;
+    logic [WaitWidth-1:0]    wait_cycles;
+    logic [ReasonWidth-1:0]  reason;
+  } track_t;
+
+  // Commit outcome waiting for release
+  typedef struct packed {
+    logic                   accept;
+    logic [ReasonWidth-1:0] reason;
+    logic [SlotWidth-1:0]   slot;
+  } outcome_t;
+
+  // Lowest nonzero reason
+  function automatic logic [ReasonWidth-1:0] lowest_reason(input logic [ReasonWidth-1:0] a,
+                                                           input logic [ReasonWidth-1:0] b);
+    if (a == '0) return b;
+    if (b == '0) return a;
+    return (a < b) ? a : b;
+  endfunction
+
+  // Reject message from the received beats
+  function automatic logic [MsgWidth-1:0] reject_of(input logic [MsgWidth-1:0] raw,
+                                                    input logic [ReasonWidth-1:0] reason);
+    logic [ MsgWidth-1:0] beats;
+    logic [ByteWidth-1:0] msg_type;
+    beats = raw;
+    msg_type = raw[TypeLsb+:ByteWidth];
+    if (msg_type == ORD_NEW || msg_type == ORD_CANCEL || msg_type == ORD_REPLACE) begin
+      beats[TypeLsb+:ByteWidth] = ByteWidth'(ORD_REJECT) | msg_type;
+    end else begin
+      beats[TypeLsb+:ByteWidth] = ByteWidth'(ORD_REJECT);
+    end
+    beats[ReasonLsb+:ByteWidth] = reason;
+    return beats;
+  endfunction
+
+  // Lane capture
+
+  logic [  SlotWidth-1:0] write_slot_q [L];
+  iss_t                   arrival_iss  [L];
+  iss_t                   lane_iss_q   [L];
+  logic [  SlotWidth-1:0] lane_slot_q  [L];
+  logic [ReasonWidth-1:0] lane_reason_q[L];
+
+  // Build the issue record of each arrival
+  always_comb begin
+    for (int lane = 0; lane < L; lane++) begin
+      arrival_iss[lane] = '0;
+      arrival_iss[lane].kind = (msg_i[lane].reason != '0) ? KIND_NONE : msg_i[lane].kind;
+      arrival_iss[lane].lane = LaneWidth'(lane);
+      arrival_iss[lane].sell = msg_i[lane].sell;
+      arrival_iss[lane].session = msg_i[lane].session;
+      arrival_iss[lane].account = msg_i[lane].account;
+      arrival_iss[lane].instrument = msg_i[lane].instrument;
+      arrival_iss[lane].price = msg_i[lane].price;
+      arrival_iss[lane].qty = msg_i[lane].qty;
+      arrival_iss[lane].id = msg_i[lane].id;
+      arrival_iss[lane].time_ns = msg_i[lane].time_ns;
+    end
+  end
+
+  // Advance the raw buffer slot per message
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int lane = 0; lane < L; lane++) begin
+        write_slot_q[lane] <= '0;
+      end
+    end else begin
+      for (int lane = 0; lane < L; lane++) begin
+        if (msg_valid_i[lane]) begin
+          write_slot_q[lane] <= write_slot_q[lane] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Hold each lane's last message until it issues
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < L; lane++) begin
+      if (msg_valid_i[lane]) begin
+        lane_iss_q[lane] <= arrival_iss[lane];
+        lane_slot_q[lane] <= write_slot_q[lane];
+        lane_reason_q[lane] <= msg_i[lane].reason;
+      end
+    end
+  end
+
+  // Serializer
+
+  logic   [   LaneSelWidth-1:0] queue_lane_q  [QueueDepth];
+  logic   [       AgeWidth-1:0] queue_age_q   [QueueDepth];
+  logic   [QueueCountWidth-1:0] queue_count_q;
+
+  logic   [   LaneSelWidth-1:0] cand_lane     [ CandDepth];
+  logic   [       AgeWidth-1:0] cand_age      [ CandDepth];
+  logic   [ CandCountWidth-1:0] cand_count;
+
+  logic                         next_valid;
+  logic                         next_queued;
+  logic   [   LaneSelWidth-1:0] next_lane;
+  logic   [       AgeWidth-1:0] next_age;
+  iss_t                         next_iss;
+  track_t                       next_track;
+
+  logic   [   LaneSelWidth-1:0] queue_lane_d  [QueueDepth];
+  logic   [       AgeWidth-1:0] queue_age_d   [QueueDepth];
+  logic   [QueueCountWidth-1:0] queue_count_d;
+
+  // List waiting messages ahead of this cycle's arrivals in lane order
+  always_comb begin
+    int unsigned position;
+    for (int k = 0; k < CandDepth; k++) begin
+      cand_lane[k] = '0;
+      cand_age[k]  = '0;
+    end
+    for (int k = 0; k < QueueDepth; k++) begin
+      cand_lane[k] = queue_lane_q[k];
+      cand_age[k]  = queue_age_q[k];
+    end
+    position = 32'(queue_count_q);
+    for (int lane = 0; lane < L; lane++) begin
+      if (msg_valid_i[lane]) begin
+        cand_lane[position] = LaneSelWidth'(lane);
+        cand_age[position] = '0;
+        position = position + 1;
+      end
+    end
+    cand_count = CandCountWidth'(position);
+  end
+
+  // Issue the head next cycle
+  assign next_valid = (cand_count != '0);
+  assign next_queued = (queue_count_q != '0);
+  assign next_lane = cand_lane[0];
+  assign next_age = cand_age[0];
+
+  always_comb begin
+    if (next_queued) begin
+      next_iss = lane_iss_q[next_lane];
+      next_track.slot = lane_slot_q[next_lane];
+      next_track.reason = lane_reason_q[next_lane];
+    end else begin
+      next_iss = arrival_iss[next_lane];
+      next_track.slot = write_slot_q[next_lane];
+      next_track.reason = msg_i[next_lane].reason;
+    end
+    next_track.lane = next_lane;
+    next_track.wait_cycles = WaitWidth'(next_age);
+  end
+
+  // Keep the rest, one cycle older
+  always_comb begin
+    for (int k = 0; k < QueueDepth; k++) begin
+      queue_lane_d[k] = cand_lane[k+1];
+      if (cand_age[k+1] == '1) begin
+        queue_age_d[k] = cand_age[k+1];
+      end else begin
+        queue_age_d[k] = cand_age[k+1] + 1'b1;
+      end
+    end
+    queue_count_d = next_valid ? QueueCountWidth'(cand_count - 1'b1) : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_count_q <= '0;
+    end else begin
+      queue_count_q <= queue_count_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    queue_lane_q <= queue_lane_d;
+    queue_age_q  <= queue_age_d;
+  end
+
+  // Issue to commit
+
+  logic   [CommitOffset:0] track_valid_q;
+  track_t                  track_q       [CommitOffset+1];
+  iss_t                    iss_q;
+  logic                    commit_pass_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_valid_q <= '0;
+      commit_pass_q <= 1'b0;
+    end else begin
+      track_valid_q <= {track_valid_q[CommitOffset-1:0], next_valid};
+      commit_pass_q <= track_valid_q[CommitOffset-1] && (track_q[CommitOffset-1].reason == '0);
+    end
+  end
+
+  // Fold the lane result into the reason when it is presented
+  always_ff @(posedge clk) begin
+    iss_q <= next_iss;
+    track_q[0] <= next_track;
+    for (int stage = 1; stage <= CommitOffset; stage++) begin
+      track_q[stage] <= track_q[stage-1];
+    end
+    track_q[LaneResultOffset+1].reason <= lowest_reason(
+        track_q[LaneResultOffset].reason, iss_lane_o.reason
+    );
+  end
+
+  assign iss_valid_o = track_valid_q[0];
+  assign iss_o = iss_q;
+
+  // Lane results
+
+  res_t [L-1:0] lane_res_q;
+  res_t [L-1:0] lane_res_now;
+  logic [L-1:0] lane_res_held_q;
+  logic [L-1:0] lane_res_take;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < L; lane++) begin
+      if (lane_res_valid_i[lane]) begin
+        lane_res_q[lane] <= lane_res_i[lane];
+      end
+    end
+  end
+
+  // A result arriving in the cycle it is needed goes straight through
+  always_comb begin
+    for (int lane = 0; lane < L; lane++) begin
+      lane_res_now[lane] = lane_res_valid_i[lane] ? lane_res_i[lane] : lane_res_q[lane];
+      lane_res_take[lane] = track_valid_q[LaneResultOffset] &&
+          (track_q[LaneResultOffset].lane == LaneSelWidth'(lane));
+    end
+  end
+
+  // Track which lanes hold a result not yet presented
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_res_held_q <= '0;
+    end else begin
+      lane_res_held_q <= (lane_res_held_q | lane_res_valid_i) & ~lane_res_take;
+    end
+  end
+
+  assign iss_lane_valid_o = track_valid_q[LaneResultOffset];
+  assign iss_lane_o = lane_res_now[track_q[LaneResultOffset].lane];
+
+  // Commit
+
+  track_t                   commit_track;
+  logic   [ReasonWidth-1:0] commit_reason;
+
+  assign commit_track = track_q[CommitOffset];
+  assign commit_valid_o = track_valid_q[CommitOffset];
+
+  // Accept is the block's critical loop, so it takes the registered lane pass and the
+  // unit reasons only
+  assign commit_accept_o = commit_pass_q && (oid_reason_i == '0) && (thr_reason_i == '0) &&
+      (expo_reason_i == '0);
+
+  assign commit_reason = lowest_reason(
+      lowest_reason(commit_track.reason, oid_reason_i), lowest_reason(thr_reason_i, expo_reason_i)
+  );
+
+  assign cnt_valid_o = commit_valid_o;
+  assign cnt_reason_o = commit_reason;
+
+  // Pad to fixed latency
+
+  logic     [    PadStages-1:0] pad_valid_q    [L];
+  outcome_t                     pad_q          [L] [PadStages];
+  outcome_t                     commit_outcome;
+  logic     [            L-1:0] pad_insert;
+  logic     [PadIndexWidth-1:0] pad_entry;
+
+  assign commit_outcome.accept = commit_accept_o;
+  assign commit_outcome.reason = commit_reason;
+  assign commit_outcome.slot = commit_track.slot;
+  assign pad_entry = PadIndexWidth'(commit_track.wait_cycles);
+
+  always_comb begin
+    for (int lane = 0; lane < L; lane++) begin
+      pad_insert[lane] = commit_valid_o && (commit_track.lane == LaneSelWidth'(lane));
+    end
+  end
+
+  // Enter the pad line w stages in, so every outcome of one arrival cycle lines up
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int lane = 0; lane < L; lane++) begin
+        pad_valid_q[lane] <= '0;
+      end
+    end else begin
+      for (int lane = 0; lane < L; lane++) begin
+        pad_valid_q[lane] <= {pad_valid_q[lane][PadStages-2:0], 1'b0};
+        if (pad_insert[lane]) begin
+          pad_valid_q[lane][pad_entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < L; lane++) begin
+      for (int stage = 1; stage < PadStages; stage++) begin
+        pad_q[lane][stage] <= pad_q[lane][stage-1];
+      end
+      if (pad_insert[lane]) begin
+        pad_q[lane][pad_entry] <= commit_outcome;
+      end
+    end
+  end
+
+  // Raw buffer and egress
+
+  logic [L-1:0]                  push_valid_q;
+  logic [L-1:0]                  push_accept_q;
+  logic [L-1:0][ReasonWidth-1:0] push_reason_q;
+  logic [L-1:0][   MsgWidth-1:0] raw_rd_data;
+  logic [L-1:0][   MsgWidth-1:0] push_data;
+  logic [L-1:0][  FreeWidth-1:0] ord_free;
+  logic [L-1:0][  FreeWidth-1:0] rej_free;
+  logic [L-1:0][FlightWidth-1:0] flight_q;
+
+  for (genvar lane = 0; lane < L; lane++) begin : g_lane
+    outcome_t release_outcome;
+    logic     release_valid;
+
+    assign release_valid   = pad_valid_q[lane][PadLast];
+    assign release_outcome = pad_q[lane][PadLast];
+
+    mrg_ram_1r1w #(
+        .DEPTH(SlotCount),
+        .WIDTH(MsgWidth)
+    ) u_raw (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .rd_en  (release_valid),
+        .rd_addr(release_outcome.slot),
+        .rd_data(raw_rd_data[lane]),
+        .wr_en  (msg_valid_i[lane]),
+        .wr_addr(write_slot_q[lane]),
+        .wr_data(msg_i[lane].raw)
+    );
+
+    // Register the outcome beside the raw read
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        push_valid_q[lane] <= 1'b0;
+      end else begin
+        push_valid_q[lane] <= release_valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      push_accept_q[lane] <= release_outcome.accept;
+      push_reason_q[lane] <= release_outcome.reason;
+    end
+
+    // Forward unchanged or rewrite as a reject
+    assign push_data[lane] = push_accept_q[lane] ? raw_rd_data[lane] : reject_of(
+        raw_rd_data[lane], push_reason_q[lane]
+    );
+
+    mrg_dec_egress #(
+        .DEPTH(EgressDepth)
+    ) u_ord_egress (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .push_valid_i(push_valid_q[lane] && push_accept_q[lane]),
+        .push_data_i (push_data[lane]),
+        .free_o      (ord_free[lane]),
+        .m_tvalid    (ord_out_tvalid[lane]),
+        .m_tready    (ord_out_tready[lane]),
+        .m_tdata     (ord_out_tdata[lane]),
+        .m_tkeep     (ord_out_tkeep[lane]),
+        .m_tlast     (ord_out_tlast[lane])
+    );
+
+    mrg_dec_egress #(
+        .DEPTH(EgressDepth)
+    ) u_rej_egress (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .push_valid_i(push_valid_q[lane] && !push_accept_q[lane]),
+        .push_data_i (push_data[lane]),
+        .free_o      (rej_free[lane]),
+        .m_tvalid    (rej_out_tvalid[lane]),
+        .m_tready    (rej_out_tready[lane]),
+        .m_tdata     (rej_out_tdata[lane]),
+        .m_tkeep     (rej_out_tkeep[lane]),
+        .m_tlast     (rej_out_tlast[lane])
+    );
+
+    // Count messages between msg and egress push
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flight_q[lane] <= '0;
+      end else if (msg_valid_i[lane] && !push_valid_q[lane]) begin
+        flight_q[lane] <= flight_q[lane] + 1'b1;
+      end else if (!msg_valid_i[lane] && push_valid_q[lane]) begin
+        flight_q[lane] <= flight_q[lane] - 1'b1;
+      end
+    end
+
+    // Offer credit while both buffers could take every message in flight
+    assign credit_ok_o[lane] =
+        (CreditWidth'(ord_free[lane]) >= CreditWidth'(flight_q[lane]) + CreditWidth'(CreditSlack)) &&
+        (CreditWidth'(rej_free[lane]) >= CreditWidth'(flight_q[lane]) + CreditWidth'(CreditSlack));
+  end
+
+  // Fields of the lane result and message that this unit does not use
+  logic unused_fields;
+  always_comb begin
+    unused_fields = ^{iss_lane_o.notional, iss_lane_o.unit_notional, iss_lane_o.tick};
+    for (int lane = 0; lane < L; lane++) begin
+      unused_fields = unused_fields ^ msg_i[lane].kill;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Serializer wait bound and queue size
+  assert property (@(posedge clk) disable iff (!rst_n) next_valid |-> next_age <= AgeWidth'(WaitMax))
+  else $error("mrg_dec: serializer wait above %0d", WaitMax);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_valid |-> cand_count <= CandCountWidth'(QueueDepth + 1))
+  else $error("mrg_dec: issue queue overflow");
+
+  // Lane result ready when presented, and never overwritten before use
+  for (genvar lane = 0; lane < L; lane++) begin : g_lane_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_res_take[lane] |-> lane_res_valid_i[lane] || lane_res_held_q[lane])
+    else $error("mrg_dec: lane %0d result missing at issue + %0d", lane, LaneResultOffset);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lane_res_valid_i[lane] |-> !lane_res_held_q[lane] || lane_res_take[lane])
+    else $error("mrg_dec: lane %0d result overwritten", lane);
+
+    // Pad entry lands in a free stage
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pad_insert[lane] && (pad_entry != '0) |-> !pad_valid_q[lane][pad_entry-1'b1])
+    else $error("mrg_dec: lane %0d pad collision", lane);
+
+    // Raw slot free when written
+    assert property (@(posedge clk) disable iff (!rst_n)
+        msg_valid_i[lane] |-> flight_q[lane] < FlightWidth'(SlotCount))
+    else $error("mrg_dec: lane %0d raw buffer overrun", lane);
+
+    // One outcome per message at a fixed cycle after msg
+    assert property (@(posedge clk) disable iff (!rst_n)
+        msg_valid_i[lane] |-> ##(PushOffset) push_valid_q[lane])
+    else $error("mrg_dec: lane %0d message without its outcome", lane);
+
+    logic [PushOffset-1:0] msg_history_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        msg_history_q <= '0;
+      end else begin
+        msg_history_q <= {msg_history_q[PushOffset-2:0], msg_valid_i[lane]};
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        push_valid_q[lane] |-> msg_history_q[PushOffset-1])
+    else $error("mrg_dec: lane %0d outcome without a message", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        push_valid_q[lane] |-> flight_q[lane] != '0)
+    else $error("mrg_dec: lane %0d in-flight count underflow", lane);
+  end
+
+  // Accept only with a commit
+  assert property (@(posedge clk) disable iff (!rst_n) commit_accept_o |-> commit_valid_o)
+  else $error("mrg_dec: accept without a commit");
+`endif
+
+endmodule
