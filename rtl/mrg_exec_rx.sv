@@ -1,0 +1,145 @@
+// Report lane receiver
+
+module mrg_exec_rx
+  import mrg_pkg::*;
+#(
+    parameter type rpt_t = rpt_iss_t,
+    localparam int unsigned KeepWidth = BeatWidth / 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic init_done_i,
+
+    input  logic                 s_tvalid_i,
+    output logic                 s_tready_o,
+    input  logic [BeatWidth-1:0] s_tdata_i,
+    input  logic [KeepWidth-1:0] s_tkeep_i,
+    input  logic                 s_tlast_i,
+
+    output logic msg_valid_o,
+    output rpt_t msg_o,
+    output logic malformed_o
+);
+
+  localparam int unsigned BeatIndexWidth = 3;
+  localparam logic [BeatIndexWidth-1:0] FirstBeat = BeatIndexWidth'(0);
+  localparam logic [BeatIndexWidth-1:0] PriceBeat = BeatIndexWidth'(1);
+  localparam logic [BeatIndexWidth-1:0] IdBeat = BeatIndexWidth'(2);
+  localparam logic [BeatIndexWidth-1:0] LastBeat = BeatIndexWidth'(MsgBeats - 1);
+  localparam logic [BeatIndexWidth-1:0] Overlong = BeatIndexWidth'(MsgBeats);
+
+  logic                           fire;
+  logic                           keep_full;
+  logic      [BeatIndexWidth-1:0] beat_q;
+  logic                           keep_ok_q;
+  logic                           type_ok_q;
+  logic                           fill_q;
+  logic                           amounts_ok_q;
+  logic                           well_formed;
+
+  logic      [               7:0] beat_type;
+  logic      [               7:0] beat_request;
+  logic                           type_known;
+  logic                           is_fill;
+  logic                           is_rejected;
+  ord_kind_e                      request_kind;
+  logic                           type_ok;
+
+  // Accept beats once initialized
+  assign s_tready_o   = init_done_i;
+  assign fire         = s_tvalid_i && s_tready_o;
+  assign keep_full    = &s_tkeep_i;
+
+  // Decode the type byte of beat 0
+  assign beat_type    = s_tdata_i[7:0];
+  assign beat_request = s_tdata_i[15:8];
+  assign type_known   = (beat_type >= RPT_ACK) && (beat_type <= RPT_REJECTED);
+  assign is_fill      = (beat_type == RPT_PARTIAL) || (beat_type == RPT_FILL);
+  assign is_rejected  = (beat_type == RPT_REJECTED);
+
+  always_comb begin
+    unique case (beat_request)
+      ORD_NEW:     request_kind = KIND_NEW;
+      ORD_CANCEL:  request_kind = KIND_CANCEL;
+      ORD_REPLACE: request_kind = KIND_REPLACE;
+      default:     request_kind = KIND_NONE;
+    endcase
+  end
+
+  assign type_ok = type_known && (!is_rejected || (request_kind != KIND_NONE));
+
+  // Check the message at its last beat
+  assign well_formed = (beat_q == LastBeat) && keep_ok_q && keep_full && type_ok_q &&
+      (!fill_q || amounts_ok_q);
+
+  // Count beats and qualify the message
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q       <= FirstBeat;
+      keep_ok_q    <= 1'b0;
+      type_ok_q    <= 1'b0;
+      fill_q       <= 1'b0;
+      amounts_ok_q <= 1'b0;
+      msg_valid_o  <= 1'b0;
+      malformed_o  <= 1'b0;
+    end else begin
+      msg_valid_o <= fire && s_tlast_i && well_formed;
+      malformed_o <= fire && s_tlast_i && !well_formed;
+
+      if (fire) begin
+        if (s_tlast_i) begin
+          beat_q <= FirstBeat;
+        end else if (beat_q != Overlong) begin
+          beat_q <= beat_q + 1'b1;
+        end
+
+        if (beat_q == FirstBeat) begin
+          keep_ok_q <= keep_full;
+          type_ok_q <= type_ok;
+          fill_q    <= is_fill;
+        end else begin
+          keep_ok_q <= keep_ok_q && keep_full;
+        end
+
+        if (beat_q == PriceBeat) begin
+          amounts_ok_q <= (s_tdata_i[PriceWidth-1:0] != '0) &&
+              (s_tdata_i[PriceWidth+:QtyWidth] != '0);
+        end
+      end
+    end
+  end
+
+  // Capture fields, fill terms only for fills
+  always_ff @(posedge clk) begin
+    if (fire && (beat_q == FirstBeat)) begin
+      msg_o.rtype    <= rpt_type_e'(beat_type);
+      msg_o.rej_kind <= is_rejected ? request_kind : KIND_NONE;
+    end
+
+    if (fire && (beat_q == PriceBeat)) begin
+      msg_o.price <= fill_q ? s_tdata_i[PriceWidth-1:0] : '0;
+      msg_o.qty   <= fill_q ? s_tdata_i[PriceWidth+:QtyWidth] : '0;
+    end
+
+    if (fire && (beat_q == IdBeat)) begin
+      msg_o.id <= s_tdata_i[IdWidth-1:0];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Check that no beat is held back
+  assert property (@(posedge clk) disable iff (!rst_n) init_done_i |-> s_tready_o)
+  else $error("report lane applied backpressure");
+
+  // Check one outcome per message end
+  assert property (@(posedge clk) disable iff (!rst_n) !(msg_valid_o && malformed_o))
+  else $error("report both accepted and malformed");
+
+  assert property (@(posedge clk) disable iff (!rst_n) msg_valid_o || malformed_o |-> $past(
+      fire && s_tlast_i
+  ))
+  else $error("report outcome without a last beat");
+`endif
+
+endmodule
