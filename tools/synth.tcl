@@ -1,0 +1,92 @@
+# Synthesis run
+
+# Words: top=T out=DIR sdc=FILE list=FILE.f lib=FILE (cells first, macros
+# last) [dont_use=PATTERN] [keep=MODULE] [param=NAME=VALUE] [netlist=NAME]
+set settings [dict create lib {} list {} dont_use {} keep {} param {} netlist {}]
+foreach word $argv {
+  if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
+    error "synth.tcl: word '$word' is not key=value"
+  }
+  if {$key in {lib list dont_use keep param}} {
+    dict lappend settings $key $value
+  } else {
+    dict set settings $key $value
+  }
+}
+foreach key {top out sdc list lib} {
+  if {![dict exists $settings $key] || [dict get $settings $key] eq {}} {
+    error "synth.tcl: $key= is missing"
+  }
+}
+set top [dict get $settings top]
+set out [dict get $settings out]
+set netlist [dict get $settings netlist]
+if {$netlist eq {}} {
+  set netlist $out/$top.v
+}
+
+# Expand a file list, nested lists relative to the current folder
+proc read_file_list {path} {
+  set files {}
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  set words {}
+  foreach line [split $text "\n"] {
+    regsub {//.*$} $line {} line
+    lappend words {*}[string trim $line]
+  }
+  for {set i 0} {$i < [llength $words]} {incr i} {
+    set word [lindex $words $i]
+    if {$word eq "-f"} {
+      incr i
+      lappend files {*}[read_file_list [lindex $words $i]]
+    } elseif {[string match -* $word] || [string match +* $word]} {
+      error "synth.tcl: option $word in $path is not handled"
+    } else {
+      lappend files $word
+    }
+  }
+  return $files
+}
+
+set sources {}
+foreach list [dict get $settings list] {
+  lappend sources {*}[read_file_list $list]
+}
+puts "synth: $top from [llength $sources] files"
+
+# Read libraries and sources
+foreach lib [dict get $settings lib] {
+  read_liberty $lib
+}
+foreach pattern [dict get $settings dont_use] {
+  set_dont_use -quiet $pattern
+}
+set parameters {}
+foreach param [dict get $settings param] {
+  lappend parameters -parameter $param
+}
+read_rtl -top $top {*}$parameters $sources
+if {[llength [dict get $settings keep]] > 0} {
+  set_keep_hierarchy {*}[dict get $settings keep]
+}
+set_design_rules -same_polarity
+read_sdc [dict get $settings sdc]
+
+# Build
+puts "synth: synthesizing $top"
+file mkdir $out
+synthesize -stages $out/stages
+
+# Write reports
+puts "synth: writing reports to $out"
+report_results > $out/results.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
+report_checks -path_count 25 > $out/paths.rpt
+report_checks -path_count 1000 -format end > $out/endpoints.rpt
+report_cell_usage > $out/cells.rpt
+report_memories > $out/memories.rpt
+report_self_check > $out/self_check.rpt
+write_netlist $netlist
+puts "synth: wrote $netlist"

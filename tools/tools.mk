@@ -1,0 +1,52 @@
+# Tool commands
+
+# Programs
+POPPY ?= poppy
+GATESYN ?= gatesyn
+EQCHECK ?= eqcheck
+LAYPNR ?= laypnr
+
+SIM_TIMESCALE ?= 1ns/1ps
+SYNTH_THREADS ?= $(shell nproc)
+
+# Simulate and run at once
+#   $(call SIM,file lists,sources and C files,top,seed,defines,extra options)
+# The simulator exits 1 on $error or a failed assertion.
+SIM = $(POPPY) sim --timescale $(SIM_TIMESCALE) $(addprefix -D ,$(5)) $(addprefix -f ,$(1)) \
+	$(2) --top $(3) --seed $(4) $(6)
+
+# Start the registers of one module from random two-state values
+#   $(call SIM_RANDOM_START,seed,module), passed as the extra options of SIM
+SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
+
+# Read the design as synthesis does and refuse latches, loops and bad drivers
+#   $(call ELAB,top,file lists,macro models,NAME=VALUE parameters of the top)
+# Macro models are read as trusted text and kept as black boxes.
+ELAB = $(GATESYN) lint --top $(1) $(addprefix -G ,$(4)) --rules chip --no-latches \
+	$(addprefix --ours ,$(3)) $(addprefix --blackbox ,$(basename $(notdir $(3)))) \
+	$(addprefix -f ,$(2))
+
+# Synthesize to a netlist
+#   $(call SYNTH,top,file lists,Liberty files,constraints,netlist,stage folder)
+# Liberty files go cells first and macros last, because the first sets the time
+# unit. Registers keep their polarity so the equivalence check can pair them.
+SYNTH = $(GATESYN) --top $(1) $(addprefix --lib ,$(3)) --sdc $(4) --same-polarity \
+	--threads $(SYNTH_THREADS) --stages $(6) -o $(5) $(addprefix -f ,$(2))
+
+# Write the reference design for the equivalence check
+#   $(call EQ_REF,top,file lists,macro names,reference)
+EQ_REF = $(GATESYN) ref --top $(1) $(addprefix --blackbox ,$(3)) -o $(4) $(addprefix -f ,$(2))
+
+# Prove a netlist equal to its reference
+#   $(call EQ,job file)
+# Only exit 0 is a pass. Exit 2 means no answer, which is a failure too.
+EQ = $(EQCHECK) --config $(1)
+
+# Place and route under the stock flow, with the router in place of OpenROAD
+#   $(call PNR,flow makefile,design config,netlist,flow target)
+PNR = $(MAKE) -f $(1) DESIGN_CONFIG=$(2) OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
+	SYNTH_NETLIST_FILES=$(3) $(4)
+
+# Print the version of each tool
+TOOL_VERSIONS = for tool in $(POPPY) $(GATESYN) $(EQCHECK) $(LAYPNR); do \
+	printf '%s: ' $$tool; $$tool --version | head -n 1 || exit 1; done
