@@ -27,7 +27,10 @@ MACRO_MODELS := $(shell sed -e 's://.*::' $(MACRO_LIST))
 # Lint
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 VERILATOR_LINT := --lint-only -Wall --quiet-stats $(VERILATOR_WAIVERS)
-SLANG_LINT := -q -Wextra -Werror
+# Waived: a default arm under unique case keeps synthesis from inferring
+# latches on unlisted values (case-redundant-default), and width casts that
+# are identities in one build are needed in the other (useless-cast).
+SLANG_LINT := -q -Wextra -Werror -Wno-case-redundant-default -Wno-useless-cast
 
 # Library modules linted on their own, with parameters after each slash, so
 # that every RAM mapping is read
