@@ -108,6 +108,7 @@ module mrg_cfg
   localparam int unsigned CntRejectBase = 32;
   localparam int unsigned CounterCount = CntRejectBase + ReasonCount;
   localparam int unsigned CounterIndexWidth = 7;
+  localparam int unsigned CounterSlots = 1 << $clog2(CounterCount);
 
   // Commit kinds
   typedef enum logic [1:0] {
@@ -159,9 +160,10 @@ module mrg_cfg
   logic                     rd_counter_lo;
 
   // Counters
-  logic [63:0]              counter[CounterCount];
+  // Slots past the last counter stay zero and are never read
+  logic [63:0]              counter[CounterSlots];
   logic [CounterIndexWidth-1:0] rd_counter_index;
-  logic [$clog2(CounterCount)-1:0] rd_counter_slot;
+  logic [$clog2(CounterSlots)-1:0] rd_counter_slot;
 
   // Accept a write only with address and data together and no response outstanding
   assign s_axil_awready = s_axil_awvalid && s_axil_wvalid && !bvalid_q && !commit_wait;
@@ -387,7 +389,7 @@ module mrg_cfg
   // Count events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int idx = 0; idx < CounterCount; idx++) begin
+      for (int idx = 0; idx < CounterSlots; idx++) begin
         counter[idx] <= '0;
       end
     end else begin
@@ -428,7 +430,7 @@ module mrg_cfg
   // Decode the read address
   assign rd_fire          = s_axil_arvalid && s_axil_arready;
   assign rd_counter_index = s_axil_araddr[CounterIndexWidth+2:3];
-  assign rd_counter_slot  = rd_counter_index[$clog2(CounterCount)-1:0];
+  assign rd_counter_slot  = rd_counter_index[$clog2(CounterSlots)-1:0];
   assign rd_counter_lo    = !s_axil_araddr[2];
 
   always_comb begin
