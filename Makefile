@@ -50,7 +50,8 @@ LIB_LINT := \
 # sources NAME_SOURCES (C model files included), with seed NAME_SEED, the
 # macros NAME_DEFINES and the simulator options NAME_OPTIONS from tools.mk. A
 # test passes when the simulator exits 0 and the testbench has printed a line
-# that starts with TEST PASSED.
+# that starts with TEST PASSED or TEST <name> PASSED. Unit and top-level
+# tests are declared in dv/unit.mk and dv/tests.mk.
 TESTS := lib lib_behavioural lib_random_start
 
 lib_TOP := tb_mrg_lib
@@ -69,6 +70,9 @@ lib_random_start_LISTS := $(lib_LISTS)
 lib_random_start_SOURCES := $(lib_SOURCES)
 lib_random_start_SEED := 3
 lib_random_start_OPTIONS := $(call SIM_RANDOM_START,3,mrg_fifo)
+
+-include dv/unit.mk
+-include dv/tests.mk
 
 .PHONY: all help lint test elab coverage formal mutants synth pnr versions clean
 .PHONY: lint-rom lint-lib $(addprefix lint-,$(BUILDS))
@@ -123,7 +127,7 @@ test-$(1):
 	@rm -f $(TEST_DIR)/$(1).status
 	@echo "test $(1): running"
 	@if $$(call SIM,$$($(1)_LISTS),$$($(1)_SOURCES),$$($(1)_TOP),$$($(1)_SEED),$$($(1)_DEFINES),$$($(1)_OPTIONS)) \
-			> $(TEST_DIR)/$(1).log 2>&1 && grep -q '^TEST PASSED' $(TEST_DIR)/$(1).log; then \
+			> $(TEST_DIR)/$(1).log 2>&1 && grep -Eq '^TEST ([A-Za-z0-9_]+ )?PASSED' $(TEST_DIR)/$(1).log; then \
 		echo passed > $(TEST_DIR)/$(1).status; \
 		echo "test $(1): passed"; \
 	else \

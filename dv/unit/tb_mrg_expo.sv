@@ -883,6 +883,8 @@ module tb_mrg_expo;
              forwarded_commits);
     $display("tb_mrg_expo: %0d checks, %0d errors", checks, errors);
     $display("%0d passed, %0d failed", checks - errors, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED (%0d errors)", errors);
     $finish;
   end
 
