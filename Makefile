@@ -138,10 +138,14 @@ test-$(1):
 endef
 $(foreach test,$(TESTS),$(eval $(call test_rule,$(test))))
 
+# Checks that read what the tests wrote; each NAME in CHECKS has a rule
+# check-NAME that writes passed or failed into $(TEST_DIR)/NAME.status
+CHECKS ?=
+
 # Count results; a test without a result has failed
-test: $(addprefix test-,$(TESTS))
+test: $(addprefix test-,$(TESTS)) $(addprefix check-,$(CHECKS))
 	@passed=0; failed=0; \
-	for test in $(TESTS); do \
+	for test in $(TESTS) $(CHECKS); do \
 		if [ "$$(cat $(TEST_DIR)/$$test.status 2>/dev/null)" = passed ]; then \
 			passed=$$((passed + 1)); \
 		else \

@@ -5,3 +5,30 @@ TESTS += tb_mrg_expo
 tb_mrg_expo_TOP := tb_mrg_expo
 tb_mrg_expo_LISTS := dv/unit/tb_mrg_expo.f
 tb_mrg_expo_SEED := 1
+
+TESTS += tb_mrg_band_sqrt tb_mrg_vol_band
+
+tb_mrg_band_sqrt_TOP := tb_mrg_band_sqrt
+tb_mrg_band_sqrt_LISTS := dv/unit/tb_mrg_band_sqrt.f
+tb_mrg_band_sqrt_SEED := 1
+tb_mrg_band_sqrt_OPTIONS := +sqrt_csv=$(TEST_DIR)/sqrt.csv
+
+tb_mrg_vol_band_TOP := tb_mrg_vol_band
+tb_mrg_vol_band_LISTS := dv/unit/tb_mrg_vol_band.f
+tb_mrg_vol_band_SOURCES := dv/model/mrg_model.c
+tb_mrg_vol_band_SEED := 1
+tb_mrg_vol_band_OPTIONS := +vol_csv=$(TEST_DIR)/vol_small.csv +vol_csv_large=$(TEST_DIR)/vol_large.csv
+
+# Check the logged roots and variances against double precision
+CHECKS += vol_numpy
+
+check-vol_numpy: test-tb_mrg_band_sqrt test-tb_mrg_vol_band
+	@echo "check vol_numpy: running"
+	@if $(PYTHON) dv/scripts/check_vol.py --sqrt $(TEST_DIR)/sqrt.csv --vol $(TEST_DIR)/vol_small.csv \
+			> $(TEST_DIR)/vol_numpy.log 2>&1 && \
+		$(PYTHON) dv/scripts/check_vol.py --vol $(TEST_DIR)/vol_large.csv >> $(TEST_DIR)/vol_numpy.log 2>&1; then \
+		echo passed > $(TEST_DIR)/vol_numpy.status; echo "check vol_numpy: passed"; \
+	else \
+		echo failed > $(TEST_DIR)/vol_numpy.status; cat $(TEST_DIR)/vol_numpy.log; \
+		echo "check vol_numpy: FAILED"; \
+	fi

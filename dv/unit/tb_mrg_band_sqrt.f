@@ -1,0 +1,3 @@
+rtl/mrg_pkg.sv
+rtl/mrg_band_sqrt.sv
+dv/unit/tb_mrg_band_sqrt.sv

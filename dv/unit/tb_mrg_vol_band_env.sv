@@ -1,0 +1,937 @@
+// Volatility and band test environment
+
+`timescale 1ns / 1ps
+
+module tb_mrg_vol_band_env
+  import mrg_pkg::*;
+#(
+    parameter mrg_cfg_t CFG = CFG_SMALL,
+    parameter int BUILD = 0,
+    parameter string NAME = "small"
+) (
+    input logic clk,
+    input logic start,
+    input int   csv,
+
+    output logic        done,
+    output int unsigned errors,
+    output int unsigned checks
+);
+
+  localparam int unsigned M = CFG.md_lanes;
+  localparam int unsigned N = CFG.instruments;
+  localparam int unsigned MaxBeats = 6;
+  localparam int unsigned InitDelay = 3;
+  localparam int unsigned IndexWidth = $clog2(N);
+
+  // Register map used by the model
+  localparam int AddrInsIndex = 'h0100;
+  localparam int AddrInsFlags = 'h0104;
+  localparam int AddrInsCommit = 'h0118;
+  localparam int AddrClsIndex = 'h0300;
+  localparam int AddrClsK = 'h0304;
+  localparam int AddrClsFactor = 'h0308;
+  localparam int AddrClsMinWidth = 'h030C;
+  localparam int AddrClsMaxWidth = 'h0310;
+  localparam int AddrClsCommit = 'h0314;
+
+  // Model interface
+  import "DPI-C" function void mrg_model_init(input int build);
+  import "DPI-C" function void mrg_model_md(
+    input int lane,
+    input longint cycle,
+    input bit [MsgWidth-1:0] beats,
+    input int nbeats,
+    input int keep_ok
+  );
+  import "DPI-C" function void mrg_model_write(
+    input longint cycle_w,
+    input int addr,
+    input int data
+  );
+  import "DPI-C" function void mrg_model_advance(input longint cycle);
+  import "DPI-C" function longint mrg_model_counter(input int index);
+  import "DPI-C" function int mrg_model_band_write(
+    output int instrument,
+    output int valid,
+    output int low,
+    output int high,
+    output longint cycle
+  );
+
+  // Device under test
+  logic                               rst_n;
+  logic                               init_done;
+  logic                               init_done_in;
+  logic       [          M-1:0]       tvalid;
+  logic       [          M-1:0]       tready;
+  logic       [          M-1:0][63:0] tdata;
+  logic       [          M-1:0][ 7:0] tkeep;
+  logic       [          M-1:0]       tlast;
+  logic                               cls_rd_valid;
+  logic       [ InstrWidth-1:0]       cls_rd_instrument;
+  logic       [ ClassWidth-1:0]       cls_rd_class;
+  class_rec_t [CFG.classes-1:0]       class_tab;
+  logic                               sweep_trigger;
+  logic                               sweep_busy;
+  logic                               res_valid;
+  vol_res_t                           res;
+  logic                               band_wr_valid;
+  band_wr_t                           band_wr;
+  logic                               cnt_applied;
+  logic       [          M-1:0]       cnt_malformed;
+
+  mrg_vol #(
+      .CFG  (CFG),
+      .res_t(vol_res_t)
+  ) u_vol (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_done_i        (init_done_in),
+      .init_done_o        (init_done),
+      .s_tvalid_i         (tvalid),
+      .s_tready_o         (tready),
+      .s_tdata_i          (tdata),
+      .s_tkeep_i          (tkeep),
+      .s_tlast_i          (tlast),
+      .cls_rd_valid_o     (cls_rd_valid),
+      .cls_rd_instrument_o(cls_rd_instrument),
+      .cls_rd_class_i     (cls_rd_class),
+      .class_tab_i        (class_tab),
+      .sweep_trigger_i    (sweep_trigger),
+      .sweep_busy_o       (sweep_busy),
+      .res_valid_o        (res_valid),
+      .res_o              (res),
+      .cnt_applied_o      (cnt_applied),
+      .cnt_malformed_o    (cnt_malformed)
+  );
+
+  mrg_band #(
+      .CFG      (CFG),
+      .res_t    (vol_res_t),
+      .band_wr_t(band_wr_t)
+  ) u_band (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .res_valid_i    (res_valid),
+      .res_i          (res),
+      .band_wr_valid_o(band_wr_valid),
+      .band_wr_o      (band_wr)
+  );
+
+  // Cycle count, the number of the cycle that the next edge ends
+  longint cycle;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // Stand-in for the other units finishing their initialization later
+  logic [InitDelay-1:0] init_delay;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_delay <= '0;
+    end else begin
+      init_delay <= {init_delay[InitDelay-2:0], init_done};
+    end
+  end
+
+  assign init_done_in = init_delay[InitDelay-1];
+
+  // Message queued on a lane
+  typedef struct {
+    logic [63:0] beat[MaxBeats];
+    logic [7:0]  keep[MaxBeats];
+    int          nbeats;
+    int          gap;
+  } message_t;
+
+  message_t lane_queue[M][$];
+
+  // Class commit or instrument class change
+  typedef struct {
+    bit         is_class;
+    int         index;
+    class_rec_t rec;
+    int         iclass;
+  } commit_t;
+
+  commit_t commit_queue[$];
+
+  // Bench copies of the configuration tables
+  class_rec_t [CFG.classes-1:0] class_tab_prev;
+  logic [ClassWidth-1:0] class_of[N];
+  longint next_commit;
+
+  typedef struct {
+    longint  due;
+    commit_t commit;
+  } pending_commit_t;
+
+  pending_commit_t pending_class_tab[$];
+  pending_commit_t pending_class_of[$];
+  longint sweep_load[$];
+
+  // Bench merge and sweep
+  typedef struct {
+    longint                u;
+    bit                    update;
+    bit                    trade;
+    logic [InstrWidth-1:0] instrument;
+    logic [PriceWidth-1:0] ref_price;
+    class_rec_t            params;
+  } operation_t;
+
+  operation_t                 merge_pending   [$];
+  operation_t                 ops_in_flight   [$];
+  longint                     last_merge;
+  int unsigned                sweep_remaining;
+  int unsigned                sweep_position;
+
+  // Per-lane receive state
+  logic        [MsgWidth-1:0] rx_beats        [M];
+  int                         rx_count        [M];
+  bit                         rx_keep_ok      [M];
+  int                         gap_left        [M];
+  int                         beat_index      [M];
+  bit                         lane_busy       [M];
+
+  // Counts
+  int unsigned                applied_seen;
+  int unsigned                malformed_seen;
+  int unsigned                malformed_sent;
+  int unsigned                updates_sent;
+  int unsigned                band_writes;
+  int unsigned                trades_logged;
+
+  // Trades are logged until the first reset in traffic, so every logged series starts from zero
+  bit                         logging;
+
+  // Market-data message checks
+  function automatic bit well_formed(input logic [MsgWidth-1:0] beats, input int nbeats,
+                                     input bit keep_ok);
+    logic [7:0] mtype;
+    int unsigned instrument;
+    logic [31:0] bid;
+    logic [31:0] ask;
+    mtype = beats[7:0];
+    instrument = int'(beats[63:48]);
+    bid = beats[95:64];
+    ask = beats[127:96];
+    if (nbeats != 4 || !keep_ok) return 0;
+    if (mtype != MD_TRADE && mtype != MD_QUOTE) return 0;
+    if (instrument >= N) return 0;
+    if (mtype == MD_TRADE) return bid != 0;
+    return bid != 0 && ask != 0 && bid <= ask;
+  endfunction
+
+  task automatic fail(input string text);
+    $error("%s: %s (cycle %0d)", NAME, text, cycle);
+    errors++;
+  endtask
+
+  // Drive lanes, collect transfers and feed the model
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int lane = 0; lane < M; lane++) begin
+        rx_count[lane]   = 0;
+        rx_keep_ok[lane] = 1;
+        rx_beats[lane]   = '0;
+      end
+    end else begin
+      for (int lane = 0; lane < M; lane++) begin
+        if (tvalid[lane] && tready[lane]) begin
+          if (rx_count[lane] < MsgBeats) begin
+            rx_beats[lane][rx_count[lane]*64+:64] = tdata[lane];
+          end
+          rx_count[lane]++;
+          rx_keep_ok[lane] = rx_keep_ok[lane] && (tkeep[lane] == 8'hFF);
+          if (tlast[lane]) begin
+            mrg_model_md(lane, cycle, rx_beats[lane], rx_count[lane], int'(rx_keep_ok[lane]));
+            if (well_formed(rx_beats[lane], rx_count[lane], rx_keep_ok[lane])) begin
+              operation_t op;
+              op.u = cycle + longint'(MdMergeEntry);
+              if (op.u <= last_merge) begin
+                op.u = last_merge + 1;
+              end
+              last_merge = op.u;
+              op.update = 1;
+              op.trade = rx_beats[lane][7:0] == MD_TRADE;
+              op.instrument = rx_beats[lane][63:48];
+              if (op.trade) begin
+                op.ref_price = rx_beats[lane][95:64];
+              end else begin
+                op.ref_price = 32'((33'(rx_beats[lane][95:64]) + 33'(rx_beats[lane][127:96])) >> 1);
+              end
+              merge_pending.push_back(op);
+              updates_sent++;
+            end else begin
+              malformed_sent++;
+            end
+            rx_count[lane]   = 0;
+            rx_keep_ok[lane] = 1;
+            rx_beats[lane]   = '0;
+          end
+        end
+      end
+      mrg_model_advance(cycle);
+    end
+  end
+
+  // Present the next beat of each lane
+  always @(posedge clk) begin
+    for (int lane = 0; lane < M; lane++) begin
+      bit advance;
+      advance = !tvalid[lane] || tready[lane];
+      if (!rst_n) begin
+        tvalid[lane] <= 1'b0;
+        tlast[lane]  <= 1'b0;
+        lane_busy[lane]  = 0;
+        gap_left[lane]   = 0;
+        beat_index[lane] = 0;
+      end else if (advance) begin
+        // Finish the beat just taken
+        if (tvalid[lane] && tready[lane]) begin
+          beat_index[lane]++;
+          if (beat_index[lane] == lane_queue[lane][0].nbeats) begin
+            void'(lane_queue[lane].pop_front());
+            beat_index[lane] = 0;
+            lane_busy[lane]  = 0;
+          end
+        end
+
+        // Start the next message after its gap
+        if (!lane_busy[lane] && lane_queue[lane].size() != 0) begin
+          lane_busy[lane] = 1;
+          gap_left[lane]  = lane_queue[lane][0].gap;
+        end
+
+        if (lane_busy[lane] && gap_left[lane] == 0) begin
+          tvalid[lane] <= 1'b1;
+          tdata[lane]  <= lane_queue[lane][0].beat[beat_index[lane]];
+          tkeep[lane]  <= lane_queue[lane][0].keep[beat_index[lane]];
+          tlast[lane]  <= beat_index[lane] == lane_queue[lane][0].nbeats - 1;
+        end else begin
+          if (lane_busy[lane]) begin
+            gap_left[lane]--;
+          end
+          tvalid[lane] <= 1'b0;
+          tdata[lane]  <= 'x;
+          tkeep[lane]  <= 'x;
+          tlast[lane]  <= 1'bx;
+        end
+      end
+    end
+  end
+
+  // Configuration commits and the bench class copies, after the operation of the cycle
+  task automatic run_commits();
+    class_tab_prev <= class_tab;
+    sweep_trigger  <= 1'b0;
+
+    // Commit in this cycle, W
+    if (commit_queue.size() != 0 && cycle >= next_commit && init_done_in) begin
+      pending_commit_t pending;
+      pending.commit = commit_queue.pop_front();
+      if (pending.commit.is_class) begin
+        mrg_model_write(cycle, AddrClsIndex, pending.commit.index);
+        mrg_model_write(cycle, AddrClsK, int'(pending.commit.rec.k));
+        mrg_model_write(cycle, AddrClsFactor, int'(pending.commit.rec.factor));
+        mrg_model_write(cycle, AddrClsMinWidth, int'(pending.commit.rec.min_width));
+        mrg_model_write(cycle, AddrClsMaxWidth, int'(pending.commit.rec.max_width));
+        mrg_model_write(cycle, AddrClsCommit, 0);
+        pending.due = cycle + 1;
+        pending_class_tab.push_back(pending);
+      end else begin
+        mrg_model_write(cycle, AddrInsIndex, pending.commit.index);
+        mrg_model_write(cycle, AddrInsFlags, 1 | (pending.commit.iclass << 4));
+        mrg_model_write(cycle, AddrInsCommit, 0);
+        pending.due = cycle + 2;
+        pending_class_of.push_back(pending);
+      end
+      sweep_load.push_back(cycle + 2);
+      sweep_trigger <= 1'b1;
+      next_commit = cycle + 3;
+    end
+
+    // Class record new from W + 2
+    while (pending_class_tab.size() != 0 && pending_class_tab[0].due == cycle) begin
+      pending_commit_t pending;
+      pending = pending_class_tab.pop_front();
+      class_tab[pending.commit.index] <= pending.commit.rec;
+    end
+
+    // Instrument class seen by reads from W + 3
+    while (pending_class_of.size() != 0 && pending_class_of[0].due == cycle) begin
+      pending_commit_t pending;
+      pending = pending_class_of.pop_front();
+      class_of[pending.commit.index] = ClassWidth'(pending.commit.iclass);
+    end
+  endtask
+
+  // Bench merge, sweep and configuration, checked against the merge-cycle outputs
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      merge_pending.delete();
+      ops_in_flight.delete();
+      sweep_remaining = 0;
+      sweep_position = 0;
+      last_merge = -100;
+      class_tab <= '0;
+      class_tab_prev <= '0;
+      sweep_trigger <= 1'b0;
+      cls_rd_class <= '0;
+      for (int index = 0; index < N; index++) begin
+        class_of[index] = '0;
+      end
+      pending_class_tab.delete();
+      pending_class_of.delete();
+      sweep_load.delete();
+      commit_queue.delete();
+      next_commit = 0;
+    end else begin
+      operation_t op;
+      bit have_op;
+      have_op = 0;
+
+      // Answer the class read of this cycle
+      if (cls_rd_valid) begin
+        cls_rd_class <= class_of[IndexWidth'(cls_rd_instrument)];
+      end else begin
+        cls_rd_class <= 'x;
+      end
+
+      if (sweep_busy !== (sweep_remaining != 0)) begin
+        fail($sformatf("sweep busy %b, expected remaining %0d", sweep_busy, sweep_remaining));
+      end
+
+      if (merge_pending.size() != 0 && merge_pending[0].u == cycle) begin
+        op = merge_pending.pop_front();
+        have_op = 1;
+      end else if (sweep_remaining != 0) begin
+        op.u = cycle;
+        op.update = 0;
+        op.trade = 0;
+        op.instrument = InstrWidth'(sweep_position);
+        op.ref_price = '0;
+        have_op = 1;
+        sweep_position = (sweep_position + 1) % N;
+        sweep_remaining--;
+      end
+      if (merge_pending.size() != 0 && merge_pending[0].u <= cycle) begin
+        fail("bench merge fell behind");
+      end
+
+      if (cnt_applied !== (have_op && op.update)) begin
+        fail($sformatf("applied pulse %b, expected %b", cnt_applied, have_op && op.update));
+      end
+      if (cls_rd_valid !== have_op) begin
+        fail($sformatf("operation valid %b, expected %b", cls_rd_valid, have_op));
+      end else if (have_op && cls_rd_instrument !== op.instrument) begin
+        fail($sformatf("operation on %0d, expected %0d", cls_rd_instrument, op.instrument));
+      end
+      if (have_op) begin
+        op.params = class_tab_prev[class_of[IndexWidth'(op.instrument)]];
+        ops_in_flight.push_back(op);
+      end
+
+      // Count loaded at the start of W + 3
+      while (sweep_load.size() != 0 && sweep_load[0] == cycle) begin
+        void'(sweep_load.pop_front());
+        sweep_remaining = N;
+      end
+
+      applied_seen += cnt_applied;
+      malformed_seen += $countones(cnt_malformed);
+
+      if (tready !== {M{init_done_in}}) begin
+        fail("tready differs from the initialization state");
+      end
+
+      run_commits();
+    end
+  end
+
+  // Results in U + 12, logged for the NumPy check
+  always @(posedge clk) begin
+    if (rst_n && res_valid) begin
+      if (ops_in_flight.size() == 0) begin
+        fail("result with no operation");
+      end else begin
+        operation_t op;
+        op = ops_in_flight.pop_front();
+        checks++;
+        if (cycle != op.u + longint'(VolResultOffset)) begin
+          fail($sformatf("result in cycle %0d for merge cycle %0d", cycle, op.u));
+        end
+        if (res.instrument !== op.instrument) begin
+          fail($sformatf("result for instrument %0d, expected %0d", res.instrument, op.instrument));
+        end
+        if (res.params !== op.params) begin
+          fail($sformatf("class parameters %h, expected %h", res.params, op.params));
+        end
+        if (op.update && (res.ref_valid !== 1'b1 || res.ref_price !== op.ref_price)) begin
+          fail($sformatf("reference %0d, expected %0d", res.ref_price, op.ref_price));
+        end
+        if (op.trade) begin
+          trades_logged++;
+          if (csv != 0 && logging) begin
+            $fdisplay(csv, "%0d,%0d,%0d,%0d", res.instrument, clamp_k(res.params.k), res.ref_price,
+                      res.variance);
+          end
+        end
+      end
+    end
+  end
+
+  // Band writes against the model
+  always @(posedge clk) begin
+    if (rst_n && band_wr_valid) begin
+      int     instrument;
+      int     valid;
+      int     low;
+      int     high;
+      longint due;
+      string  seen;
+      band_writes++;
+      checks++;
+      if (mrg_model_band_write(instrument, valid, low, high, due) == 0) begin
+        fail($sformatf("band write for instrument %0d not in the model", band_wr.instrument));
+      end else begin
+        if (cycle != due) begin
+          fail($sformatf("band of %0d in cycle %0d, model %0d", instrument, cycle, due));
+        end
+        if (int'(band_wr.instrument) != instrument || band_wr.band.valid !== valid[0]) begin
+          seen = $sformatf("%0d valid %b", band_wr.instrument, band_wr.band.valid);
+          fail($sformatf("band write %s, model %0d valid %0d", seen, instrument, valid));
+        end else if (valid != 0 && (band_wr.band.low !== low || band_wr.band.high !== high)) begin
+          seen = $sformatf("[%0d, %0d]", band_wr.band.low, band_wr.band.high);
+          fail($sformatf(
+               "band of %0d is %s, model [%0d, %0d]", instrument, seen, 32'(low), 32'(high)));
+        end
+      end
+    end
+  end
+
+  // Stimulus helpers
+  function automatic message_t md_message(input logic [7:0] mtype, input int instrument,
+                                          input logic [31:0] bid, input logic [31:0] ask,
+                                          input int gap);
+    message_t message;
+    message.nbeats = MsgBeats;
+    message.gap = gap;
+    for (int index = 0; index < MaxBeats; index++) begin
+      message.beat[index] = {$urandom(), $urandom()};
+      message.keep[index] = 8'hFF;
+    end
+    message.beat[0][7:0] = mtype;
+    message.beat[0][63:48] = 16'(instrument);
+    message.beat[1] = {ask, bid};
+    return message;
+  endfunction
+
+  task automatic send_trade(input int lane, input int instrument, input logic [31:0] price,
+                            input int gap = 0);
+    lane_queue[lane].push_back(md_message(MD_TRADE, instrument, price, $urandom(), gap));
+  endtask
+
+  task automatic send_quote(input int lane, input int instrument, input logic [31:0] bid,
+                            input logic [31:0] ask, input int gap = 0);
+    lane_queue[lane].push_back(md_message(MD_QUOTE, instrument, bid, ask, gap));
+  endtask
+
+  // One malformed message of a random kind
+  task automatic send_malformed(input int lane, input int gap = 0);
+    message_t message;
+    int kind;
+    message = md_message(MD_TRADE, $urandom_range(N - 1), 32'd1000, 32'd2000, gap);
+    kind = $urandom_range(8);
+    case (kind)
+      0: message.nbeats = $urandom_range(3, 1);
+      1: message.nbeats = $urandom_range(MaxBeats, 5);
+      2: message.keep[$urandom_range(3)] = 8'(~(8'd1 << $urandom_range(7)));
+      3: message.beat[0][7:0] = 8'($urandom_range(255, 50));
+      4: message.beat[0][63:48] = 16'($urandom_range(65535, N));
+      5: message.beat[1][31:0] = '0;
+      6: begin
+        message.beat[0][7:0]  = MD_QUOTE;
+        message.beat[1][31:0] = '0;
+      end
+      7: begin
+        message.beat[0][7:0]   = MD_QUOTE;
+        message.beat[1][63:32] = '0;
+      end
+      default: begin
+        message.beat[0][7:0] = MD_QUOTE;
+        message.beat[1] = {32'd999, 32'd1000};
+      end
+    endcase
+    lane_queue[lane].push_back(message);
+  endtask
+
+  task automatic commit_class(input int index, input int k, input int factor, input int min_width,
+                              input int max_width);
+    commit_t commit;
+    commit.is_class = 1;
+    commit.index = index;
+    commit.rec.k = KWidth'(k);
+    commit.rec.factor = FactorWidth'(factor);
+    commit.rec.min_width = WidthWidth'(min_width);
+    commit.rec.max_width = WidthWidth'(max_width);
+    commit.iclass = 0;
+    commit_queue.push_back(commit);
+  endtask
+
+  task automatic commit_instrument(input int index, input int iclass);
+    commit_t commit;
+    commit.is_class = 0;
+    commit.index = index;
+    commit.rec = '0;
+    commit.iclass = iclass;
+    commit_queue.push_back(commit);
+  endtask
+
+  function automatic bit lanes_idle();
+    for (int lane = 0; lane < M; lane++) begin
+      if (lane_queue[lane].size() != 0 || tvalid[lane]) return 0;
+    end
+    return commit_queue.size() == 0;
+  endfunction
+
+  task automatic wait_lanes();
+    while (!lanes_idle()) @(posedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    wait_lanes();
+    while (sweep_busy || ops_in_flight.size() != 0) @(posedge clk);
+    repeat (MdVisible + 8) @(posedge clk);
+  endtask
+
+  // Price series per instrument
+  longint unsigned price_of[int];
+
+  function automatic logic [31:0] next_price(input int instrument, input int step,
+                                             input int jump_percent);
+    longint signed price;
+    longint signed move;
+    if (!price_of.exists(instrument)) begin
+      price_of[instrument] = 64'($urandom_range(5000000, 100000));
+    end
+    price = longint'(price_of[instrument]);
+    move  = longint'($urandom_range(2 * step)) - longint'(step);
+    if ($urandom_range(99) < jump_percent) begin
+      move = longint'($urandom_range(200000, 30000));
+      if ($urandom_range(1) != 0) move = -move;
+    end
+    price += move;
+    if (price < 1) price = 1 + longint'($urandom_range(50));
+    if (price > 64'hFFFF_FFFF) price = 64'hFFFF_FFFF - longint'($urandom_range(50));
+    price_of[instrument] = 64'(price);
+    return 32'(price);
+  endfunction
+
+  task automatic send_quote_near(input int lane, input int instrument, input int gap = 0);
+    logic [31:0] mid;
+    logic [31:0] spread;
+    if (!price_of.exists(instrument)) begin
+      price_of[instrument] = 64'($urandom_range(5000000, 100000));
+    end
+    mid = 32'(price_of[instrument]);
+    spread = 32'($urandom_range(20));
+    if (mid <= spread) mid = spread + 1;
+    if (mid > 32'hFFFF_FFFF - spread) mid = 32'hFFFF_FFFF - spread;
+    send_quote(lane, instrument, mid - spread, mid + spread + 32'($urandom_range(1)), gap);
+  endtask
+
+  // Instruments of the scenario
+  int hot[$];
+  int warm[KMax+1];
+  int high_instrument;
+  int low_instrument;
+  int trades_on[int];
+
+  function automatic int random_gap();
+    int draw;
+    draw = $urandom_range(99);
+    if (draw < 70) return 0;
+    if (draw < 90) return $urandom_range(3, 1);
+    return $urandom_range(12, 4);
+  endfunction
+
+  task automatic send_mixed(input int lane);
+    int draw;
+    int instrument;
+    int needed;
+    draw = $urandom_range(99);
+
+    // Favour warm-up instruments still short of their transition
+    instrument = -1;
+    needed = 0;
+    for (int k = KMin; k <= KMax; k++) begin
+      int remaining;
+      remaining = (1 << k) + 40 - (trades_on.exists(warm[k]) ? trades_on[warm[k]] : 0);
+      if (remaining > needed) begin
+        needed = remaining;
+        instrument = warm[k];
+      end
+    end
+
+    if (draw < 55 && instrument >= 0) begin
+      send_trade(lane, instrument, next_price(instrument, 60, 1), random_gap());
+      trades_on[instrument] = trades_on.exists(instrument) ? trades_on[instrument] + 1 : 1;
+    end else if (draw < 80) begin
+      instrument = hot[$urandom_range(hot.size()-1)];
+      send_trade(lane, instrument, next_price(instrument, 200, 3), random_gap());
+      trades_on[instrument] = trades_on.exists(instrument) ? trades_on[instrument] + 1 : 1;
+    end else if (draw < 92) begin
+      instrument = hot[$urandom_range(hot.size()-1)];
+      send_quote_near(lane, instrument, random_gap());
+    end else begin
+      send_malformed(lane, random_gap());
+    end
+  endtask
+
+  // Both lanes on one instrument, lane 1 offset by skew cycles
+  task automatic send_burst(input int instrument, input int count, input int skew);
+    wait_lanes();
+    for (int index = 0; index < count; index++) begin
+      for (int lane = 0; lane < M; lane++) begin
+        int gap;
+        gap = (index == 0 && lane == 1) ? skew : 0;
+        if ($urandom_range(3) == 0) begin
+          send_quote_near(lane, instrument, gap);
+        end else begin
+          send_trade(lane, instrument, next_price(instrument, 300, 5), gap);
+        end
+      end
+    end
+  endtask
+
+  // Reset, then check the clearing time
+  task automatic apply_reset();
+    longint released;
+    rst_n = 1'b0;
+    mrg_model_init(BUILD);
+    applied_seen   = 0;
+    malformed_seen = 0;
+    malformed_sent = 0;
+    updates_sent   = 0;
+    for (int lane = 0; lane < M; lane++) begin
+      lane_queue[lane].delete();
+    end
+    price_of.delete();
+    trades_on.delete();
+    repeat (3) @(posedge clk);
+    #0.3 rst_n = 1'b1;
+    released = cycle;
+    while (!init_done) @(posedge clk);
+    if (cycle - released > longint'(N) + 64) begin
+      fail($sformatf("initialization took %0d cycles", cycle - released));
+    end
+    $display("%s: initialized in %0d cycles", NAME, cycle - released);
+    while (!init_done_in) @(posedge clk);
+  endtask
+
+  // Model counters once quiet
+  task automatic check_counters();
+    if (longint'(applied_seen) != mrg_model_counter(6)) begin
+      fail($sformatf("applied %0d, model %0d", applied_seen, mrg_model_counter(6)));
+    end
+    if (longint'(malformed_seen) != mrg_model_counter(7)) begin
+      fail($sformatf("malformed %0d, model %0d", malformed_seen, mrg_model_counter(7)));
+    end
+    if (malformed_seen != malformed_sent) begin
+      fail($sformatf("malformed %0d, bench %0d", malformed_seen, malformed_sent));
+    end
+    if (applied_seen != updates_sent) begin
+      fail($sformatf("applied %0d, bench %0d", applied_seen, updates_sent));
+    end
+    begin
+      int     instrument;
+      int     valid;
+      int     low;
+      int     high;
+      longint due;
+      if (mrg_model_band_write(instrument, valid, low, high, due) != 0) begin
+        fail($sformatf("model band write for %0d in cycle %0d never came", instrument, due));
+      end
+    end
+  endtask
+
+  task automatic report(input string phase);
+    $display("%s: %s done at cycle %0d, %0d band writes, %0d trades, %0d errors", NAME, phase,
+             cycle, band_writes, trades_logged, errors);
+  endtask
+
+  // Scenario
+  task automatic run();
+    int messages;
+
+    messages = (M == 1) ? 4800 : 2800;
+    apply_reset();
+
+    // Classes: raw K from 0 to 15, one with minimum above maximum, one very wide
+    for (int index = 0; index < CFG.classes; index++) begin
+      commit_class(index, index, $urandom_range('h600, 'h080), $urandom_range(20), $urandom_range(
+                   8000, 300));
+    end
+    commit_class(3, 3, 'h200, 500, 100);
+    commit_class(13, 13, 'h100, 6000, 9000);
+    commit_class(14, 14, 'hFFF, 1 << 23, (1 << WidthWidth) - 1);
+
+    // Warm-up instruments, one per effective k, and the saturation cases
+    for (int k = KMin; k <= KMax; k++) begin
+      warm[k] = 16 * k + 3;
+      commit_instrument(warm[k], k);
+    end
+    hot = '{0, 1, 2, 5, N - 1, N - 2, 100, 101};
+    foreach (hot[index]) begin
+      commit_instrument(hot[index], hot[index] % CFG.classes);
+    end
+    high_instrument = N - 3;
+    low_instrument  = N - 4;
+    commit_instrument(high_instrument, 14);
+    commit_instrument(low_instrument, 13);
+    price_of[high_instrument] = 64'hFFFF_FFFF - 40000;
+    price_of[low_instrument]  = 64'd300;
+    hot.push_back(high_instrument);
+    hot.push_back(low_instrument);
+    wait_lanes();
+    report("configuration");
+
+    // First trade after reset on every hot instrument, then a quote
+    foreach (hot[index]) begin
+      send_trade(index % M, hot[index], next_price(hot[index], 10, 0));
+    end
+    foreach (hot[index]) begin
+      send_quote_near(index % M, hot[index]);
+    end
+    wait_lanes();
+    report("first trades");
+
+    // Saturating gaps, both directions
+    for (int index = 0; index < 6; index++) begin
+      send_trade(0, 5, (index % 2 != 0) ? 32'd4000000 : 32'd100, $urandom_range(2));
+    end
+    wait_lanes();
+    report("saturating gaps");
+
+    // Mixed traffic with K changes in the middle of the warm-up and after the transition
+    for (int index = 0; index < messages; index++) begin
+      for (int lane = 0; lane < M; lane++) begin
+        send_mixed(lane);
+      end
+      if (index == messages / 5) begin
+        commit_class(KMax, 6, 'h180, 2, 4000);
+      end
+      if (index == messages / 3) begin
+        commit_class(5, 9, 'h200, 1, 5000);
+        commit_instrument(warm[KMin], 12);
+      end
+      if (index == messages / 2) begin
+        commit_class(7, 15, 'h300, 0, 7000);
+      end
+
+      // Class 0 holds most instruments, so the running sweep meets its commits at once
+      if (index % (messages / 8) == messages / 16) begin
+        commit_class(0, $urandom_range(15), $urandom_range('h500, 'h080), $urandom_range(10),
+                     $urandom_range(9000, 500));
+      end
+      while (lane_queue[0].size() > 8) @(posedge clk);
+    end
+    wait_lanes();
+    for (int k = KMin; k <= KMax; k++) begin
+      if (trades_on[warm[k]] < (1 << k) + 1) begin
+        fail($sformatf("k %0d instrument had only %0d trades", k, trades_on[warm[k]]));
+      end
+    end
+    report("mixed traffic");
+
+    // Same instrument on every lane, at every lane skew
+    for (int skew = 0; skew < MsgBeats; skew++) begin
+      send_burst(hot[skew%hot.size()], 40, skew);
+    end
+    wait_lanes();
+    report("bursts");
+
+    // Market data just ahead of a running sweep, so both meet on one instrument
+    wait_quiet();
+    commit_class(0, 4, 'h280, 3, 3000);
+    for (int index = 0; index < 600; index++) begin
+      if (index % 150 == 75) begin
+        commit_class(0, 4 + index / 150, 'h180 + index, 2, 4000 - index);
+      end
+      for (int lane = 0; lane < M; lane++) begin
+        if (lane_queue[lane].size() == 0) begin
+          int instrument;
+          instrument = int'((sweep_position + 4 + $urandom_range(6)) % N);
+          if ($urandom_range(4) == 0) begin
+            send_quote_near(lane, instrument);
+          end else begin
+            send_trade(lane, instrument, next_price(instrument, 100, 2));
+          end
+        end
+      end
+      @(posedge clk);
+    end
+    wait_lanes();
+    report("sweep under traffic");
+
+    // Class width cut with no market data, then a full sweep
+    wait_quiet();
+    commit_class(1, 1, 'h400, 0, 20);
+    commit_class(2, 2, 'h100, 50, 60);
+    wait_quiet();
+    check_counters();
+    report("width cut sweep");
+
+    // Reset in the middle of traffic, then first trades again
+    for (int index = 0; index < 200; index++) begin
+      for (int lane = 0; lane < M; lane++) begin
+        send_mixed(lane);
+      end
+    end
+    repeat (300) @(posedge clk);
+    @(negedge clk);
+    logging = 0;
+    apply_reset();
+    commit_class(0, 5, 'h100, 1, 1000);
+    for (int index = 0; index < 100; index++) begin
+      for (int lane = 0; lane < M; lane++) begin
+        send_trade(lane, hot[index%hot.size()], next_price(hot[index%hot.size()], 50, 2),
+                   random_gap());
+      end
+    end
+    wait_quiet();
+    check_counters();
+    report("reset in traffic");
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    cycle = 0;
+    done = 1'b0;
+    errors = 0;
+    checks = 0;
+    applied_seen = 0;
+    malformed_seen = 0;
+    malformed_sent = 0;
+    updates_sent = 0;
+    band_writes = 0;
+    trades_logged = 0;
+    logging = 1;
+    for (int lane = 0; lane < M; lane++) begin
+      tvalid[lane] = 1'b0;
+      tlast[lane]  = 1'b0;
+    end
+    wait (start);
+    $display("%s: start, %0d lanes, %0d instruments", NAME, M, N);
+    run();
+    @(negedge clk);
+    done  = 1'b1;
+    rst_n = 1'b0;
+  end
+
+endmodule
