@@ -155,3 +155,56 @@ Initialization
 --------------
 
 Each unit that holds a table in memory clears it after reset and raises its ``init_done_o``. The top level ANDs these into one ``init_done``, which releases the stream ``tready`` signals and the commits that ``mrg_cfg`` holds back.
+
+Order lane
+----------
+
+``mrg_ord_rx`` assembles the four beats of a message, checks framing and fields at ``tlast`` and registers the decoded message into cycle ``A + 1``. Its ``tready`` is combinational: it falls on a ``tlast`` beat that comes less than four cycles after the previous ``tlast`` transfer, and at a message boundary while ``credit_ok`` from ``mrg_dec`` is low. The paths from ``tlast`` and ``credit_ok`` to ``ord_in_tready`` are therefore a few gates deep, and the port budget in ``syn/constraints.sdc`` allows for them.
+
+``mrg_collar`` starts price times quantity as two 32x16 partial products in the cycle after the beat-1 transfer and holds the 64-bit product until the message arrives. The instrument record read in ``A + 1`` is registered in ``A + 3``, the three 32x16 products with the tick size are formed in ``A + 4``, the 80-bit notional is summed in ``A + 5``, and the 63-bit rule, the maximum notional and the lane reason are registered into ``A + 6``.
+
+``mrg_ref`` keeps one replica of the instrument records and of the bands per order lane, and a class-only copy for market data. An instrument commit is written to every replica and to the class copy in ``W + 3``. The class copy forwards a commit written in the same cycle as its read, so a market-data operation with ``U = W + 3`` sees it.
+
+Decision unit
+-------------
+
+The serializer is a multi-push, single-pop queue: a lane's message arriving in ``A + 1`` is issued directly when the queue is empty, and older messages are taken first otherwise. ``commit_accept`` is a registered lane-pass bit ANDed with the three unit reasons being zero, so nothing else sits on the loop. The reject reason and the counter event take the lowest nonzero code off the loop path. After the commit every outcome is delayed by ``3 - w``, so the outcomes of one arrival cycle line up in ``A + 15``. The raw beats are read from the lane's buffer in ``A + 17`` and pushed into the egress FIFO in ``A + 18``, and the first beat leaves in ``A + 20``. Each egress FIFO holds eight messages. ``credit_ok`` falls when a FIFO has less free space than the lane's messages in flight plus three.
+
+Open-order table
+----------------
+
+``mrg_oid`` splits each entry by writer. The order half (ID, side, account, instrument, tick size, generation, terms as committed and request toggles) is written only at an order commit. The report half (generation seen, acknowledged, closed, fill and term updates, resolved toggles) is written only at a report commit. Each half is held in two copies, one read by each stream. A new occupant of a slot carries a new generation, so the report half left by the previous occupant is ignored and the order commit never writes the report half. Both streams read all four candidate sets one cycle after issue and forward every commit made since the read, so their checks in the commit cycle are exact.
+
+Exposure and throttles
+----------------------
+
+``mrg_expo`` reads the account limits, the own-side reserved total and the order copy of the report-side row in ``I + 1``. The exact headroom (limit minus open, and the long or short limit adjusted by the position) is formed in ``I + 3``. For a replace, ``R_old`` and ``R_new`` are computed by pipelined 32x48 multipliers from ``I + 5`` and are registered into ``C``. In ``C`` each check is one carry-save level and one carry chain on the forwarded headroom, and the late accept only enables the write. Report amounts arrive in ``R + 14`` and are written into both copies of the report-side row in ``R + 16``. Back-to-back reports on one account are forwarded from two write registers.
+
+``mrg_thr`` reads the arrival times late, in ``I + 5``, so only the commits of ``I + 4`` to ``I + 8`` are forwarded. Both outcomes of the commit in ``C - 1`` are prepared in ``I + 8``, and the accept only selects between them. Parameter commits are written in ``W + 2``.
+
+``mrg_exec`` registers each lane's report in ``A + 1`` and merges in arrival and lane order into ``R``. From the table result in ``R + 10`` it forms both reservations and the position change from 16x16 partial products and delivers the amounts in ``R + 14``.
+
+Market data
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``mrg_vol`` and ``mrg_band``
+   * - ``U``
+     - Operation register, class read address, state read, compare with the five older operations in flight
+   * - ``U + 1`` to ``U + 3``
+     - Forward prices and moments from the youngest matching older operation, tick change, square of the change, shifted terms
+   * - ``U + 4``
+     - Update loop: one 3:2 compression and one addition per moment, no multiply
+   * - ``U + 5`` to ``U + 11``
+     - State write, reciprocal, mean and mean square, square of the mean, variance
+   * - ``U + 12`` to ``U + 23``
+     - Square root, two nonrestoring iterations per stage
+   * - ``U + 24`` to ``U + 26``
+     - Class factor, clamp, band low and high
+   * - ``U + 34``
+     - Band write to every replica after a pad
+
+The class table from ``mrg_cfg`` passes two registers inside ``mrg_vol``, so an operation uses the class records committed with ``W <= U - 3``. The re-band sweep count loads in ``W + 2`` and takes idle merge cycles from ``W + 3``. Re-band operations do not write the state memory.
