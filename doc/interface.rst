@@ -317,7 +317,7 @@ Reject reasons
    * - 10
      - ``BUSY``
      - replace
-     - An execution report was applied to the target in the cycles from ``C - 8`` to ``C``, where ``C`` is the replace's commit cycle.
+     - An execution report was applied to the target, or the target was opened, in the cycles from ``C - 8`` to ``C``, where ``C`` is the replace's commit cycle.
    * - 11
      - ``PRICE_BAND``
      - new, replace
