@@ -32,3 +32,9 @@ check-vol_numpy: test-tb_mrg_band_sqrt test-tb_mrg_vol_band
 		echo failed > $(TEST_DIR)/vol_numpy.status; cat $(TEST_DIR)/vol_numpy.log; \
 		echo "check vol_numpy: FAILED"; \
 	fi
+
+TESTS += tb_mrg_oid
+
+tb_mrg_oid_TOP := tb_mrg_oid
+tb_mrg_oid_LISTS := dv/unit/tb_mrg_oid.f
+tb_mrg_oid_SEED := 1

@@ -1,0 +1,744 @@
+// Open-order table testbench
+
+`timescale 1ns / 1ps
+
+module tb_mrg_oid
+  import mrg_pkg::*;
+  import tb_mrg_oid_ref_pkg::*;
+#(
+    parameter bit LargeBuild = 1'b0
+);
+
+  localparam mrg_cfg_t CFG = LargeBuild ? CFG_LARGE : CFG_SMALL;
+  localparam int SetBits = $clog2(CFG.oid_sets);
+  localparam longint WatchdogCycles = 500000;
+  localparam int MaxErrors = 10;
+  localparam int IssueToCommit = CommitOffset;
+  localparam int MergeToCommit = RptCommitOffset;
+  localparam int MergeToResult = RptResultOffset;
+  localparam int LaneOffset = LaneResultOffset;
+  localparam int LookOffset = OidLookupOffset;
+  localparam int Lead = 12;
+  localparam int CollidingIds = 20;
+  localparam int FillOrders = CFG.open_orders;
+  localparam int RandomCycles = 12000;
+
+  // Scheduled order with its lane result
+  typedef struct {
+    ord_iss_t  iss;
+    lane_res_t lane;
+    bit        veto;
+    int        directed;
+  } order_t;
+
+  logic                           clk;
+  logic                           rst_n;
+  logic                           init_done;
+  logic                           iss_valid;
+  ord_iss_t                       iss;
+  logic                           iss_lane_valid;
+  lane_res_t                      iss_lane;
+  logic                           look_valid;
+  oid_look_t                      look;
+  logic         [ReasonWidth-1:0] reason;
+  logic                           commit_valid;
+  logic                           commit_accept;
+  logic                           rpt_valid;
+  rpt_iss_t                       rpt;
+  logic                           rpt_res_valid;
+  oid_rpt_res_t                   rpt_res;
+
+  mrg_oid #(
+      .CFG      (CFG),
+      .iss_t    (ord_iss_t),
+      .lane_t   (lane_res_t),
+      .look_t   (oid_look_t),
+      .rpt_t    (rpt_iss_t),
+      .rpt_res_t(oid_rpt_res_t)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done_o     (init_done),
+      .iss_valid_i     (iss_valid),
+      .iss_i           (iss),
+      .iss_lane_valid_i(iss_lane_valid),
+      .iss_lane_i      (iss_lane),
+      .look_valid_o    (look_valid),
+      .look_o          (look),
+      .reason_o        (reason),
+      .commit_valid_i  (commit_valid),
+      .commit_accept_i (commit_accept),
+      .rpt_valid_i     (rpt_valid),
+      .rpt_i           (rpt),
+      .rpt_res_valid_o (rpt_res_valid),
+      .rpt_res_o       (rpt_res)
+  );
+
+  // Clock, 2.56 ns
+  initial begin
+    clk = 1'b0;
+    forever #1.28 clk = !clk;
+  end
+
+  // Schedules keyed by issue or merge cycle
+  order_t       orders             [longint];
+  rpt_iss_t     reports            [longint];
+  look_t        look_expected      [longint];
+  oid_rpt_res_t rpt_expected       [longint];
+  longint       cycle;
+  longint       last_event;
+  bit           running;
+  int           errors;
+  oid_ref       model;
+
+  // Coverage tallies
+  int           reason_seen        [ReasonCount];
+  int           outcome_seen       [string];
+  int           accepted;
+  int           table_full_in_fill;
+  bit           in_fill;
+
+  // Report an error and stop after too many
+  function automatic void fail(string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+    if (errors >= MaxErrors) $fatal(1, "too many errors");
+  endfunction
+
+  // Tally a report by type and outcome
+  function automatic string report_name(rpt_iss_t r);
+    string name;
+    case (r.rtype)
+      RPT_ACK: name = "ack";
+      RPT_PARTIAL: name = "partial";
+      RPT_FILL: name = "fill";
+      RPT_CANCELLED: name = "cancelled";
+      RPT_REPLACED: name = "replaced";
+      RPT_REJECTED: name = $sformatf("reject%0d", r.rej_kind);
+      default: name = "other";
+    endcase
+    return name;
+  endfunction
+
+  // Probe the insert write against the model's choice of bank, set and way
+  task automatic check_insert(logic [IdWidth-1:0] id);
+    entry_t e = model.open[id];
+    int slot = e.bank * Ways + e.way;
+    #0.1;
+    if (!u_dut.order_wr.valid || !u_dut.order_wr.insert || u_dut.order_wr.slot != slot ||
+        u_dut.order_wr.set != e.set) begin
+      fail($sformatf(
+           "insert of ID %h into slot %0d set %0d, expected slot %0d set %0d",
+           id,
+           u_dut.order_wr.slot,
+           u_dut.order_wr.set,
+           slot,
+           e.set
+           ));
+    end
+  endtask
+
+  // Drive and check one cycle
+  task automatic step();
+    longint t = cycle;
+
+    // Inputs of this cycle
+    iss_valid = orders.exists(t);
+    iss = iss_valid ? orders[t].iss : ord_iss_t'($urandom());
+    iss_lane_valid = orders.exists(t - LaneOffset);
+    iss_lane = iss_lane_valid ? orders[t-LaneOffset].lane : lane_res_t'($urandom());
+    rpt_valid = reports.exists(t);
+    rpt = rpt_valid ? reports[t] : rpt_iss_t'($urandom());
+
+    // The lookup reads in the cycle after issue
+    if (orders.exists(t - 1)) look_expected[t-1] = model.look(orders[t-1].iss.id);
+
+    // The report commits first
+    if (reports.exists(t - MergeToCommit)) begin
+      rpt_expected[t-MergeToCommit] = model.report(reports[t-MergeToCommit], t);
+    end
+
+    // Then the order
+    commit_valid  = orders.exists(t - IssueToCommit);
+    commit_accept = $urandom_range(1);
+    if (commit_valid) begin
+      order_t o = orders[t-IssueToCommit];
+      int expected = model.check(
+          o.iss.kind, o.iss.id, o.iss.sell, o.iss.account, o.iss.instrument, t
+      );
+      reason_seen[expected]++;
+      if (o.directed >= 0 && expected != o.directed) begin
+        fail($sformatf(
+             "kind %0d ID %h: model reason %0d, directed %0d",
+             o.iss.kind,
+             o.iss.id,
+             expected,
+             o.directed
+             ));
+      end
+      if (in_fill && expected == RSN_TABLE_FULL) table_full_in_fill++;
+      if (reason != ReasonWidth'(expected)) begin
+        fail($sformatf(
+             "kind %0d ID %h: reason %0d, expected %0d", o.iss.kind, o.iss.id, reason, expected));
+      end
+      commit_accept = (expected == RSN_NONE) && !o.veto;
+      if (commit_accept) begin
+        accepted++;
+        model.commit(o.iss.kind, o.iss.id, o.iss.sell, o.iss.account, o.iss.instrument, o.iss.qty,
+                     o.lane.unit_notional, o.lane.tick, t);
+        if (o.iss.kind == KIND_NEW) check_insert(o.iss.id);
+      end
+    end else if (reason != '0) begin
+      fail($sformatf("reason %0d without a commit", reason));
+    end
+
+    // Lookup result
+    if (orders.exists(t - LookOffset)) begin
+      look_t e = look_expected[t-LookOffset];
+      if (!look_valid || look.hit != e.hit ||
+          (e.hit && (look.live_qty != e.live_qty || look.live_unit != e.live_unit))) begin
+        fail($sformatf(
+             "lookup of ID %h: valid %0d hit %0d %0d x %0d, expected hit %0d %0d x %0d",
+             orders[t-LookOffset].iss.id,
+             look_valid,
+             look.hit,
+             look.live_qty,
+             look.live_unit,
+             e.hit,
+             e.live_qty,
+             e.live_unit
+             ));
+      end
+      look_expected.delete(t - LookOffset);
+    end else if (look_valid) begin
+      fail("lookup result without an issue");
+    end
+
+    // Report result
+    if (reports.exists(t - MergeToResult)) begin
+      oid_rpt_res_t e = rpt_expected[t-MergeToResult];
+      rpt_iss_t r = reports[t-MergeToResult];
+      outcome_seen[$sformatf("%s/%0d", report_name(r), e.outcome)]++;
+      if (!rpt_res_valid || rpt_res !== e) begin
+        fail($sformatf(
+             "%s report of ID %h: valid %0d result %p, expected %p",
+             report_name(
+                 r
+             ),
+             r.id,
+             rpt_res_valid,
+             rpt_res,
+             e
+             ));
+      end
+      rpt_expected.delete(t - MergeToResult);
+      reports.delete(t - MergeToResult);
+    end else if (rpt_res_valid) begin
+      fail("report result without a report");
+    end
+
+    orders.delete(t - IssueToCommit - 1);
+  endtask
+
+  // Cycle driver
+  initial begin
+    cycle = 0;
+    running = 0;
+    iss_valid = 0;
+    iss_lane_valid = 0;
+    rpt_valid = 0;
+    commit_valid = 0;
+    commit_accept = 0;
+    forever begin
+      @(posedge clk);
+      #0.2;
+      cycle++;
+      if (running) begin
+        step();
+      end else begin
+        iss_valid = 0;
+        iss_lane_valid = 0;
+        rpt_valid = 0;
+        commit_valid = 0;
+        commit_accept = 0;
+      end
+    end
+  end
+
+  // Watchdog
+  initial begin
+    wait (cycle >= WatchdogCycles);
+    $fatal(1, "watchdog: test still running after %0d cycles", WatchdogCycles);
+  end
+
+  // Wait until a given cycle has been driven
+  task automatic wait_cycle(longint target);
+    while (cycle < target) @(posedge clk);
+    #0.5;
+  endtask
+
+  // Wait for every scheduled result
+  task automatic drain();
+    wait_cycle(last_event + 1);
+  endtask
+
+  // Schedule an order that commits in a given cycle
+  function automatic void order_at(longint commit, ord_kind_e kind, logic [IdWidth-1:0] id,
+                                   bit sell = 0, int account = 1, int instrument = 2, int qty = 100,
+                                   longint unit = 1000, int tick = 5, bit veto = 0,
+                                   int directed = -1);
+    order_t o;
+    longint at = commit - IssueToCommit;
+    if (at <= cycle || orders.exists(at)) begin
+      $fatal(1, "order issue cycle %0d is taken or past (cycle %0d)", at, cycle);
+    end
+    o.iss = '0;
+    o.iss.kind = kind;
+    o.iss.sell = sell;
+    o.iss.session = SessWidth'($urandom());
+    o.iss.account = AcctWidth'(account);
+    o.iss.instrument = InstrWidth'(instrument);
+    o.iss.price = $urandom();
+    o.iss.qty = QtyWidth'(qty);
+    o.iss.id = id;
+    o.iss.time_ns = {$urandom(), $urandom()};
+    o.lane = '0;
+    o.lane.notional = {$urandom(), $urandom()};
+    o.lane.unit_notional = UnitWidth'(unit);
+    o.lane.tick = TickWidth'(tick);
+    o.veto = veto;
+    o.directed = directed;
+    orders[at] = o;
+    if (at + IssueToCommit + 1 > last_event) last_event = at + IssueToCommit + 1;
+  endfunction
+
+  // Schedule a report that commits in a given cycle
+  function automatic void report_at(longint commit, rpt_type_e rtype, logic [IdWidth-1:0] id,
+                                    int qty = 10, ord_kind_e rej_kind = KIND_NONE);
+    rpt_iss_t r;
+    longint   at = commit - MergeToCommit;
+    if (at <= cycle || reports.exists(at)) begin
+      $fatal(1, "report merge cycle %0d is taken or past (cycle %0d)", at, cycle);
+    end
+    r.rtype = rtype;
+    r.rej_kind = rej_kind;
+    r.price = $urandom_range(1, 100000);
+    r.qty = QtyWidth'(qty);
+    r.id = id;
+    reports[at] = r;
+    if (at + MergeToResult > last_event) last_event = at + MergeToResult;
+  endfunction
+
+  // First commit cycle far enough ahead for a new schedule
+  function automatic longint ahead();
+    return cycle + Lead;
+  endfunction
+
+  // Reset and wait for the table to be cleared
+  task automatic reset_and_init();
+    longint start;
+    running = 0;
+    rst_n   = 0;
+    repeat (3) @(posedge clk);
+    #0.3 rst_n = 1;
+    orders.delete();
+    reports.delete();
+    look_expected.delete();
+    rpt_expected.delete();
+    model.clear();
+    start = cycle;
+    while (!init_done) begin
+      @(posedge clk);
+      if (cycle - start > CFG.oid_sets + 8) $fatal(1, "initialization did not end");
+    end
+    $display("init: table cleared in %0d cycles", cycle - start);
+
+    // Issue and merge in the first cycle after the initialization
+    last_event = cycle;
+    running = 1;
+    order_at(cycle + 1 + IssueToCommit, KIND_NEW, 64'h6000_0000_0000_0001);
+    report_at(cycle + 1 + MergeToCommit, RPT_ACK, 64'h6000_0000_0000_0001);
+    #0.5;
+  endtask
+
+  // Lifecycle of single orders, every report in expected and unexpected states
+  task automatic test_lifecycle();
+    longint c = ahead();
+    logic [IdWidth-1:0] a = 64'h1000_0000_0000_0001;
+    logic [IdWidth-1:0] b = 64'h1000_0000_0000_0002;
+    logic [IdWidth-1:0] d = 64'h1000_0000_0000_0003;
+    logic [IdWidth-1:0] e = 64'h1000_0000_0000_0004;
+    logic [IdWidth-1:0] f = 64'h1000_0000_0000_0005;
+    logic [IdWidth-1:0] g = 64'h1000_0000_0000_0006;
+    $display("lifecycle: every report kind in expected and unexpected states");
+
+    // Acknowledge, fill and close
+    order_at(c, KIND_NEW, a, 0, 3, 4, 100, 7000);
+    report_at(c + 12, RPT_ACK, a);
+    report_at(c + 24, RPT_ACK, a);
+    report_at(c + 36, RPT_PARTIAL, a, 30);
+    report_at(c + 48, RPT_FILL, a, 70);
+    report_at(c + 60, RPT_PARTIAL, a, 5);
+    report_at(c + 61, RPT_ACK, a);
+
+    // Reject of a new order
+    order_at(c + 1, KIND_NEW, b, 1, 4, 5, 50, 900);
+    report_at(c + 13, RPT_REJECTED, b, 0, KIND_NEW);
+    report_at(c + 25, RPT_REJECTED, b, 0, KIND_NEW);
+
+    // Unexpected reports on a live order, then a replace and a cancel
+    order_at(c + 2, KIND_NEW, d, 0, 5, 6, 200, 1234);
+    report_at(c + 14, RPT_ACK, d);
+    report_at(c + 26, RPT_REJECTED, d, 0, KIND_NEW);
+    report_at(c + 38, RPT_REPLACED, d);
+    report_at(c + 50, RPT_REJECTED, d, 0, KIND_CANCEL);
+    report_at(c + 62, RPT_REJECTED, d, 0, KIND_REPLACE);
+    report_at(c + 63, RPT_REJECTED, d, 0, KIND_NONE);
+    order_at(c + 80, KIND_REPLACE, d, 0, 5, 6, 150, 2000);
+    report_at(c + 92, RPT_PARTIAL, d, 20);
+    order_at(c + 104, KIND_REPLACE, d, 0, 5, 6, 120, 2100);
+    order_at(c + 105, KIND_CANCEL, d);
+    order_at(c + 106, KIND_CANCEL, d);
+    report_at(c + 118, RPT_REJECTED, d, 0, KIND_CANCEL);
+    report_at(c + 130, RPT_REPLACED, d);
+    report_at(c + 142, RPT_REJECTED, d, 0, KIND_REPLACE);
+    report_at(c + 143, RPT_REPLACED, d);
+    report_at(c + 154, RPT_PARTIAL, d, 1000);
+    order_at(c + 166, KIND_CANCEL, d);
+    report_at(c + 178, RPT_CANCELLED, d);
+    report_at(c + 190, RPT_CANCELLED, d);
+
+    // A fill moves a pending new order to live
+    order_at(c + 3, KIND_NEW, e, 1, 6, 7, 80, 300);
+    report_at(c + 15, RPT_PARTIAL, e, 10);
+    report_at(c + 27, RPT_ACK, e);
+    report_at(c + 39, RPT_REJECTED, e, 0, KIND_NEW);
+
+    // Mismatch, pending and unknown targets
+    order_at(c + 4, KIND_NEW, f, 0, 7, 8, 60, 500);
+    order_at(c + 20, KIND_REPLACE, f, 1, 7, 8, 60, 500);
+    order_at(c + 21, KIND_REPLACE, f, 0, 9, 8, 60, 500);
+    order_at(c + 22, KIND_REPLACE, f, 0, 7, 9, 60, 500);
+    order_at(c + 23, KIND_CANCEL, f, 1, 9, 9);
+    order_at(c + 24, KIND_REPLACE, f, 0, 7, 8, 60, 500);
+    order_at(c + 25, KIND_CANCEL, g);
+    order_at(c + 26, KIND_REPLACE, g);
+    order_at(c + 27, KIND_NONE, g, .veto(1));
+    order_at(c + 28, KIND_NONE, f);
+
+    // Replace with fills on both terms, saturating, then a dropped replace
+    order_at(c + 5, KIND_NEW, g, 1, 8, 9, 40, 100);
+    report_at(c + 40, RPT_ACK, g);
+    order_at(c + 60, KIND_REPLACE, g, 1, 8, 9, 25, 300);
+    report_at(c + 72, RPT_PARTIAL, g, 30);
+    report_at(c + 84, RPT_REJECTED, g, 0, KIND_REPLACE);
+    order_at(c + 96, KIND_REPLACE, g, 1, 8, 9, 500, 50);
+    report_at(c + 108, RPT_PARTIAL, g, 20);
+    report_at(c + 120, RPT_REPLACED, g);
+    report_at(c + 132, RPT_FILL, g, 480);
+    drain();
+  endtask
+
+  // Same ID on consecutive new orders, and a new order after its close
+  task automatic test_duplicates();
+    longint c = ahead();
+    $display("duplicates: same ID on consecutive orders");
+    for (int gap = 1; gap <= 10; gap++) begin
+      logic [IdWidth-1:0] id = 64'h2000_0000_0000_0000 | gap;
+      longint base = c + 12 * gap;
+      order_at(base, KIND_NEW, id, .veto(gap == 3));
+      order_at(base + gap, KIND_NEW, id);
+      if (gap < 10) order_at(base + gap + 1, KIND_NEW, id);
+    end
+    drain();
+
+    // Close and open again in the same cycle and the cycles around it
+    c = ahead();
+    for (int offset = -1; offset <= 1; offset++) begin
+      logic [IdWidth-1:0] id = 64'h2100_0000_0000_0000 | (offset + 2);
+      longint base = c + 20 * (offset + 1);
+      order_at(base, KIND_NEW, id);
+      report_at(base + 12, RPT_CANCELLED, id);
+      order_at(base + 12 + offset, KIND_NEW, id, .qty(7), .unit(77),
+               .directed(offset < 0 ? RSN_DUPLICATE : RSN_NONE));
+      report_at(base + 14, RPT_ACK, id);
+      order_at(base + 16, KIND_CANCEL, id);
+    end
+    drain();
+  endtask
+
+  // Orders and reports meeting on one entry
+  task automatic test_forwarding();
+    longint c;
+    logic [IdWidth-1:0] id;
+    $display("forwarding: back-to-back commits and same-cycle reports");
+
+    // Order commits back to back on one entry
+    c  = ahead();
+    id = 64'h3000_0000_0000_0001;
+    order_at(c, KIND_NEW, id);
+    order_at(c + 1, KIND_CANCEL, id);
+    order_at(c + 2, KIND_REPLACE, id);
+    order_at(c + 3, KIND_CANCEL, id);
+    id = 64'h3000_0000_0000_0002;
+    order_at(c + 4, KIND_NEW, id);
+    order_at(c + 5, KIND_REPLACE, id, .qty(300));
+    order_at(c + 6, KIND_CANCEL, id);
+    order_at(c + 7, KIND_REPLACE, id);
+    id = 64'h3000_0000_0000_0003;
+    order_at(c + 8, KIND_NEW, id, .veto(1));
+    order_at(c + 9, KIND_CANCEL, id);
+    order_at(c + 10, KIND_NEW, id);
+    order_at(c + 11, KIND_REPLACE, id, .veto(1));
+    order_at(c + 12, KIND_REPLACE, id);
+    drain();
+
+    // Report and order on one entry in the same cycle, the report first
+    c  = ahead();
+    id = 64'h3100_0000_0000_0001;
+    order_at(c, KIND_NEW, id);
+    report_at(c, RPT_ACK, id);
+    report_at(c + 1, RPT_ACK, id);
+    order_at(c + 12, KIND_CANCEL, id, .directed(RSN_NONE));
+    report_at(c + 12, RPT_REJECTED, id, 0, KIND_CANCEL);
+    report_at(c + 13, RPT_REJECTED, id, 0, KIND_CANCEL);
+    order_at(c + 14, KIND_CANCEL, id, .directed(RSN_NONE));
+    order_at(c + 26, KIND_REPLACE, id, .qty(40));
+    report_at(c + 26, RPT_REPLACED, id);
+    report_at(c + 27, RPT_PARTIAL, id, 15);
+    report_at(c + 28, RPT_REPLACED, id);
+    order_at(c + 29, KIND_REPLACE, id);
+    report_at(c + 40, RPT_CANCELLED, id);
+    order_at(c + 40, KIND_CANCEL, id, .directed(RSN_UNKNOWN_ORDER));
+    order_at(c + 41, KIND_NEW, id, .directed(RSN_NONE));
+    report_at(c + 41, RPT_ACK, id);
+
+    // Reports back to back on one entry
+    id = 64'h3100_0000_0000_0002;
+    order_at(c + 1, KIND_NEW, id, .qty(1000));
+    order_at(c + 20, KIND_REPLACE, id, .qty(900), .unit(5));
+    for (int k = 0; k < 6; k++) report_at(c + 50 + k, RPT_PARTIAL, id, 100 + k);
+    report_at(c + 56, RPT_REPLACED, id);
+    report_at(c + 57, RPT_PARTIAL, id, 7);
+    report_at(c + 58, RPT_FILL, id, 7);
+    report_at(c + 59, RPT_PARTIAL, id, 7);
+    drain();
+  endtask
+
+  // A report in each cycle around a replace's commit
+  task automatic test_busy();
+    longint c = ahead();
+    $display("busy: reports around the replace window");
+    for (int offset = -11; offset <= 2; offset++) begin
+      logic [IdWidth-1:0] id = 64'h4000_0000_0000_0000 | (offset + 20);
+      longint base = c + 40 * (offset + 11);
+      order_at(base, KIND_NEW, id, .qty(500));
+      report_at(base + 2, RPT_ACK, id);
+      order_at(base + 30, KIND_REPLACE, id, .qty(400),
+               .directed(offset >= -int'(BusyWindow) && offset <= 0 ? RSN_BUSY : RSN_NONE));
+      report_at(base + 30 + offset, RPT_PARTIAL, id, 3);
+    end
+    drain();
+
+    // Every cycle of the window, and only the cycles just outside it
+    c = ahead();
+    for (int pass = 0; pass < 2; pass++) begin
+      logic [IdWidth-1:0] id = 64'h4100_0000_0000_0000 | pass;
+      longint base = c + 60 * pass;
+      order_at(base, KIND_NEW, id, .qty(500));
+      order_at(base + 30, KIND_REPLACE, id, .qty(400), .directed(pass == 0 ? RSN_BUSY : RSN_NONE));
+      for (int offset = -12; offset <= 1; offset++) begin
+        bit in_window = offset >= -int'(BusyWindow) && offset <= 0;
+        if (in_window == (pass == 0)) report_at(base + 30 + offset, RPT_PARTIAL, id, 1);
+      end
+    end
+    drain();
+  endtask
+
+  // Seventeen and more IDs with one set in every bank
+  task automatic test_collisions();
+    logic [IdWidth-1:0] ids[$];
+    longint c;
+    $display("collisions: %0d IDs crafted to share every bank's set", CollidingIds);
+    colliding_ids(SetBits, {$urandom(), $urandom()}, CollidingIds, ids);
+    foreach (ids[i]) begin
+      for (int bank = 0; bank < Banks; bank++) begin
+        if (model.set_of(bank, ids[i]) != model.set_of(bank, ids[0])) begin
+          $fatal(1, "crafted ID %h does not collide in bank %0d", ids[i], bank);
+        end
+      end
+    end
+
+    // Sixteen fit, the seventeenth is refused, a duplicate still reads as one
+    c = ahead();
+    for (int i = 0; i < 17; i++) begin
+      order_at(c + i, KIND_NEW, ids[i], .qty(i + 1), .directed(i < 16 ? RSN_NONE : RSN_TABLE_FULL));
+    end
+    order_at(c + 17, KIND_NEW, ids[4], .directed(RSN_DUPLICATE));
+    order_at(c + 18, KIND_NEW, ids[18], .directed(RSN_TABLE_FULL));
+    drain();
+
+    // A close lets a new order in from its own commit cycle on
+    c = ahead();
+    report_at(c, RPT_CANCELLED, ids[5]);
+    order_at(c - 1, KIND_NEW, ids[17], .directed(RSN_TABLE_FULL));
+    order_at(c, KIND_NEW, ids[16], .directed(RSN_NONE));
+    order_at(c + 1, KIND_NEW, ids[17], .directed(RSN_TABLE_FULL));
+    report_at(c + 3, RPT_REJECTED, ids[9], 0, KIND_NEW);
+    report_at(c + 4, RPT_FILL, ids[10], 1);
+    report_at(c + 5, RPT_CANCELLED, ids[11]);
+    order_at(c + 5, KIND_NEW, ids[18]);
+    order_at(c + 6, KIND_NEW, ids[19]);
+    order_at(c + 7, KIND_NEW, ids[17]);
+    order_at(c + 8, KIND_NEW, ids[5]);
+    order_at(c + 9, KIND_NEW, ids[10]);
+    drain();
+  endtask
+
+  // Random traffic over a small pool of IDs
+  task automatic test_random(int cycles, bit colliding, bit wait_results = 1);
+    logic [IdWidth-1:0] pool[$];
+    rpt_type_e types[6] = '{
+        RPT_ACK,
+        RPT_PARTIAL,
+        RPT_FILL,
+        RPT_CANCELLED,
+        RPT_REPLACED,
+        RPT_REJECTED
+    };
+    $display("random: %0d cycles over %s IDs", cycles, colliding ? "colliding" : "random");
+    if (colliding) begin
+      colliding_ids(SetBits, {$urandom(), $urandom()}, 24, pool);
+    end else begin
+      for (int i = 0; i < 24; i++) pool.push_back({$urandom(), $urandom()});
+    end
+
+    for (int n = 0; n < cycles; n++) begin
+      longint c = cycle + Lead;
+      logic [IdWidth-1:0] id = pool[$urandom_range(pool.size()-1)];
+      if ($urandom_range(99) < 85) begin
+        ord_kind_e kind;
+        int pick = $urandom_range(99);
+        kind = pick < 40 ? KIND_NEW : pick < 65 ? KIND_CANCEL : pick < 95 ? KIND_REPLACE :
+            KIND_NONE;
+        order_at(c, kind, id, id[0] ^ ($urandom_range(19) == 0), 1 + id[3:1], 2 + id[5:4],
+                 $urandom_range(1, 300), $urandom_range(1, 5000), $urandom_range(1, 20),
+                 $urandom_range(99) < 10);
+      end
+      if ($urandom_range(99) < 85) begin
+        rpt_type_e rtype = types[$urandom_range(5)];
+        ord_kind_e rej_kind = ord_kind_e'($urandom_range(1, 3));
+        if ($urandom_range(49) == 0) rej_kind = KIND_NONE;
+        report_at(c, rtype, id, $urandom_range(1, 120), rej_kind);
+      end
+      wait_cycle(cycle + 1);
+      if (n % 4000 == 3999) $display("random: %0d cycles, %0d open", n + 1, model.open_count());
+    end
+    if (wait_results) drain();
+  endtask
+
+  // Fill to the committed number of open orders with random IDs
+  task automatic test_fill();
+    $display("fill: %0d new orders with random IDs", FillOrders);
+    in_fill = 1;
+    for (int n = 0; n < FillOrders; n++) begin
+      order_at(cycle + Lead, KIND_NEW, {$urandom(), $urandom()}, $urandom_range(1), 1, 2,
+               $urandom_range(1, 1000), $urandom_range(1, 100000), $urandom_range(1, 50));
+      wait_cycle(cycle + 1);
+      if (n % 2048 == 2047) $display("fill: %0d orders, %0d open", n + 1, model.open_count());
+    end
+    drain();
+    in_fill = 0;
+    if (table_full_in_fill != 0)
+      fail($sformatf("%0d TABLE_FULL rejects in the fill", table_full_in_fill));
+    if (model.open_count() < FillOrders)
+      fail($sformatf("only %0d open after the fill", model.open_count()));
+    $display("fill: %0d open, no TABLE_FULL", model.open_count());
+  endtask
+
+  // Every reason and every report outcome must have been exercised
+  localparam string CoverNames[20] = '{
+      "ack/0",
+      "ack/3",
+      "ack/2",
+      "partial/0",
+      "partial/2",
+      "fill/0",
+      "fill/2",
+      "cancelled/0",
+      "cancelled/2",
+      "replaced/0",
+      "replaced/3",
+      "reject1/0",
+      "reject1/3",
+      "reject2/0",
+      "reject2/3",
+      "reject3/0",
+      "reject3/3",
+      "reject0/3",
+      "reject1/2",
+      "replaced/2"
+  };
+
+  task automatic check_coverage();
+    rsn_check(RSN_NONE);
+    rsn_check(RSN_DUPLICATE);
+    rsn_check(RSN_UNKNOWN_ORDER);
+    rsn_check(RSN_MISMATCH);
+    rsn_check(RSN_PENDING);
+    rsn_check(RSN_BUSY);
+    rsn_check(RSN_TABLE_FULL);
+    foreach (outcome_seen[name])
+      $display("coverage: report %s seen %0d times", name, outcome_seen[name]);
+    foreach (CoverNames[i]) begin
+      if (!outcome_seen.exists(CoverNames[i]))
+        fail($sformatf("report %s never seen", CoverNames[i]));
+    end
+  endtask
+
+  function automatic void rsn_check(reason_e code);
+    $display("coverage: reason %0d seen %0d times", code, reason_seen[code]);
+    if (reason_seen[code] == 0) fail($sformatf("reason %0d never seen", code));
+  endfunction
+
+  // Test sequence
+  initial begin
+    int seed;
+
+    // The simulator's seed applies unless +seed=N is given
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+      $display("tb_mrg_oid: stimulus seed %0d", seed);
+    end
+    model = new(SetBits);
+    errors = 0;
+    accepted = 0;
+    in_fill = 0;
+    table_full_in_fill = 0;
+    last_event = 0;
+    $display("tb_mrg_oid: %0d sets per bank", CFG.oid_sets);
+
+    reset_and_init();
+    test_lifecycle();
+    test_duplicates();
+    test_forwarding();
+    test_busy();
+    test_collisions();
+    test_random(RandomCycles, 1);
+    test_random(RandomCycles, 0);
+
+    // Reset in mid-traffic, then fill a clean table
+    test_random(100, 1, 0);
+    $display("reset: in mid-traffic");
+    reset_and_init();
+    test_fill();
+    test_random(RandomCycles / 4, 0);
+    check_coverage();
+
+    $display("tb_mrg_oid: %0d orders accepted, %0d errors", accepted, errors);
+    if (errors != 0) $fatal(1, "TEST FAILED");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
