@@ -915,7 +915,9 @@ static void commit_order(const input_t *in, long long commit)
             e->tick = model.instrument_order[instrument].tick;
             e->ql = qty;
             e->ul = unit;
-            e->last_applied = NEVER;
+
+            /* Opening counts as an applied report, so a replace within eight cycles is BUSY */
+            e->last_applied = commit;
         } else {
             target->replace_pending = 1;
             target->qp = qty;

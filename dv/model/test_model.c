@@ -85,8 +85,8 @@ static int outcome(const sent_t *s, const char *name)
     for (int tries = 0; tries < 64; tries++) {
         fifo_t *accepts = &model.outputs[0][0];
         fifo_t *rejects = &model.outputs[0][1];
-        output_t *a = fifo_peek(accepts);
-        output_t *r = fifo_peek(rejects);
+        output_t *a = (output_t *)fifo_peek(accepts);
+        output_t *r = (output_t *)fifo_peek(rejects);
         int stream = (a && a->arrival == s->arrival) ? 0 : (r && r->arrival == s->arrival) ? 1 : -1;
         if (stream < 0) {
             next(1);
@@ -447,6 +447,9 @@ int main(void)
     expect_reason(&u, 0, "session at TAT");
     s = order_full(1, 0, 0, 4, 5, 100, 1, 0x3200, 4, 1, 5000, 0);
     t = order_full(1, 0, 0, 4, 5, 100, 1, 0x3201, 4, 1, 5500, 0);
+
+    /* Hold the replace one cycle so it commits nine cycles after its target opened and is not BUSY */
+    next(1);
     u = order_full(3, 0, 0, 4, 5, 100, 1, 0x3200, 4, 1, 6000, 0);
     expect_reason(&s, 0, "account first");
     expect_reason(&t, 15, "account early");
@@ -517,6 +520,28 @@ int main(void)
     next(20);
     check(mrg_model_open_buy(8) == 900, "replaced to 9");
 
+    printf("busy after opening\n");
+    static const int open_gap[3] = {8, 9, 1};
+    static const int open_reason[3] = {10, 0, 10};
+    static const char *const open_name[3] = {"opened at C - 8", "opened at C - 9 is not busy", "opened at C - 1"};
+    for (int i = 0; i < 3; i++) {
+        uint64_t id = 0x8010 + (uint64_t)i;
+        x = now;
+        s = send(1, 0, 0, 8, 5, 100, 1, id, 4, 1, 0, 0);
+        now = x + open_gap[i];
+        t = send(3, 0, 0, 8, 5, 100, 1, id, 4, 1, 0, 0);
+        next(4);
+        expect_reason(&s, 0, "new for busy after opening");
+        expect_reason(&t, open_reason[i], open_name[i]);
+        check(lookup(id) && lookup(id)->replace_pending == !open_reason[i], open_name[i]);
+
+        /* Close the order to leave account 8 as it was */
+        report(0x23, 0, 0, 0, id);
+        reports_applied++;
+    }
+    next(20);
+    check(mrg_model_open_buy(8) == 900, "opened orders closed");
+
     printf("replace under a lowered limit\n");
     s = order(1, 0, 6, 5, 100, 50, 0x6000);
     expect_reason(&s, 0, "new 5000");
@@ -549,6 +574,9 @@ int main(void)
     expect_reason(&s, 0, "second order");
     s = order(1, 0, 8, 5, 100, 1, 0x8200);
     expect_reason(&s, 0, "filler");
+
+    /* Hold the replace one cycle so it commits nine cycles after its target opened and is not BUSY */
+    next(1);
     s = order(3, 0, 8, 5, 120, 8, 0x8100);
     expect_reason(&s, 0, "replace up to 120 x 8");
     check(mrg_model_open_buy(8) == 900 + 1200 + 100, "replace reserves max terms");
