@@ -38,3 +38,18 @@ TESTS += tb_mrg_oid
 tb_mrg_oid_TOP := tb_mrg_oid
 tb_mrg_oid_LISTS := dv/unit/tb_mrg_oid.f
 tb_mrg_oid_SEED := 1
+
+# Run the reference model's own directed test
+CHECKS += model
+
+check-model:
+	@mkdir -p $(TEST_DIR)
+	@echo "check model: running"
+	@if $(CC) -std=c11 -O2 -Wall -Wextra -Werror -o $(TEST_DIR)/test_model dv/model/test_model.c \
+			> $(TEST_DIR)/model.log 2>&1 && $(TEST_DIR)/test_model >> $(TEST_DIR)/model.log 2>&1 && \
+		grep -Eq '^[0-9]+ passed, 0 failed' $(TEST_DIR)/model.log; then \
+		echo passed > $(TEST_DIR)/model.status; echo "check model: passed"; \
+	else \
+		echo failed > $(TEST_DIR)/model.status; tail -n 20 $(TEST_DIR)/model.log; \
+		echo "check model: FAILED"; \
+	fi
