@@ -1,0 +1,578 @@
+// Testbench traffic models
+
+package mrg_tb_env_pkg;
+  import mrg_tb_pkg::*;
+
+  // Configured records, as the tests wrote them
+  class mrg_tb_instrument;
+    int index;
+    bit valid;
+    bit restricted;
+    int cls;
+    int unsigned tick;
+    int unsigned max_qty;
+    longint unsigned max_notional;
+  endclass
+
+  class mrg_tb_setup;
+    int instruments;
+    int accounts;
+    int sessions;
+    mrg_tb_instrument instrument_records[int];
+    int traded[$];
+    int fed[$];
+    int other_instruments[$];
+    int account_list[$];
+    int session_list[$];
+  endclass
+
+  // Latest band per instrument, from the model's band writes
+  bit band_valid[];
+  int unsigned band_low[];
+  int unsigned band_high[];
+  longint band_cycle[];
+  int unsigned feed_price[];
+
+  function automatic void band_init(int instruments);
+    band_valid = new[instruments];
+    band_low   = new[instruments];
+    band_high  = new[instruments];
+    band_cycle = new[instruments];
+    feed_price = new[instruments];
+  endfunction
+
+  function automatic void band_clear();
+    foreach (band_valid[i]) begin
+      band_valid[i] = 0;
+      band_low[i]   = 0;
+      band_high[i]  = 0;
+      band_cycle[i] = 0;
+    end
+  endfunction
+
+  function automatic int unsigned clamp_price(longint value);
+    if (value < 1) return 1;
+    if (value > 64'hFFFF_FFFF) return 32'hFFFF_FFFF;
+    return uint_t'(value);
+  endfunction
+
+  // A price inside the latest band, or just outside it
+  function automatic int unsigned band_price(int instrument, bit outside);
+    longint low;
+    longint high;
+    if (instrument >= band_valid.size() || !band_valid[instrument]) begin
+      longint base = (instrument < feed_price.size() && feed_price[instrument] != 0) ?
+          feed_price[instrument] : 10000;
+      return clamp_price(base + rnd_range(-5, 5));
+    end
+    low  = band_low[instrument];
+    high = band_high[instrument];
+    if (!outside) return clamp_price(rnd_range(low < 1 ? 1 : low, high));
+    if ((chance(50) && low > 1) || high >= 64'hFFFF_FFFF)
+      return clamp_price(low - 1 - rnd_range(0, low - 1 < 20 ? low - 1 - 1 : 20));
+    return clamp_price(high + 1 + rnd_range(0, 20));
+  endfunction
+
+  // Strategy engine's view of an order it sent
+  class mrg_tb_order_rec;
+    longint unsigned id;
+    bit sell;
+    int session;
+    int account;
+    int instrument;
+    int unsigned price;
+    int unsigned qty;
+  endclass
+
+  // Strategy engine of one order lane
+  class mrg_tb_strategy;
+    int lane;
+    mrg_tb_setup setup;
+    longint unsigned next_id;
+    mrg_tb_order_rec own[$];
+    int own_limit = 400;
+    int pct_cancel = 12;
+    int pct_replace = 12;
+    int pct_duplicate = 2;
+    int pct_unknown = 1;
+    int pct_mismatch = 2;
+    int pct_field = 0;
+    int pct_malformed = 0;
+    int pct_outside = 10;
+    int pct_big_qty = 2;
+    int pct_other_instrument = 0;
+    int pct_noise = 30;
+    int pct_newest = 10;
+    longint unsigned user_tag;
+
+    function new(int lane, mrg_tb_setup setup);
+      this.lane = lane;
+      this.setup = setup;
+      next_id = (longint'(lane + 1) << 56) | (longint'(rnd(65536)) << 32);
+    endfunction
+
+    function longint unsigned fresh_id();
+      next_id += 1 + rnd(3);
+      return next_id;
+    endfunction
+
+    function mrg_tb_order_rec pick_own();
+      if (own.size() == 0) return null;
+      if (chance(pct_newest)) return own[own.size()-1];
+      return own[rnd(own.size())];
+    endfunction
+
+    function int pick_instrument();
+      if (setup.other_instruments.size() != 0 && chance(pct_other_instrument))
+        return setup.other_instruments[rnd(setup.other_instruments.size())];
+      if (setup.traded.size() == 0) return 0;
+      return setup.traded[rnd(setup.traded.size())];
+    endfunction
+
+    function int unsigned pick_qty(int instrument);
+      int unsigned max_qty = 1000;
+      if (setup.instrument_records.exists(
+              instrument
+          ) && setup.instrument_records[instrument].max_qty != 0)
+        max_qty = setup.instrument_records[instrument].max_qty;
+      if (chance(pct_big_qty)) return max_qty == 32'hFFFF_FFFF ? max_qty : max_qty + 1 + rnd(10);
+      if (max_qty > 1000) max_qty = 1000;
+      return 1 + rnd(max_qty);
+    endfunction
+
+    // New order on a random instrument
+    function msg_t new_order(longint unsigned id);
+      mrg_tb_order_rec rec = new();
+      rec.id = id;
+      rec.sell = rnd(2);
+      rec.session = setup.session_list.size() ? setup.session_list[rnd(setup.session_list.size())] :
+          0;
+      rec.account = setup.account_list.size() ? setup.account_list[rnd(setup.account_list.size())] :
+          0;
+      rec.instrument = pick_instrument();
+      rec.price = band_price(rec.instrument, chance(pct_outside));
+      rec.qty = pick_qty(rec.instrument);
+      own.push_back(rec);
+      if (own.size() > own_limit) void'(own.pop_front());
+      return order_msg(
+          TypeNew,
+          rec.sell,
+          rec.session,
+          rec.account,
+          rec.instrument,
+          rec.price,
+          rec.qty,
+          rec.id,
+          user_tag++
+      );
+    endfunction
+
+    // Next message of the mix
+    function mrg_tb_frame next(longint start);
+      msg_t m;
+      int roll = rnd(100);
+      int nbeats = 4;
+      int bad_keep = -1;
+      mrg_tb_order_rec rec = pick_own();
+
+      if (rec != null && roll < pct_cancel) begin
+        longint unsigned id = chance(pct_unknown * 5) ? fresh_id() : rec.id;
+        m = order_msg(
+            TypeCancel,
+            rec.sell,
+            rec.session,
+            rec.account,
+            rec.instrument,
+            rnd64(),
+            rnd64(),
+            id,
+            user_tag++
+        );
+      end else if (rec != null && roll < pct_cancel + pct_replace) begin
+        longint unsigned id = chance(pct_unknown * 5) ? fresh_id() : rec.id;
+        bit sell = rec.sell;
+        int account = rec.account;
+        int instrument = rec.instrument;
+        int unsigned price = band_price(rec.instrument, chance(pct_outside));
+        int unsigned qty = chance(50) ? rec.qty : pick_qty(rec.instrument);
+        if (chance(pct_mismatch)) begin
+          case (rnd(
+              3
+          ))
+            0: sell = !sell;
+            1: account = setup.account_list[rnd(setup.account_list.size())];
+            default: instrument = pick_instrument();
+          endcase
+        end
+        m = order_msg(TypeReplace, sell, rec.session, account, instrument, price, qty, id,
+                      user_tag++);
+      end else if (rec != null && roll < pct_cancel + pct_replace + pct_duplicate) begin
+        m = new_order(rec.id);
+      end else begin
+        m = new_order(fresh_id());
+      end
+
+      // Field errors
+      if (chance(pct_field)) begin
+        case (rnd(
+            7
+        ))
+          0: m[7:0] = chance(50) ? 8'h00 : 8'(4 + rnd(252));
+          1: m[23:16] = 8'(setup.sessions + rnd(256 - setup.sessions));
+          2: m[47:32] = 16'(setup.accounts + rnd(65536 - setup.accounts));
+          3: m[63:48] = 16'(setup.instruments + rnd(65536 - setup.instruments));
+          4: m[95:64] = 0;
+          5: m[127:96] = 0;
+          default: m[7:0] = 8'h80 | 8'(rnd(4));
+        endcase
+      end
+
+      if (chance(pct_noise)) m = order_noise(m);
+
+      // Framing errors
+      if (chance(pct_malformed)) begin
+        case (rnd(
+            4
+        ))
+          0: nbeats = 1 + rnd(3);
+          1: nbeats = 5 + rnd(4);
+          default: bad_keep = rnd(4);
+        endcase
+      end
+      return make_frame(m, nbeats, bad_keep, start);
+    endfunction
+  endclass
+
+  // TCP engine: execution reports for accepted messages
+  class mrg_tb_exchange_order;
+    longint unsigned id;
+    bit sell;
+    int unsigned price;
+    int unsigned open;
+    int unsigned new_price;
+    int unsigned new_qty;
+  endclass
+
+  typedef enum int {
+    EvAck,
+    EvFill,
+    EvCancelled,
+    EvReplaced,
+    EvRejectNew,
+    EvRejectCancel,
+    EvRejectReplace,
+    EvUnknown,
+    EvUnexpected,
+    EvMalformed
+  } exchange_event_e;
+
+  class mrg_tb_exchange_event;
+    exchange_event_e kind;
+    longint unsigned id;
+  endclass
+
+  class mrg_tb_exchange_bucket;
+    mrg_tb_exchange_event events[$];
+  endclass
+
+  class mrg_tb_exchange;
+    mrg_tb_source lanes[$];
+    mrg_tb_exchange_order book[longint unsigned];
+    mrg_tb_exchange_bucket due[longint];
+    int scheduled;
+    int latency_min = 24;
+    int latency_max = 160;
+    int pct_ack = 90;
+    int pct_reject_new = 4;
+    int pct_fill = 60;
+    int pct_second_fill = 40;
+    int pct_reject_cancel = 10;
+    int pct_reject_replace = 10;
+    int per_mille_unknown = 5;
+    int per_mille_unexpected = 5;
+    int per_mille_malformed = 0;
+    int pct_filler = 0;
+    bit enabled = 1;
+    int unsigned sent[exchange_event_e];
+
+    function void schedule(longint cycle, exchange_event_e kind, longint unsigned id);
+      mrg_tb_exchange_event event_ = new();
+      event_.kind = kind;
+      event_.id   = id;
+      if (!due.exists(cycle)) due[cycle] = new();
+      due[cycle].events.push_back(event_);
+      scheduled++;
+    endfunction
+
+    function longint later(longint cycle);
+      return cycle + rnd_range(latency_min, latency_max);
+    endfunction
+
+    // Accepted message seen on ord_out
+    function void on_accept(longint cycle, msg_t m);
+      longint unsigned id = msg_id(m);
+      if (!enabled) return;
+      case (msg_kind(
+          m
+      ))
+        TypeNew: begin
+          mrg_tb_exchange_order rec = new();
+          longint at = later(cycle);
+          rec.id = id;
+          rec.sell = msg_sell(m);
+          rec.price = msg_price(m);
+          rec.open = msg_qty(m);
+          book[id] = rec;
+          if (chance(pct_reject_new)) begin
+            schedule(at, EvRejectNew, id);
+          end else begin
+            if (chance(pct_ack)) schedule(at, EvAck, id);
+            if (chance(pct_fill)) begin
+              at = later(at);
+              schedule(at, EvFill, id);
+              if (chance(pct_second_fill)) schedule(later(at), EvFill, id);
+            end
+          end
+        end
+        TypeCancel: begin
+          schedule(later(cycle), chance(pct_reject_cancel) ? EvRejectCancel : EvCancelled, id);
+        end
+        TypeReplace: begin
+          if (book.exists(id)) begin
+            book[id].new_price = msg_price(m);
+            book[id].new_qty   = msg_qty(m);
+          end
+          schedule(later(cycle), chance(pct_reject_replace) ? EvRejectReplace : EvReplaced, id);
+        end
+        default: ;
+      endcase
+    endfunction
+
+    function longint unsigned any_id();
+      longint unsigned id;
+      int skip;
+      if (book.size() == 0) return rnd64();
+      skip = rnd(book.size() < 16 ? book.size() : 16);
+      void'(book.first(id));
+      repeat (skip) void'(book.next(id));
+      return id;
+    endfunction
+
+    // Build the report for an event, or return 0 to send nothing
+    function bit build(mrg_tb_exchange_event event_, output msg_t m, output int nbeats,
+                       output int bad_keep);
+      mrg_tb_exchange_order rec = book.exists(event_.id) ? book[event_.id] : null;
+      nbeats   = 4;
+      bad_keep = -1;
+      case (event_.kind)
+        EvAck: begin
+          if (rec == null) return 0;
+          m = report_msg(RptAck, 8'(rnd(256)), rnd64(), rnd64(), rec.id);
+        end
+        EvFill: begin
+          int unsigned qty;
+          int unsigned price;
+          if (rec == null || rec.open == 0) return 0;
+          qty = chance(50) ? rec.open : 1 + rnd(rec.open);
+          if (rec.sell) price = clamp_price(longint'(rec.price) + rnd(3));
+          else price = clamp_price(longint'(rec.price) - rnd(rec.price > 3 ? 3 : rec.price));
+          rec.open -= qty;
+          m = report_msg(rec.open == 0 ? RptFull : RptPartial, 8'(rnd(256)), price, qty, rec.id);
+          if (rec.open == 0) book.delete(rec.id);
+        end
+        EvCancelled: begin
+          if (rec == null) m = report_msg(RptRejected, 8'd2, rnd64(), rnd64(), event_.id);
+          else begin
+            m = report_msg(RptCancelled, 8'(rnd(256)), rnd64(), rnd64(), rec.id);
+            book.delete(rec.id);
+          end
+        end
+        EvReplaced: begin
+          if (rec == null) m = report_msg(RptRejected, 8'd3, rnd64(), rnd64(), event_.id);
+          else begin
+            rec.price = rec.new_price;
+            rec.open = rec.new_qty;
+            m = report_msg(RptReplaced, 8'(rnd(256)), rnd64(), rnd64(), rec.id);
+          end
+        end
+        EvRejectNew: begin
+          m = report_msg(RptRejected, 8'd1, rnd64(), rnd64(), event_.id);
+          if (rec != null) book.delete(rec.id);
+        end
+        EvRejectCancel:  m = report_msg(RptRejected, 8'd2, rnd64(), rnd64(), event_.id);
+        EvRejectReplace: m = report_msg(RptRejected, 8'd3, rnd64(), rnd64(), event_.id);
+        EvUnknown: begin
+          bit [7:0] kind = 8'(RptAck + rnd(6));
+          m = report_msg(kind, 8'(1 + rnd(3)), 1 + rnd(1000), 1 + rnd(100), rnd64());
+        end
+        EvUnexpected: begin
+          bit [7:0] kind = chance(50) ? RptReplaced : (chance(50) ? RptAck : RptRejected);
+          m = report_msg(kind, 8'(1 + rnd(3)), 1 + rnd(1000), 1 + rnd(100), any_id());
+        end
+        default: begin
+          m = report_msg(8'(RptAck + rnd(6)), 8'(1 + rnd(3)), 1 + rnd(1000), 1 + rnd(100),
+                         any_id());
+          case (rnd(
+              6
+          ))
+            0: nbeats = 1 + rnd(3);
+            1: nbeats = 5 + rnd(3);
+            2: bad_keep = rnd(4);
+            3: m[7:0] = chance(50) ? 8'h1F : 8'(8'h26 + rnd(8));
+            4: begin
+              m[7:0]  = RptRejected;
+              m[15:8] = chance(50) ? 8'd0 : 8'(4 + rnd(200));
+            end
+            default: begin
+              m[7:0] = chance(50) ? RptPartial : RptFull;
+              if (chance(50)) m[95:64] = 0;
+              else m[127:96] = 0;
+            end
+          endcase
+        end
+      endcase
+      return 1;
+    endfunction
+
+    function mrg_tb_source pick_lane();
+      int best = 0;
+      int start = rnd(lanes.size());
+      for (int i = 0; i < lanes.size(); i++) begin
+        int lane = (start + i) % lanes.size();
+        if (lanes[lane].depth() < lanes[best].depth()) best = lane;
+      end
+      if (lanes[start].depth() <= lanes[best].depth()) best = start;
+      return lanes[best];
+    endfunction
+
+    function void send(mrg_tb_exchange_event event_, longint cycle);
+      msg_t m;
+      int   nbeats;
+      int   bad_keep;
+      if (!build(event_, m, nbeats, bad_keep)) return;
+      pick_lane().push(make_frame(m, nbeats, bad_keep, cycle + 1));
+      if (sent.exists(event_.kind)) sent[event_.kind]++;
+      else sent[event_.kind] = 1;
+    endfunction
+
+    // Run the reports that fall due at this edge
+    function void step(longint cycle);
+      mrg_tb_exchange_event extra;
+      longint at;
+      while (due.first(
+          at
+      ) && at <= cycle) begin
+        foreach (due[at].events[i]) send(due[at].events[i], cycle);
+        scheduled -= due[at].events.size();
+        due.delete(at);
+      end
+      if (!enabled) return;
+      extra = new();
+      extra.kind = EvMalformed;
+      if (chance_per_mille(per_mille_unknown)) extra.kind = EvUnknown;
+      else if (chance_per_mille(per_mille_unexpected)) extra.kind = EvUnexpected;
+      else if (!chance_per_mille(per_mille_malformed)) extra = null;
+      if (extra != null) send(extra, cycle);
+
+      // Keep the lanes busy when asked to
+      if (pct_filler != 0) begin
+        foreach (lanes[i]) begin
+          if (lanes[i].queue.size() == 0 && chance(pct_filler)) begin
+            mrg_tb_exchange_event filler = new();
+            filler.kind = chance(50) ? EvUnknown : EvUnexpected;
+            send(filler, cycle);
+          end
+        end
+      end
+    endfunction
+
+    function bit idle();
+      foreach (lanes[i]) if (lanes[i].busy()) return 0;
+      return scheduled == 0;
+    endfunction
+
+    function void clear();
+      book.delete();
+      due.delete();
+      scheduled = 0;
+      foreach (lanes[i]) lanes[i].flush();
+    endfunction
+  endclass
+
+  // Feed handler of one market-data lane
+  class mrg_tb_feed;
+    mrg_tb_setup setup;
+    int step_max = 6;
+    int pct_quote = 25;
+    int per_mille_jump = 10;
+    int per_mille_gap = 0;
+    int pct_malformed = 0;
+
+    function new(mrg_tb_setup setup);
+      this.setup = setup;
+    endfunction
+
+    function msg_t trade(int instrument, longint price);
+      feed_price[instrument] = clamp_price(price);
+      return md_msg(MdTrade, instrument, feed_price[instrument], rnd(10000));
+    endfunction
+
+    function msg_t quote(int instrument, longint bid, longint ask);
+      return md_msg(MdQuote, instrument, clamp_price(bid), clamp_price(ask));
+    endfunction
+
+    function mrg_tb_frame next(longint start);
+      msg_t m;
+      int nbeats = 4;
+      int bad_keep = -1;
+      int instrument;
+      longint price;
+
+      if (setup.fed.size() == 0) return null;
+      instrument = setup.fed[rnd(setup.fed.size())];
+      price = feed_price[instrument] != 0 ? feed_price[instrument] : 1000 + rnd(100000);
+      if (chance(pct_quote)) begin
+        longint bid = price - rnd(4);
+        m = quote(instrument, bid, price + rnd(4));
+      end else if (chance_per_mille(per_mille_gap)) begin
+        m = trade(
+            instrument,
+            chance(
+                50
+            ) || price < 40000 ? price + 33000 + rnd(
+                20000
+            ) : price - 33000 - rnd(
+                5000)
+        );
+      end else if (chance_per_mille(per_mille_jump)) begin
+        longint jump = price / 20 + 1;
+        m = trade(instrument, chance(50) ? price + jump : price - jump);
+      end else begin
+        m = trade(instrument, price + rnd_range(-step_max, step_max));
+      end
+
+      if (chance(pct_malformed)) begin
+        case (rnd(
+            7
+        ))
+          0: nbeats = 1 + rnd(3);
+          1: nbeats = 5 + rnd(3);
+          2: bad_keep = rnd(4);
+          3: m[7:0] = chance(50) ? 8'h2F : 8'(8'h32 + rnd(16));
+          4: m[63:48] = 16'(setup.instruments + rnd(65536 - setup.instruments));
+          5: m[95:64] = 0;
+          default: begin
+            m[7:0] = MdQuote;
+            if (chance(50)) m[127:96] = 0;
+            else begin
+              m[95:64]  = 32'(price + 10);
+              m[127:96] = 32'(price);
+            end
+          end
+        endcase
+      end
+      return make_frame(m, nbeats, bad_keep, start);
+    endfunction
+  endclass
+
+endpackage

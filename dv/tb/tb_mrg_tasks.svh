@@ -1,0 +1,555 @@
+// Testbench tasks, included in tb_mrg
+
+  // Directed steps run one at a time in the command process. A simulator that inlines every
+  // task into its callers then holds one copy of them, not one per call in the tests.
+  localparam int CommandCase = 0;
+  localparam int CommandSetup = 1;
+
+  mrg_tb_command commands[$];
+
+  task automatic run_command(mrg_tb_command command);
+    commands.push_back(command);
+    while (!command.done) @(negedge clk);
+  endtask
+
+  // Time
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic wait_until(longint target);
+    while (cycle < target) @(negedge clk);
+  endtask
+
+  // Reset, released at a falling edge
+  task automatic apply_reset(int low_cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(low_cycles);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_init();
+    while (!init_done) @(negedge clk);
+    $display("cycle %0d: initialization done, %0d cycles after reset", cycle,
+             init_done_cycle - leave_cycle);
+  endtask
+
+  task automatic boot();
+    apply_reset(8);
+    wait_init();
+  endtask
+
+  // Register accesses
+  function automatic mrg_tb_axil_op reg_write_nb(int addr, int unsigned data, longint start = 0);
+    mrg_tb_axil_op op = new();
+    op.addr = addr;
+    op.data = data;
+    op.not_before = start;
+    write_queue.push_back(op);
+    return op;
+  endfunction
+
+  function automatic mrg_tb_axil_op reg_read_nb(int addr, longint start = 0);
+    mrg_tb_axil_op op = new();
+    op.addr = addr;
+    op.not_before = start;
+    read_queue.push_back(op);
+    return op;
+  endfunction
+
+  task automatic wait_op(mrg_tb_axil_op op);
+    while (!op.done) @(negedge clk);
+  endtask
+
+  task automatic reg_write(int addr, int unsigned data);
+    wait_op(reg_write_nb(addr, data));
+  endtask
+
+  task automatic reg_read(int addr, output int unsigned data);
+    mrg_tb_axil_op op = reg_read_nb(addr);
+    wait_op(op);
+    data = op.rdata;
+  endtask
+
+  task automatic wait_axil_idle();
+    while (write_queue.size() != 0 || read_queue.size() != 0 || write_op != null || read_op != null ||
+           write_wait.size() != 0 || read_wait.size() != 0)
+      @(negedge clk);
+  endtask
+
+  task automatic reg_expect(int addr, int unsigned expected, string what);
+    int unsigned value;
+    reg_read(addr, value);
+    if (value != expected)
+      fail("register", $sformatf(
+           "%s: 0x%04h read 0x%08h, expected 0x%08h", what, addr, value, expected));
+  endtask
+
+  task automatic status_expect(int unsigned mask, int unsigned expected, string what);
+    int unsigned value;
+    reg_read(RegStatus, value);
+    if ((value & mask) != expected)
+      fail("register", $sformatf(
+           "%s: STATUS 0x%08h, expected 0x%08h under mask 0x%08h", what, value, expected, mask));
+  endtask
+
+  task automatic read_counter(int index, output longint unsigned value);
+    int unsigned low;
+    int unsigned high;
+    reg_read(RegCounterBase + 8 * index, low);
+    reg_read(RegCounterBase + 8 * index + 4, high);
+    value = {high, low};
+  endtask
+
+  // Configuration
+  function automatic void write64(int low_addr, longint unsigned value);
+    void'(reg_write_nb(low_addr, value[31:0]));
+    void'(reg_write_nb(low_addr + 4, value[63:32]));
+  endfunction
+
+  task automatic config_class(int index, int k, int factor, int min_width, int max_width);
+    void'(reg_write_nb(RegClsIndex, index));
+    void'(reg_write_nb(RegClsK, k));
+    void'(reg_write_nb(RegClsFactor, factor));
+    void'(reg_write_nb(RegClsMinWidth, min_width));
+    void'(reg_write_nb(RegClsMaxWidth, max_width));
+    void'(reg_write_nb(RegClsCommit, 1));
+    wait_axil_idle();
+  endtask
+
+  task automatic config_instrument(int index, bit valid, bit restricted, int cls, int unsigned tick,
+                                   int unsigned max_qty, longint unsigned max_notional);
+    mrg_tb_instrument rec = new();
+    rec.index = index;
+    rec.valid = valid;
+    rec.restricted = restricted;
+    rec.cls = cls;
+    rec.tick = tick;
+    rec.max_qty = max_qty;
+    rec.max_notional = max_notional;
+    if (index < Instruments) setup.instrument_records[index] = rec;
+    void'(reg_write_nb(RegInsIndex, index));
+    void'(reg_write_nb(RegInsFlags, {24'd0, 4'(cls), 2'd0, restricted, valid}));
+    void'(reg_write_nb(RegInsTick, tick));
+    void'(reg_write_nb(RegInsMaxQty, max_qty));
+    write64(RegInsMaxNotionalLo, max_notional);
+    void'(reg_write_nb(RegInsCommit, 1));
+    wait_axil_idle();
+  endtask
+
+  task automatic config_account(int index, longint unsigned max_open_buy,
+                                longint unsigned max_open_sell, longint unsigned max_long,
+                                longint unsigned max_short, int unsigned interval = 0,
+                                int unsigned burst = 0);
+    void'(reg_write_nb(RegAccIndex, index));
+    write64(RegAccMaxOpenBuyLo, max_open_buy);
+    write64(RegAccMaxOpenSellLo, max_open_sell);
+    write64(RegAccMaxLongLo, max_long);
+    write64(RegAccMaxShortLo, max_short);
+    void'(reg_write_nb(RegAccThrInterval, interval));
+    void'(reg_write_nb(RegAccThrBurst, burst));
+    void'(reg_write_nb(RegAccCommit, 1));
+    wait_axil_idle();
+  endtask
+
+  task automatic config_session(int index, int unsigned interval, int unsigned burst);
+    void'(reg_write_nb(RegSesIndex, index));
+    void'(reg_write_nb(RegSesThrInterval, interval));
+    void'(reg_write_nb(RegSesThrBurst, burst));
+    void'(reg_write_nb(RegSesCommit, 1));
+    wait_axil_idle();
+  endtask
+
+  task automatic set_kill_reg(bit on);
+    reg_write(RegCtrl, on);
+  endtask
+
+  // Instruments the standard set-up uses
+  function automatic int scaled(int index);
+    return Build ? index * 8 + (index >= 2040 ? 7 : 0) : index;
+  endfunction
+
+  // Standard configuration: classes, instruments, accounts, sessions and warm bands
+  task automatic setup_standard(int warm_trades = 6);
+    mrg_tb_command command = new();
+    command.kind = CommandSetup;
+    command.value = warm_trades;
+    run_command(command);
+  endtask
+
+  task automatic configure_standard(int warm_trades);
+    int traded[] = '{0, 1, 2, 3, 17, 255, 256, 1023, 1024, 1500, 2046, 2047};
+    $display("cycle %0d: configuring", cycle);
+
+    config_class(0, 6, 'h300, 4, 400);
+    config_class(1, 4, 'h200, 2, 100);
+    config_class(2, 10, 'h400, 10, 1000);
+    config_class(3, 0, 'h180, 1, 50);
+    config_class(4, 15, 'h280, 3, 300);
+
+    setup.traded.delete();
+    setup.fed.delete();
+    setup.other_instruments.delete();
+    foreach (traded[i]) begin
+      int index = scaled(traded[i]);
+      config_instrument(index, 1, 0, i % 5, 1 + rnd(100), 2000 + rnd(3000), 64'd1 << 40);
+      setup.traded.push_back(index);
+      setup.fed.push_back(index);
+      feed_price[index] = 1000 + rnd(100000);
+    end
+
+    // Restricted, not valid, and valid without market data
+    config_instrument(scaled(40), 1, 1, 0, 5, 5000, 64'd1 << 40);
+    config_instrument(scaled(41), 0, 0, 0, 5, 5000, 64'd1 << 40);
+    config_instrument(scaled(42), 1, 0, 0, 5, 5000, 64'd1 << 40);
+    feed_price[scaled(40)] = 5000;
+    feed_price[scaled(41)] = 6000;
+    setup.fed.push_back(scaled(40));
+    setup.fed.push_back(scaled(41));
+    setup.other_instruments.push_back(scaled(40));
+    setup.other_instruments.push_back(scaled(41));
+    setup.other_instruments.push_back(scaled(42));
+    setup.other_instruments.push_back(scaled(600));
+
+    // Accounts: wide, tight, throttled
+    setup.account_list.delete();
+    for (int a = 0; a < 6; a++) begin
+      config_account(a, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50);
+      setup.account_list.push_back(a);
+    end
+    config_account(6, 64'd2_000_000_000, 64'd2_000_000_000, 64'd3_000_000_000, 64'd3_000_000_000);
+    config_account(7, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50, 1000, 4000);
+    setup.account_list.push_back(6);
+    setup.account_list.push_back(7);
+
+    setup.session_list.delete();
+    for (int s = 0; s < 4; s++) begin
+      config_session(s, s == 3 ? 500 : 0, s == 3 ? 2000 : 0);
+      setup.session_list.push_back(s);
+    end
+
+    warm_bands(warm_trades);
+  endtask
+
+  // Trades on every fed instrument, then wait for their bands
+  task automatic warm_bands(int trades_each);
+    int lane = 0;
+    $display("cycle %0d: %0d warm-up trades on %0d instruments", cycle,
+             trades_each * setup.fed.size(), setup.fed.size());
+    for (int t = 0; t < trades_each; t++) begin
+      foreach (setup.fed[i]) begin
+        int index = setup.fed[i];
+        md_src[lane].push(
+            make_frame(
+            feed[lane].trade(index, longint'(feed_price[index]) + rnd_range(-6, 6)), 4, -1, 0));
+        lane = (lane + 1) % MdLanes;
+      end
+    end
+    wait_inputs_idle();
+    wait_cycles(50);
+  endtask
+
+  task automatic wait_inputs_idle();
+    bit busy = 1;
+    while (busy) begin
+      busy = 0;
+      for (int l = 0; l < Lanes; l++) busy |= ord_src[l].busy();
+      for (int p = 0; p < ReportLanes; p++) busy |= rpt_src[p].busy();
+      for (int m = 0; m < MdLanes; m++) busy |= md_src[m].busy();
+      if (busy) @(negedge clk);
+    end
+  endtask
+
+  // Directed messages
+  longint unsigned tag_next = 64'h7A60_0000_0000_0001;
+
+  function automatic longint unsigned new_tag();
+    tag_next++;
+    return tag_next;
+  endfunction
+
+  function automatic longint unsigned new_id();
+    return {8'hD1, 24'(seed), 32'(tag_next++)};
+  endfunction
+
+  int runt_count;
+
+  function automatic mrg_tb_sent submit(msg_t m, longint start = 0, int lane = 0, int nbeats = 4,
+                                        int bad_keep = -1);
+    mrg_tb_sent sent = new();
+
+    // Number the ignored flag bits of a message that loses its ID beat, to find its outcome
+    if (nbeats < 3) m[15:9] = 7'(runt_count++);
+    sent.frame = make_frame(m, nbeats, bad_keep, start);
+    sent.received = sent.frame.received();
+    sent.lane = lane;
+    sent.log_from = outcome_log.size();
+    ord_src[lane].push(sent.frame);
+    return sent;
+  endfunction
+
+  function automatic msg_t order_of(bit [7:0] kind, bit sell, int account, int instrument,
+                                    int unsigned price, int unsigned qty, longint unsigned id,
+                                    int session = 0);
+    return order_msg(kind, sell, session, account, instrument, price, qty, id, new_tag());
+  endfunction
+
+  // Outcome of a received message: beats 1 to 3 and the untouched fields of beat 0
+  function automatic bit same_message(msg_t outcome, msg_t received);
+    return outcome[255:64] == received[255:64] && outcome[23:8] == received[23:8] &&
+        outcome[63:32] == received[63:32];
+  endfunction
+
+  // Model outcome of a sent order: reason, 0 for accepted, -1 if none arrived
+  task automatic outcome_of(mrg_tb_sent sent, output int reason, output longint arrival);
+    int waited = 0;
+    reason  = -1;
+    arrival = -1;
+    while (waited < 400) begin
+      for (int i = sent.log_from; i < outcome_log.size(); i++) begin
+        mrg_tb_outcome o = outcome_log[i];
+        if (o.lane == sent.lane && same_message(o.beats, sent.received)) begin
+          reason  = o.stream == StreamOrd ? 0 : msg_reason(o.beats);
+          arrival = o.arrival;
+          return;
+        end
+      end
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
+  // Check the model's outcome of a directed case against the specification's
+  // Check the model's outcome of a directed case against the specification's
+
+  // Check the model's outcome of a directed case against the specification's
+  task automatic expect_outcome(mrg_tb_sent sent, int reason, string what);
+    mrg_tb_command command = new();
+    command.kind = CommandCase;
+    command.sent = sent;
+    command.reason = reason;
+    command.what = what;
+    run_command(command);
+  endtask
+
+  task automatic order_case(msg_t m, int reason, string what, longint start = 0, int nbeats = 4,
+                            int bad_keep = -1);
+    mrg_tb_command command = new();
+    command.kind = CommandCase;
+    command.message = m;
+    command.reason = reason;
+    command.what = what;
+    command.start = start;
+    command.nbeats = nbeats;
+    command.bad_keep = bad_keep;
+    run_command(command);
+  endtask
+
+  task automatic check_case(mrg_tb_command command);
+    int seen;
+    longint arrival;
+    if (command.sent == null)
+      command.sent = submit(command.message, command.start, 0, command.nbeats, command.bad_keep);
+    outcome_of(command.sent, seen, arrival);
+    if (seen < 0)
+      fail("intent", $sformatf("%s: no outcome for [%s]", command.what,
+                               order_text(command.sent.received)));
+    else if (command.reason >= 0 && seen != command.reason)
+      fail("intent", $sformatf("%s: model gives %s, the case needs %s (A=%0d) [%s]",
+                               command.what, reason_name(seen), reason_name(command.reason),
+                               arrival, order_text(command.sent.received)));
+    else
+      $display("cycle %0d: %s: %s as intended (A=%0d)", cycle, command.what, reason_name(seen),
+               arrival);
+  endtask
+
+  function automatic void send_report(msg_t m, longint start = 0, int lane = 0, int nbeats = 4,
+                                      int bad_keep = -1);
+    rpt_src[lane].push(make_frame(m, nbeats, bad_keep, start));
+  endfunction
+
+  function automatic void send_md(msg_t m, longint start = 0, int lane = 0, int nbeats = 4,
+                                  int bad_keep = -1);
+    md_src[lane].push(make_frame(m, nbeats, bad_keep, start));
+  endfunction
+
+  // Report for an order the test placed
+  function automatic msg_t report_of(bit [7:0] kind, longint unsigned id, int unsigned price = 0,
+                                     int unsigned qty = 0, bit [7:0] request = 0);
+    return report_msg(kind, request, price, qty, id);
+  endfunction
+
+  // A price the committed band accepts, and the band's edges
+  function automatic int unsigned mid_price(int instrument);
+    return band_valid[instrument] ? uint_t'((longint'(band_low[instrument]) +
+                                                   band_high[instrument]) / 2) : 0;
+  endfunction
+
+  task automatic wait_band(int instrument, longint after);
+    int waited = 0;
+    while (band_cycle[instrument] <= after || cycle < band_cycle[instrument]) begin
+      @(negedge clk);
+      if (++waited > 4000) begin
+        fail("intent", $sformatf("no band for instrument %0d", instrument));
+        return;
+      end
+    end
+  endtask
+
+  // Trade and wait for its band to be in force
+  task automatic trade_and_wait(int instrument, int unsigned price, int lane = 0);
+    longint previous = band_cycle[instrument];
+    send_md(md_msg(MdTrade, instrument, price, 100), 0, lane);
+    feed_price[instrument] = price;
+    wait_band(instrument, previous);
+  endtask
+
+  // Traffic
+  task automatic start_traffic(longint orders, int order_rate, longint md, int md_rate);
+    orders_left = orders;
+    order_rate_pct = order_rate;
+    md_left = md;
+    md_rate_pct = md_rate;
+  endtask
+
+  task automatic wait_traffic();
+    while (orders_left > 0 || md_left > 0) @(negedge clk);
+    wait_inputs_idle();
+  endtask
+
+  // Wait until every expected output has left and been scored
+  task automatic drain();
+    int waited = 0;
+    bit busy = 1;
+    orders_left = 0;
+    md_left = 0;
+    kill_level = 0;
+    paused = 0;
+    exchange.enabled = 0;
+    while (busy && waited < DrainCycles) begin
+      busy = !exchange.idle() || write_queue.size() != 0 || read_queue.size() != 0;
+      for (int l = 0; l < Lanes; l++) busy |= ord_src[l].busy();
+      for (int m = 0; m < MdLanes; m++) busy |= md_src[m].busy();
+      @(negedge clk);
+      waited++;
+    end
+    wait_cycles(QuietCycles);
+    busy = 1;
+    while (busy && waited < DrainCycles) begin
+      busy = mrg_model_pending() != 0;
+      for (int k = 0; k < Streams; k++) busy |= expected[k].size() != 0 || out_beat[k] != 0;
+      if (busy) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    if (busy) begin
+      string left = "";
+      for (int k = 0; k < Streams; k++)
+      if (expected[k].size() != 0)
+        left = {
+          left,
+          $sformatf(
+              " lane %0d %s: %0d, first %s;",
+              k / 2,
+              k % 2 ? "rej_out" : "ord_out",
+              expected[k].size(),
+              expect_text(
+                  expected[k][0]
+              )
+          )
+        };
+      fail("drain", $sformatf(
+           "outputs still expected after %0d cycles (model %0d):%s",
+           waited,
+           mrg_model_pending(),
+           left
+           ));
+    end
+  endtask
+
+  // Every counter read over AXI4-Lite against the model
+  task automatic check_counters();
+    int indexes[$];
+    for (int i = 0; i < 8; i++) indexes.push_back(i);
+    for (int c = 1; c <= Reasons; c++) indexes.push_back(CntRejectBase + c);
+    foreach (indexes[i]) begin
+      longint unsigned value;
+      longint expected = mrg_model_counter(indexes[i]);
+      read_counter(indexes[i], value);
+      if (value != ulong_t'(expected))
+        fail("counter", $sformatf(
+             "%s read %0d, model %0d", counter_name(indexes[i]), value, expected));
+    end
+    $display(
+        "cycle %0d: counters: accepted %0d, rejected %0d, reports %0d applied %0d malformed %0d unknown %0d unexpected, market data %0d applied %0d malformed",
+        cycle, mrg_model_counter(0), mrg_model_counter(1), mrg_model_counter(2), mrg_model_counter(3
+        ), mrg_model_counter(4), mrg_model_counter(5), mrg_model_counter(6), mrg_model_counter(7));
+  endtask
+
+  // Stop the traffic, let every output leave and compare the counters
+  task automatic quiet_check();
+    bit busy = 1;
+    int waited = 0;
+    paused = 1;
+    wait_inputs_idle();
+    wait_cycles(QuietCycles);
+    while (busy && waited < DrainCycles) begin
+      busy = mrg_model_pending() != 0;
+      for (int k = 0; k < Streams; k++) busy |= expected[k].size() != 0 || out_beat[k] != 0;
+      @(negedge clk);
+      waited++;
+    end
+    check_counters();
+    paused = 0;
+  endtask
+
+  initial begin : command_process
+    mrg_tb_command command;
+    forever begin
+      while (commands.size() == 0) @(negedge clk);
+      command = commands.pop_front();
+      if (command.kind == CommandSetup) configure_standard(command.value);
+      else check_case(command);
+      command.done = 1;
+    end
+  end
+
+  // Summary and result
+  task automatic end_test();
+    string line;
+    drain();
+    check_counters();
+    finished = 1;
+
+    line = "";
+    foreach (latency_hist[l]) line = {line, $sformatf(" %0d:%0d", l, latency_hist[l])};
+    $display("Pass latency (cycles:messages):%s", line);
+    if (!strict_latency)
+      $display(
+          "Messages presented later than the earliest cycle the output allowed: %0d",
+          late_after_backlog
+      );
+    $display("Outputs of one lane that left ahead of an earlier arrival on the other output: %0d",
+             cross_stream_inversions);
+    line = "";
+    foreach (expected_reason[r])
+      line = {line, $sformatf(" %s:%0d", reason_name(r), expected_reason[r])};
+    $display("Outcomes:%s", line);
+    $display("Totals: %0d orders, %0d reports, %0d market data in, %0d outputs, %0d matched",
+             orders_in, reports_in, md_in, outputs_seen, outputs_matched);
+    line = "";
+    foreach (exchange.sent[kind])
+      line = {line, $sformatf(" %s:%0d", kind.name(), exchange.sent[kind])};
+    $display("Reports from the TCP engine:%s", line);
+    foreach (fail_count[kind]) $display("Errors of kind '%s': %0d", kind, fail_count[kind]);
+
+    if (errors == 0) begin
+      $display("TEST %s PASSED", test_name);
+      $finish;
+    end else begin
+      $display("TEST %s FAILED (%0d errors)", test_name, errors);
+      $fatal(1, "TEST %s FAILED (%0d errors)", test_name, errors);
+    end
+  endtask

@@ -1,0 +1,116 @@
+# Top-level tests
+
+# Simulator call, from the tool settings unless the including makefile has one
+ifndef SIM
+include tools/tools.mk
+endif
+
+BUILD ?= build
+TEST_DIR ?= $(BUILD)/test
+
+# Runs as NAME.SEED; a name ending in _large runs on the large build
+TB_TESTS := \
+	smoke.1 \
+	reasons.1 \
+	cancel_replace.1 \
+	reports.1 \
+	band_live.1 \
+	malformed.1 \
+	backpressure.1 \
+	backpressure.2 \
+	kill.1 \
+	throttle.1 \
+	exposure.1 \
+	busy.1 \
+	tick_change.1 \
+	sweep.1 \
+	same_cycle.1 \
+	fill_in_pipeline.1 \
+	md_corners.1 \
+	cfg_commits.1 \
+	cfg_commits.2 \
+	reset.1 \
+	reset.2 \
+	random.1 \
+	random.2 \
+	random.3 \
+	random.4 \
+	random.5 \
+	malformed_large.1 \
+	random_large.1 \
+	throughput_large.1
+
+# Extra plusargs of a test, by name
+TB_ARGS_backpressure := +ORDERS=10000
+TB_ARGS_cfg_commits := +ORDERS=10000
+TB_ARGS_random := +ORDERS=20000
+TB_ARGS_random_large := +ORDERS=20000
+TB_ARGS_throughput_large := +ORDERS=60000
+
+TB_TOP := tb_mrg
+TB_MODEL := dv/model/mrg_model.c
+TB_LISTS_small := rtl/macros.f rtl/small.f dv/tb/tb.f
+TB_LISTS_large := rtl/macros.f rtl/large.f dv/tb/tb.f
+TB_DEFINES_small :=
+TB_DEFINES_large := MRG_TB_LARGE
+
+tb_name = $(word 1,$(subst ., ,$(1)))
+tb_seed = $(word 2,$(subst ., ,$(1)))
+tb_build = $(if $(filter %_large,$(call tb_name,$(1))),large,small)
+tb_id = top_$(call tb_name,$(1))_$(call tb_seed,$(1))
+tb_options = +TEST=$(call tb_name,$(1)) +SEED=$(call tb_seed,$(1)) $(TB_ARGS_$(call tb_name,$(1)))
+
+# Declare each run as a test of the Makefile, named top_NAME_SEED
+define tb_declare
+TESTS += $(call tb_id,$(1))
+$(call tb_id,$(1))_TOP := $(TB_TOP)
+$(call tb_id,$(1))_LISTS := $(TB_LISTS_$(call tb_build,$(1)))
+$(call tb_id,$(1))_SOURCES := $(TB_MODEL)
+$(call tb_id,$(1))_SEED := $(call tb_seed,$(1))
+$(call tb_id,$(1))_DEFINES := $(TB_DEFINES_$(call tb_build,$(1)))
+$(call tb_id,$(1))_OPTIONS := $(call tb_options,$(1))
+endef
+$(foreach test,$(TB_TESTS),$(eval $(call tb_declare,$(test))))
+
+# The random test again with every register of the design started from random values
+TESTS += top_random_start_6
+top_random_start_6_TOP := $(TB_TOP)
+top_random_start_6_LISTS := $(TB_LISTS_small)
+top_random_start_6_SOURCES := $(TB_MODEL)
+top_random_start_6_SEED := 6
+top_random_start_6_OPTIONS := $(call SIM_RANDOM_START,6,mrg_small) +TEST=random +SEED=6 +ORDERS=5000
+
+# Run one test: $(call TB_RUN,NAME.SEED)
+TB_RUN = $(call SIM,$(TB_LISTS_$(call tb_build,$(1))),$(TB_MODEL),$(TB_TOP),$(call tb_seed,$(1)),$(TB_DEFINES_$(call tb_build,$(1))),$(call tb_options,$(1)))
+
+TB_TARGETS := $(addprefix tb-,$(TB_TESTS))
+
+.PHONY: tb $(TB_TARGETS)
+
+# One test on its own: log and status land in TEST_DIR as tb-NAME.SEED
+$(TB_TARGETS): tb-%:
+	@mkdir -p $(TEST_DIR)
+	@rm -f $(TEST_DIR)/tb-$*.status
+	@echo "test $*: running"
+	@if $(call TB_RUN,$*) > $(TEST_DIR)/tb-$*.log 2>&1 && \
+			grep -q '^TEST $(call tb_name,$*) PASSED' $(TEST_DIR)/tb-$*.log; then \
+		echo passed > $(TEST_DIR)/tb-$*.status; \
+		echo "test $*: passed"; \
+	else \
+		echo failed > $(TEST_DIR)/tb-$*.status; \
+		grep -h -m 20 -e 'ERROR' -e '^TEST ' -e 'Errors of kind' $(TEST_DIR)/tb-$*.log || true; \
+		echo "test $*: FAILED, log in $(TEST_DIR)/tb-$*.log"; \
+	fi
+
+# Every top-level test, then the count; a test without a status has failed
+tb: $(TB_TARGETS)
+	@passed=0; failed=0; \
+	for test in $(TB_TESTS); do \
+		if [ "$$(cat $(TEST_DIR)/tb-$$test.status 2>/dev/null)" = passed ]; then \
+			passed=$$((passed + 1)); \
+		else \
+			failed=$$((failed + 1)); \
+		fi; \
+	done; \
+	echo "top-level tests: $$passed passed, $$failed failed" | tee $(TEST_DIR)/tb-summary.txt; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
