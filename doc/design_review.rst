@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it and were given only the requirements and the plan. They worked concrete cases through the plan and reported only faults they could show with a failing case. A second reading of the plan produced six more cases. The table keeps every finding, its fix and the test or run that covers it. Tests named ``tb_*`` are unit testbenches in ``dv/unit``, and the others are top-level tests of the small build in ``dv/tb`` (``make test``).
+The architecture was reviewed before design work against the requirements and the plan alone. Concrete cases were worked through the plan, and only faults shown by a failing case were recorded. A second reading of the plan produced six more cases. The table keeps every finding, its fix and the test or run that covers it. Tests named ``tb_*`` are unit testbenches in ``dv/unit``, and the others are top-level tests of the small build in ``dv/tb`` (``make test``).
 
 Findings
 --------
@@ -94,4 +94,4 @@ Findings
 Checked with no finding
 -----------------------
 
-The reviewers found margin on market-data visibility (about 30 to 33 cycles against 41), the pass latency (about 18 cycles against 24), the square root at two iterations per stage, the single-add volatility loops and the 48-bit variance and 24-bit root widths.
+The review found margin on market-data visibility (about 30 to 33 cycles against 41), the pass latency (about 18 cycles against 24), the square root at two iterations per stage, the single-add volatility loops and the 48-bit variance and 24-bit root widths.
