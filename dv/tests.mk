@@ -45,7 +45,7 @@ TB_ARGS_backpressure := +ORDERS=10000
 TB_ARGS_cfg_commits := +ORDERS=10000
 TB_ARGS_random := +ORDERS=20000
 TB_ARGS_random_large := +ORDERS=20000
-TB_ARGS_throughput_large := +ORDERS=60000
+TB_ARGS_throughput_large := +ORDERS=200000
 
 TB_TOP := tb_mrg
 TB_MODEL := dv/model/mrg_model.c
