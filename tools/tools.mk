@@ -15,6 +15,11 @@ SYNTH_THREADS ?= $(shell nproc)
 SIM = $(POPPY) sim --timescale $(SIM_TIMESCALE) $(addprefix -D ,$(5)) $(addprefix -f ,$(1)) \
 	$(2) --top $(3) --seed $(4) $(6)
 
+# Read and elaborate without running, to tell a build error from a failed run
+#   $(call SIM_BUILD,file lists,sources and C files,top,defines)
+SIM_BUILD = $(POPPY) sim --lint-only --timescale $(SIM_TIMESCALE) $(addprefix -D ,$(4)) \
+	$(addprefix -f ,$(1)) $(2) --top $(3)
+
 # Start the registers of one module from random two-state values
 #   $(call SIM_RANDOM_START,seed,module), passed as the extra options of SIM
 SIM_RANDOM_START = --two-state=random:$(1) --two-state-module $(2)
