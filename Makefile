@@ -71,8 +71,10 @@ lib_random_start_SOURCES := $(lib_SOURCES)
 lib_random_start_SEED := 3
 lib_random_start_OPTIONS := $(call SIM_RANDOM_START,3,mrg_fifo)
 
--include dv/unit.mk
--include dv/tests.mk
+include dv/unit.mk
+include dv/tests.mk
+include dv/mutants.mk
+include dv/coverage.mk
 
 .PHONY: all help lint test elab coverage formal mutants synth pnr versions clean
 .PHONY: lint-rom lint-lib $(addprefix lint-,$(BUILDS))
@@ -176,7 +178,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 elab: elab-lib $(addprefix elab-,$(BUILDS))
 
 # Checks that do not exist yet fail, so they are never taken for a pass
-coverage formal mutants synth pnr:
+formal synth pnr:
 	@echo "$@: not implemented yet, so this check fails"
 	@exit 1
 

@@ -207,7 +207,8 @@ if [ -f "$table" ]; then
   mv "$candidates.new" "$candidates"
   draw=$(grep -c '^# draw ' "$table")
   draw=$((draw + 1))
-  next_id=$(grep -cv '^#\|^id' "$table")
+  # Number after the highest id, because rows whose line is gone leave the table
+  next_id=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
   per_kind=$((add / 2))
 else
   draw=1

@@ -1,0 +1,32 @@
+# Mutant runs
+
+MUTANT_DIR := $(BUILD)/mut
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_WAIVERS := dv/mutants/waivers.tsv
+MUTANT_JOBS ?= $(shell nproc)
+
+# Each row's tree runs make with the makefile that read this one, so a row's
+# test is the same rule as in make test
+MUTANT_ENV = MUTANT_MAKE='$(MAKE) --no-print-directory -f $(abspath $(firstword $(MAKEFILE_LIST)))' \
+	MUTANT_TESTS='$(TESTS)' MUTANT_DIR='$(MUTANT_DIR)' MUTANT_TABLE='$(MUTANT_TABLE)' \
+	MUTANT_WAIVERS='$(MUTANT_WAIVERS)' MUTANT_JOBS='$(MUTANT_JOBS)'
+
+.PHONY: mutants
+
+# The build check needs SIM_BUILD from the tool include
+mutant_check = $(if $(SIM_BUILD),,$(error $@: SIM_BUILD is not defined in tools/tools.mk))
+
+mutants:
+	$(mutant_check)
+	@$(MUTANT_ENV) scripts/run_mutants.sh
+
+mutants-%:
+	$(mutant_check)
+	@$(MUTANT_ENV) scripts/run_mutants.sh --unit $*
+
+# Read and elaborate one test without running it, so that a mutant the
+# simulator refuses is not taken for one that the test caught
+mutant-build-%:
+	$(mutant_check)
+	$(if $($*_TOP),,$(error mutant-build-$*: no test $*))
+	@$(call SIM_BUILD,$($*_LISTS),$($*_SOURCES),$($*_TOP),$($*_DEFINES))

@@ -1,0 +1,15 @@
+[gold]
+read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL --top mrg_expo gold/rtl/mrg_pkg.sv gold/rtl/lib/mrg_ram_1r1w.sv gold/rtl/mrg_expo_mul.sv gold/rtl/mrg_expo_ord.sv gold/rtl/mrg_expo_rpt.sv gold/rtl/mrg_expo.sv 
+prep -top mrg_expo
+memory_map
+opt -full
+
+[gate]
+read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL --top mrg_expo rtl/mrg_pkg.sv rtl/lib/mrg_ram_1r1w.sv rtl/mrg_expo_mul.sv rtl/mrg_expo_ord.sv rtl/mrg_expo_rpt.sv rtl/mrg_expo.sv
+prep -top mrg_expo
+memory_map
+opt -full
+
+[strategy sat]
+use sat
+depth 10

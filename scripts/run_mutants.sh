@@ -1,0 +1,300 @@
+#!/usr/bin/env bash
+# Run mutants
+#
+# Usage: make mutants             every row of the table
+#        make mutants-UNIT        the rows of one unit
+#
+# The make fragment passes in the make command (MUTANT_MAKE), the declared
+# tests (MUTANT_TESTS) and the folders below. Each row gets its own tree in
+# MUTANT_DIR/ID: a copy of rtl/ with the one-line fault, and links to the
+# rest of the work tree. Make then runs there, so the row's test is built and
+# run exactly as make test runs it, from the copied file lists.
+#
+# A row is killed when its test fails, survived when it passes, no-build when
+# the mutated design is refused before it runs, and timeout when the wall
+# clock runs out (neither is a kill). A row whose text is no longer on its
+# line is looked up by its exact text, and is line gone unless that text is
+# on exactly one line of the file. A row whose test does not exist or fails on
+# the unmodified design does not run. A survivor whose waiver cites an eqy job
+# is equivalent once that job passes in the row's tree.
+set -euo pipefail
+
+cd "$(dirname "$0")/.."
+root=$PWD
+
+unit=
+while [ $# -gt 0 ]; do
+  case $1 in
+    --unit) unit=${2:?--unit needs a unit name}; shift 2 ;;
+    *) echo "mutants: unknown argument $1" >&2; exit 2 ;;
+  esac
+done
+
+: "${MUTANT_MAKE:?mutants: MUTANT_MAKE is not set, so run make mutants}"
+: "${MUTANT_TESTS?mutants: MUTANT_TESTS is not set, so run make mutants}"
+table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
+waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
+out=${MUTANT_DIR:-build/mut}
+jobs=${MUTANT_JOBS:-$(nproc)}
+base_limit=${MUTANT_BASE_TIMEOUT:-1800}
+results=$out/results.tsv
+
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+
+# Read the waivers, each with a reason. A reason that starts with the path of
+# an eqy job is a proof of equivalence, and the job runs again on every run.
+# At most two waivers may rest on a reason alone.
+declare -A waived=() proof=()
+plain=0
+if [ -f "$waivers" ]; then
+  while IFS=$'\t' read -r id reason; do
+    case $id in '' | '#'*) continue ;; esac
+    if [ -z "${reason// /}" ]; then
+      echo "mutants: waiver $id in $waivers has no reason" >&2
+      exit 1
+    fi
+    waived[$id]=$reason
+    job=${reason%%[: ]*}
+    if [[ $job == *.eqy ]]; then
+      if [ ! -f "$job" ]; then
+        echo "mutants: waiver $id cites $job, which does not exist" >&2
+        exit 1
+      fi
+      proof[$id]=$job
+    else
+      plain=$((plain + 1))
+    fi
+  done <"$waivers"
+fi
+if [ "$plain" -gt 2 ]; then
+  echo "mutants: $waivers waives $plain rows without a proof, and at most two may be" >&2
+  exit 1
+fi
+
+# Read the rows
+ids=()
+declare -A row_file=() row_line=() row_unit=() row_old=() row_new=() row_test=()
+while IFS=$'\t' read -r id file line row_unit_name kind fault old new test; do
+  case $id in '' | '#'* | id) continue ;; esac
+  if [ -z "$test" ]; then
+    echo "mutants: row $id of $table has too few fields" >&2
+    exit 1
+  fi
+  case $file in
+    rtl/*) ;;
+    *) echo "mutants: row $id names $file, outside rtl/" >&2; exit 1 ;;
+  esac
+  [ -n "$unit" ] && [ "$row_unit_name" != "$unit" ] && continue
+  ids+=("$id")
+  row_file[$id]=$file row_line[$id]=$line row_unit[$id]=$row_unit_name
+  row_old[$id]=$old row_new[$id]=$new row_test[$id]=$test
+done <"$table"
+if [ "${#ids[@]}" -eq 0 ]; then
+  echo "mutants: no rows${unit:+ of unit $unit} in $table" >&2
+  exit 1
+fi
+for id in "${!waived[@]}"; do
+  if ! grep -q "^$id"$'\t' "$table"; then
+    echo "mutants: waiver $id names no row of $table" >&2
+    exit 1
+  fi
+done
+echo "mutants: ${#ids[@]} rows${unit:+ of unit $unit}, $jobs at a time"
+
+# Lay out a tree with its own copy of rtl/
+make_tree() {
+  local tree=$1 entry
+  rm -rf "$tree"
+  mkdir -p "$tree"
+  cp -r "$root/rtl" "$tree/rtl"
+  for entry in "$root"/* "$root"/.[!.]*; do
+    case ${entry##*/} in rtl | build | .git | '.[!.]*') continue ;; esac
+    ln -s "$entry" "$tree/${entry##*/}"
+  done
+}
+
+# Build a test in a tree, then run it under the wall clock limit
+#   prints killed, survived, no-build, timeout or error, then the seconds taken
+run_test() {
+  local tree=$1 test=$2 limit=$3 log=$4 start status rc=0
+  start=$SECONDS
+  if ! $MUTANT_MAKE -C "$tree" BUILD=build "mutant-build-$test" >"$log" 2>&1; then
+    echo "no-build $((SECONDS - start))"
+    return
+  fi
+  timeout --kill-after=30 "$limit" $MUTANT_MAKE -C "$tree" BUILD=build "test-$test" \
+    >>"$log" 2>&1 || rc=$?
+  if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
+    echo "timeout $((SECONDS - start))"
+    return
+  fi
+  status=$(cat "$tree/build/test/$test.status" 2>/dev/null || true)
+  case $rc:$status in
+    0:passed) echo "survived $((SECONDS - start))" ;;
+    0:failed) echo "killed $((SECONDS - start))" ;;
+    *) echo "error $((SECONDS - start))" ;;
+  esac
+}
+
+# Wait while the job slots are full
+wait_slot() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n || true
+  done
+}
+
+# A row's test is the declared test of that name, or else every run of the
+# top-level test of that name, declared as top_NAME_SEED
+declare -A runs=()
+for name in $(for id in "${ids[@]}"; do echo "${row_test[$id]}"; done | sort -u); do
+  runs[$name]=
+  for test in $MUTANT_TESTS; do
+    if [ "$test" = "$name" ]; then runs[$name]=$test; fi
+  done
+  if [ -z "${runs[$name]}" ]; then
+    for test in $MUTANT_TESTS; do
+      if [[ $test =~ ^top_${name}_[0-9]+$ ]]; then runs[$name]+=" $test"; fi
+    done
+  fi
+done
+
+# Run each test once on the unmodified design
+declare -A base_result=() base_seconds=()
+for name in "${!runs[@]}"; do
+  [ -z "${runs[$name]}" ] && echo "mutants: test $name is not declared, so its rows do not run"
+  for test in ${runs[$name]}; do
+    [ -n "${base_result[$test]:-}" ] && continue
+    base_result[$test]=pending
+    wait_slot
+    (
+      make_tree "$out/base-$test"
+      run_test "$out/base-$test" "$test" "$base_limit" "$out/base-$test/run.log" \
+        >"$out/base-$test/result"
+    ) &
+  done
+done
+wait
+for test in "${!base_result[@]}"; do
+  read -r result seconds <"$out/base-$test/result"
+  base_seconds[$test]=$seconds
+  if [ "$result" = survived ]; then
+    base_result[$test]=passes
+    echo "mutants: test $test passes on the unmodified design in $seconds s"
+  else
+    base_result[$test]="test fails"
+    echo "mutants: test $test gives $result on the unmodified design, so rows using it do" \
+      "not run (log in $out/base-$test/run.log)"
+  fi
+done
+
+# Find the row's line, apply its fault and run its test
+#   writes place, line and result to ID/result
+run_row() {
+  local id=$1 file=${row_file[$1]} line=${row_line[$1]} test=${row_test[$1]}
+  local tree=$out/$1 place=ok found limit result seconds run taken
+  mkdir -p "$tree"
+
+  found=$(OLD=${row_old[$id]} awk -v want="$line" '
+    { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t\r]+$/, "", text) }
+    text == ENVIRON["OLD"] { if (NR == want) { print NR; exit } hits = hits " " NR }
+    END { print hits }' "$root/$file" 2>/dev/null | head -n 1)
+  if [ "$found" != "$line" ]; then
+    read -r -a found <<<"$found"
+    if [ "${#found[@]}" -eq 1 ]; then
+      place="moved from $line"
+      line=${found[0]}
+    else
+      printf '%s\t%s\t%s\n' "line gone" "$line" "line gone" >"$tree/result"
+      return
+    fi
+  fi
+  if [ -z "${runs[$test]}" ]; then
+    printf '%s\t%s\t%s\n' "$place" "$line" "no test" >"$tree/result"
+    return
+  fi
+  for run in ${runs[$test]}; do
+    if [ "${base_result[$run]}" != passes ]; then
+      printf '%s\t%s\t%s\n' "$place" "$line" "test fails" >"$tree/result"
+      return
+    fi
+  done
+
+  make_tree "$tree"
+  NEW=${row_new[$id]} awk -v at="$line" '
+    NR == at { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] }
+    { print }' "$root/$file" >"$tree/$file"
+  if cmp -s "$root/$file" "$tree/$file"; then
+    printf '%s\t%s\t%s\n' "$place" "$line" "error" >"$tree/result"
+    return
+  fi
+
+  # Run each of the row's tests until one catches the fault
+  seconds=0
+  for run in ${runs[$test]}; do
+    limit=${MUTANT_TIMEOUT:-$((120 + 10 * ${base_seconds[$run]}))}
+    read -r result taken < <(run_test "$tree" "$run" "$limit" "$tree/$run.log")
+    seconds=$((seconds + taken))
+    [ "$result" = survived ] || break
+  done
+
+  # Prove a survivor equal to the design, gate from the copy and gold through a link
+  if [ "$result" != killed ] && [ -n "${proof[$id]:-}" ]; then
+    ln -s "$root" "$tree/gold"
+    if (cd "$tree" && eqy -f -j 4 -d eqy "$root/${proof[$id]}" >eqy.log 2>&1); then
+      result=equivalent
+    else
+      result="$result, proof failed"
+    fi
+  fi
+  printf '%s\t%s\t%s\t%s\n' "$place" "$line" "$result" "$seconds" >"$tree/result"
+}
+
+# Report one row as it ends
+report_row() {
+  local id=$1 place line result seconds
+  IFS=$'\t' read -r place line result seconds <"$out/$id/result"
+  case $place in
+    ok | "$result") place= ;;
+    *) place=" ($place)" ;;
+  esac
+  echo "mutant $id (${row_unit[$id]}, ${row_test[$id]}) ${row_file[$id]}:$line:" \
+    "$result${seconds:+ in $seconds s}$place"
+}
+
+for id in "${ids[@]}"; do
+  wait_slot
+  rm -f "$out/$id/result"
+  ( run_row "$id" && report_row "$id" ) &
+done
+wait
+
+# Write the results and count them
+passed=0 failed=0 skipped=0
+printf 'id\tunit\ttest\tfile\tline\tplace\tresult\tseconds\twaiver\n' >"$results"
+for id in "${ids[@]}"; do
+  place=ok line=${row_line[$id]} result=error seconds=
+  if [ -f "$out/$id/result" ]; then
+    IFS=$'\t' read -r place line result seconds <"$out/$id/result"
+  fi
+  waiver=${waived[$id]:-}
+  if [ "$result" = killed ]; then
+    passed=$((passed + 1))
+  elif [ -n "$waiver" ] && { [ -z "${proof[$id]:-}" ] || [ "$result" = equivalent ]; }; then
+    skipped=$((skipped + 1))
+  else
+    failed=$((failed + 1))
+  fi
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "${row_unit[$id]}" "${row_test[$id]}" \
+    "${row_file[$id]}" "$line" "$place" "$result" "$seconds" "$waiver" >>"$results"
+done
+
+# Summarize by result
+echo "mutants: results in $results"
+cut -f 7 "$results" | tail -n +2 | sort | uniq -c | sed -e 's/^ */mutants: /'
+if [ "$skipped" -gt 0 ]; then
+  echo "$passed passed, $failed failed, $skipped skipped"
+else
+  echo "$passed passed, $failed failed"
+fi
+[ "$failed" -eq 0 ]
