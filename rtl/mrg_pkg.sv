@@ -39,6 +39,19 @@ package mrg_pkg;
       classes: 16
   };
 
+  // Reduced sizes for the layout run
+  localparam mrg_cfg_t CFG_PNR = '{
+      ord_lanes: 1,
+      rpt_lanes: 1,
+      md_lanes: 1,
+      instruments: 64,
+      accounts: 16,
+      open_orders: 512,
+      oid_sets: 64,
+      sessions: 4,
+      classes: 16
+  };
+
   // Fixed widths of message fields and internal records
   localparam int unsigned BeatWidth = 64;
   localparam int unsigned MsgBeats = 4;
