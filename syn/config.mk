@@ -1,0 +1,36 @@
+# Merenguix-PTR layout settings, reduced-size build
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= mrg_pnr
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+# Netlist from the synthesis step and the shared constraints
+export SYNTH_NETLIST_FILES ?= $(DESIGN_DIR)/../build/syn/pnr/$(DESIGN_NAME).v
+export SDC_FILE = $(DESIGN_DIR)/constraints.sdc
+
+# Register files of the RAM wrapper
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+# The register files have a single Liberty corner, so both corners read it.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+
+# Hooks
+export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/signoff.tcl
