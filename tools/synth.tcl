@@ -1,13 +1,15 @@
 # Synthesis run
 
 # Words: top=T out=DIR sdc=FILE list=FILE.f lib=FILE (cells first, macros
-# last) [dont_use=PATTERN] [keep=MODULE] [param=NAME=VALUE] [netlist=NAME]
-set settings [dict create lib {} list {} dont_use {} keep {} param {} netlist {}]
+# last) [dont_use=PATTERN] [keep=MODULE] [blackbox=MODULE] [param=NAME=VALUE]
+# [threads=N] [stages=DIR] [goal=balanced|area|speed]
+set settings [dict create lib {} list {} dont_use {} keep {} blackbox {} param {} threads 1 \
+  stages {} goal balanced]
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "synth.tcl: word '$word' is not key=value"
   }
-  if {$key in {lib list dont_use keep param}} {
+  if {$key in {lib list dont_use keep blackbox param}} {
     dict lappend settings $key $value
   } else {
     dict set settings $key $value
@@ -20,10 +22,7 @@ foreach key {top out sdc list lib} {
 }
 set top [dict get $settings top]
 set out [dict get $settings out]
-set netlist [dict get $settings netlist]
-if {$netlist eq {}} {
-  set netlist $out/$top.v
-}
+set netlist $out/$top.v
 
 # Expand a file list, nested lists relative to the current folder
 proc read_file_list {path} {
@@ -57,17 +56,21 @@ foreach list [dict get $settings list] {
 puts "synth: $top from [llength $sources] files"
 
 # Read libraries and sources
+set_thread_count [dict get $settings threads]
 foreach lib [dict get $settings lib] {
   read_liberty $lib
 }
 foreach pattern [dict get $settings dont_use] {
   set_dont_use -quiet $pattern
 }
-set parameters {}
+set options {}
 foreach param [dict get $settings param] {
-  lappend parameters -parameter $param
+  lappend options -parameter $param
 }
-read_rtl -top $top {*}$parameters $sources
+foreach module [dict get $settings blackbox] {
+  lappend options -blackbox $module
+}
+read_rtl -top $top {*}$options $sources
 if {[llength [dict get $settings keep]] > 0} {
   set_keep_hierarchy {*}[dict get $settings keep]
 }
@@ -77,7 +80,11 @@ read_sdc [dict get $settings sdc]
 # Build
 puts "synth: synthesizing $top"
 file mkdir $out
-synthesize -stages $out/stages
+set build_options [list -goal [dict get $settings goal]]
+if {[dict get $settings stages] ne {}} {
+  lappend build_options -stages [dict get $settings stages]
+}
+synthesize {*}$build_options
 
 # Write reports
 puts "synth: writing reports to $out"
