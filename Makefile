@@ -75,6 +75,7 @@ include dv/unit.mk
 include dv/tests.mk
 include dv/mutants.mk
 include dv/coverage.mk
+include tools/synth.mk
 
 .PHONY: all help lint test elab coverage formal mutants synth pnr versions clean
 .PHONY: lint-rom lint-lib $(addprefix lint-,$(BUILDS))
@@ -178,7 +179,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 elab: elab-lib $(addprefix elab-,$(BUILDS))
 
 # Checks that do not exist yet fail, so they are never taken for a pass
-formal synth pnr:
+formal:
 	@echo "$@: not implemented yet, so this check fails"
 	@exit 1
 
