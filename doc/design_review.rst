@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work against the requirements and the plan alone. Concrete cases were worked through the plan, and only faults shown by a failing case were recorded. A second reading of the plan produced six more cases. The table keeps every finding, its fix and the test or run that covers it. Tests named ``tb_*`` are unit testbenches in ``dv/unit``, and the others are top-level tests of the small build in ``dv/tb`` (``make test``).
+The architecture was reviewed before design work against the requirements and the plan alone. Concrete cases were worked through the plan, and only faults shown by a failing case were recorded. A second reading of the plan produced six more cases. The table keeps every finding, its fix and the test or run that covers it. Tests named ``tb_*`` are unit testbenches in ``dv/unit``, and the others are top-level tests of the small build in ``dv/tb``. All of them run in ``make test``.
 
 Findings
 --------
@@ -44,7 +44,7 @@ Findings
      - The commit at issue + 4 came before the notional was ready, which put the notional subtraction inside the one-cycle loop.
      - low
      - The price-times-quantity product starts at beat 1 and the commit is at issue + 9.
-     - Fixed-latency check in every top-level test. Synthesis timing of the commit loop is not yet run (see the known issues).
+     - Fixed-latency check in every top-level test, and the layout of the reduced build, which meets the clock at both corners (``make pnr-layout``). Timing at full size is open (see the known issues).
    * - 7
      - A replace reserved its new terms in full, so a risk-reducing replace under a lowered limit was rejected.
      - medium
