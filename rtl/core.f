@@ -1,0 +1,38 @@
+// Package, library, units and top level
+rtl/mrg_pkg.sv
+rtl/mrg_oid_pkg.sv
+
+// Library
+-f rtl/lib.f
+
+// Units
+rtl/mrg_ord_rx.sv
+rtl/mrg_ref.sv
+rtl/mrg_collar.sv
+rtl/mrg_vol_rx.sv
+rtl/mrg_vol_merge.sv
+rtl/mrg_vol_state.sv
+rtl/mrg_vol_var.sv
+rtl/mrg_vol.sv
+rtl/mrg_band_sqrt.sv
+rtl/mrg_band.sv
+rtl/mrg_oid_table.sv
+rtl/mrg_oid_pipe.sv
+rtl/mrg_oid_commit.sv
+rtl/mrg_oid.sv
+rtl/mrg_exec_rx.sv
+rtl/mrg_exec_merge.sv
+rtl/mrg_exec_amt.sv
+rtl/mrg_exec.sv
+rtl/mrg_expo_mul.sv
+rtl/mrg_expo_ord.sv
+rtl/mrg_expo_rpt.sv
+rtl/mrg_expo.sv
+rtl/mrg_thr_bucket.sv
+rtl/mrg_thr.sv
+rtl/mrg_dec_egress.sv
+rtl/mrg_dec.sv
+rtl/mrg_cfg.sv
+
+// Top
+rtl/mrg_top.sv

@@ -27,7 +27,7 @@ The specification is [doc/interface.rst](doc/interface.rst). The design is descr
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | RTL, build file lists (`small.f`, `large.f`), library in `rtl/lib/`, lint waivers |
+| `rtl/` | RTL, file lists (`core.f` shared, `small.f`, `large.f` and `pnr.f` per build), library in `rtl/lib/`, lint waivers |
 | `dv/` | reference model (`dv/model`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), scripts |
 | `doc/` | specification and design documents |
 | `syn/` | constraints and layout settings |
