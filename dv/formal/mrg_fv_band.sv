@@ -1,0 +1,255 @@
+// Collar band proof
+
+module mrg_fv_band
+  import mrg_pkg::*;
+  import mrg_fv_pkg::*;
+#(
+    localparam mrg_cfg_t CFG = FvBandCfg,
+    localparam int unsigned L = CFG.ord_lanes,
+    localparam int unsigned Depth = CFG.instruments,
+    localparam int unsigned IndexWidth = $clog2(Depth)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Table writes
+    input logic      ins_wr_valid_i,
+    input instr_wr_t ins_wr_i,
+    input logic      band_wr_valid_i,
+    input band_wr_t  band_wr_i,
+
+    // Lane messages
+    input logic       [L-1:0]                   early_valid_i,
+    input ord_early_t [L-1:0]                   early_i,
+    input logic       [L-1:0]                   msg_valid_i,
+    input ord_kind_e  [L-1:0]                   kind_i,
+    input logic       [L-1:0][ReasonWidth-1:0] rx_reason_i,
+    input logic       [L-1:0]                   kill_i,
+    input logic       [L-1:0][ InstrWidth-1:0] instrument_i,
+    input logic       [L-1:0][ PriceWidth-1:0] price_i,
+    input logic       [L-1:0][   QtyWidth-1:0] qty_i
+);
+
+  // The lane result comes five cycles after msg_valid, in A + 6
+  localparam int unsigned ResultDelay = CollarResultOffset - 1;
+
+  // Start in reset
+  logic init_q = 1'b0;
+
+  always_ff @(posedge clk) init_q <= 1'b1;
+
+  always_comb begin
+    if (!init_q) assume (!rst_n);
+  end
+
+  // Lane check as the specification orders it, up to the notional check
+  function automatic logic [ReasonWidth-1:0] reason_of(input ord_msg_t msg, input instr_rec_t ins,
+                                                       input band_rec_t band);
+    if (msg.reason != RSN_NONE) return msg.reason;
+    if (msg.kind != KIND_NEW && msg.kind != KIND_REPLACE) return RSN_NONE;
+    if (msg.kill) return RSN_KILL;
+    if (!ins.valid) return RSN_INSTRUMENT;
+    if (ins.restricted) return RSN_RESTRICTED;
+    if (!band.valid || msg.price < band.low || msg.price > band.high) return RSN_PRICE_BAND;
+    if (msg.qty > ins.max_qty) return RSN_MAX_QTY;
+    return RSN_NONE;
+  endfunction
+
+  // Design
+  logic init_done;
+  ord_msg_t [L-1:0] msg;
+  logic [L-1:0] res_valid;
+  lane_res_t [L-1:0] res;
+  instr_rec_t [L-1:0][Depth-1:0] instr_word;
+  band_rec_t [L-1:0][Depth-1:0] band_word;
+  logic [IndexWidth-1:0] init_index;
+
+  always_comb begin
+    for (int lane = 0; lane < L; lane++) begin
+      msg[lane] = '0;
+      msg[lane].kind = kind_i[lane];
+      msg[lane].reason = rx_reason_i[lane];
+      msg[lane].kill = kill_i[lane];
+      msg[lane].instrument = instrument_i[lane];
+      msg[lane].price = price_i[lane];
+      msg[lane].qty = qty_i[lane];
+    end
+  end
+
+  mrg_fv_band_dut u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done_o    (init_done),
+      .ins_wr_valid_i (ins_wr_valid_i),
+      .ins_wr_i       (ins_wr_i),
+      .band_wr_valid_i(band_wr_valid_i),
+      .band_wr_i      (band_wr_i),
+      .early_valid_i  (early_valid_i),
+      .early_i        (early_i),
+      .msg_valid_i    (msg_valid_i),
+      .msg_i          (msg),
+      .res_valid_o    (res_valid),
+      .res_o          (res),
+      .instr_word_o   (instr_word),
+      .band_word_o    (band_word),
+      .init_index_o   (init_index)
+  );
+
+  // Traffic waits for the table clear, and a message without a receive reason names a
+  // valid kind and an instrument in range, as the lane receiver guarantees
+  m_quiet_in_init :
+  assume property (@(posedge clk)
+      (rst_n && init_done) || (!ins_wr_valid_i && !band_wr_valid_i && msg_valid_i == '0));
+
+  for (genvar lane = 0; lane < L; lane++) begin : g_env
+    m_decoded :
+    assume property (@(posedge clk)
+        rx_reason_i[lane] != RSN_NONE ||
+        (kind_i[lane] != KIND_NONE && 32'(instrument_i[lane]) < Depth));
+  end
+
+  // Tables as committed
+
+  // An instrument commit strobe is written two cycles later and seen by arrivals from then
+  // on. A band write is seen by arrivals from its own cycle on.
+  instr_rec_t [Depth-1:0] instr_q;
+  band_rec_t [Depth-1:0] band_q;
+  logic ins_valid_q1;
+  logic ins_valid_q2;
+  instr_wr_t ins_q1;
+  instr_wr_t ins_q2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      instr_q <= '0;
+      band_q <= '0;
+      ins_valid_q1 <= 1'b0;
+      ins_valid_q2 <= 1'b0;
+    end else begin
+      ins_valid_q1 <= ins_wr_valid_i;
+      ins_valid_q2 <= ins_valid_q1;
+      if (ins_valid_q2 && 32'(ins_q2.instrument) < Depth) begin
+        instr_q[ins_q2.instrument[IndexWidth-1:0]] <= ins_q2.instr;
+      end
+      if (band_wr_valid_i && 32'(band_wr_i.instrument) < Depth) begin
+        band_q[band_wr_i.instrument[IndexWidth-1:0]] <= band_wr_i.band;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ins_q1 <= ins_wr_i;
+    ins_q2 <= ins_q1;
+  end
+
+  // Carry each message with the record and band in force in its arrival cycle
+
+  // In the msg_valid cycle A + 1 the registers hold every write up to the edge that ends A.
+  typedef struct packed {
+    logic                   gated;
+    logic [PriceWidth-1:0]  price;
+    band_rec_t              band;
+    logic [ReasonWidth-1:0] reason;
+    logic [TickWidth-1:0]   tick;
+    logic                   received;
+  } expect_t;
+
+  logic [L-1:0][ResultDelay:1] hist_q;
+  expect_t expect_q[L][1:ResultDelay];
+  expect_t [L-1:0] arrival;
+
+  always_comb begin
+    for (int lane = 0; lane < L; lane++) begin
+      logic [IndexWidth-1:0] index;
+      index = msg[lane].instrument[IndexWidth-1:0];
+      arrival[lane].gated = msg[lane].reason == RSN_NONE &&
+          (msg[lane].kind == KIND_NEW || msg[lane].kind == KIND_REPLACE);
+      arrival[lane].price = msg[lane].price;
+      arrival[lane].band = band_q[index];
+      arrival[lane].reason = reason_of(msg[lane], instr_q[index], band_q[index]);
+      arrival[lane].tick = instr_q[index].tick;
+      arrival[lane].received = msg[lane].reason != RSN_NONE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_q <= '0;
+    end else begin
+      for (int lane = 0; lane < L; lane++) begin
+        hist_q[lane] <= {hist_q[lane][ResultDelay-1:1], msg_valid_i[lane]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < L; lane++) begin
+      expect_q[lane][1] <= arrival[lane];
+      for (int stage = 2; stage <= ResultDelay; stage++) begin
+        expect_q[lane][stage] <= expect_q[lane][stage-1];
+      end
+    end
+  end
+
+  // Properties
+
+  for (genvar lane = 0; lane < L; lane++) begin : g_lane
+    expect_t expected;
+
+    assign expected = expect_q[lane][ResultDelay];
+
+    // One lane result per message, in A + 6
+    a_result_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        res_valid[lane] == hist_q[lane][ResultDelay]);
+
+    // An accepted new order or replace lies inside the band committed at its arrival
+    a_band :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(res_valid[lane] && res[lane].reason == RSN_NONE && expected.gated) ||
+        (expected.band.valid && expected.price >= expected.band.low &&
+        expected.price <= expected.band.high));
+
+    // The lane reason is the lowest failing lane check, the notional check aside
+    a_reason :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !res_valid[lane] || res[lane].reason == expected.reason ||
+        (expected.reason == RSN_NONE && res[lane].reason == RSN_MAX_NOTIONAL));
+
+    // The tick size is the instrument's, and a received reject carries no amounts
+    a_tick :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !res_valid[lane] || (expected.received ? (res[lane].tick == '0 &&
+        res[lane].notional == '0 && res[lane].unit_notional == '0) :
+        res[lane].tick == expected.tick));
+
+    // Tables match the committed records once cleared
+    for (genvar index = 0; index < Depth; index++) begin : g_word
+      a_table :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          init_done ? (instr_word[lane][index] == instr_q[index] &&
+          band_word[lane][index] == band_q[index]) :
+          (32'(init_index) <= index || (instr_word[lane][index] == '0 &&
+          band_word[lane][index] == '0)));
+    end
+
+    // Reachability
+    c_accept :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        res_valid[lane] && res[lane].reason == RSN_NONE && expected.gated);
+
+    c_band_reject :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        res_valid[lane] && res[lane].reason == RSN_PRICE_BAND && expected.band.valid);
+
+    c_same_cycle :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        msg_valid_i[lane] && band_wr_valid_i && band_wr_i.instrument == instrument_i[lane] &&
+        band_wr_i.band != band_q[instrument_i[lane][IndexWidth-1:0]]);
+  end
+
+  a_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done || (instr_q == '0 && band_q == '0));
+
+endmodule

@@ -1,0 +1,97 @@
+// Instrument table and collars under proof
+
+// The design is read with its own assertions left out, so this shell brings the
+// table contents out to ports.
+module mrg_fv_band_dut
+  import mrg_pkg::*;
+  import mrg_fv_pkg::*;
+#(
+    localparam mrg_cfg_t CFG = FvBandCfg,
+    localparam int unsigned L = CFG.ord_lanes,
+    localparam int unsigned Depth = CFG.instruments,
+    localparam int unsigned IndexWidth = $clog2(Depth)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    output logic init_done_o,
+
+    input logic      ins_wr_valid_i,
+    input instr_wr_t ins_wr_i,
+    input logic      band_wr_valid_i,
+    input band_wr_t  band_wr_i,
+
+    input logic       [L-1:0] early_valid_i,
+    input ord_early_t [L-1:0] early_i,
+    input logic       [L-1:0] msg_valid_i,
+    input ord_msg_t   [L-1:0] msg_i,
+
+    output logic      [L-1:0] res_valid_o,
+    output lane_res_t [L-1:0] res_o,
+
+    // Table contents of each lane replica
+    output instr_rec_t [L-1:0][Depth-1:0] instr_word_o,
+    output band_rec_t  [L-1:0][Depth-1:0] band_word_o,
+    output logic       [   IndexWidth-1:0] init_index_o
+);
+
+  ref_req_t [L-1:0] ref_req;
+  ref_rsp_t [L-1:0] ref_rsp;
+  logic [ClassWidth-1:0] cls_rd_class;
+
+  mrg_ref #(
+      .CFG      (CFG),
+      .req_t    (ref_req_t),
+      .rsp_t    (ref_rsp_t),
+      .ins_wr_t (instr_wr_t),
+      .band_wr_t(band_wr_t)
+  ) u_ref (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_done_o        (init_done_o),
+      .ins_wr_valid_i     (ins_wr_valid_i),
+      .ins_wr_i           (ins_wr_i),
+      .band_wr_valid_i    (band_wr_valid_i),
+      .band_wr_i          (band_wr_i),
+      .rd_valid_i         (msg_valid_i),
+      .rd_req_i           (ref_req),
+      .rd_rsp_o           (ref_rsp),
+      .cls_rd_valid_i     (1'b0),
+      .cls_rd_instrument_i('0),
+      .cls_rd_class_o     (cls_rd_class)
+  );
+
+  for (genvar lane = 0; lane < L; lane++) begin : g_lane
+    assign ref_req[lane].instrument = msg_i[lane].instrument;
+
+    mrg_collar #(
+        .CFG    (CFG),
+        .msg_t  (ord_msg_t),
+        .early_t(ord_early_t),
+        .rsp_t  (ref_rsp_t),
+        .res_t  (lane_res_t)
+    ) u_collar (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .early_valid_i(early_valid_i[lane]),
+        .early_i      (early_i[lane]),
+        .msg_valid_i  (msg_valid_i[lane]),
+        .msg_i        (msg_i[lane]),
+        .ref_rsp_i    (ref_rsp[lane]),
+        .res_valid_o  (res_valid_o[lane]),
+        .res_o        (res_o[lane])
+    );
+
+    // Bring out the replica's words
+    for (genvar index = 0; index < Depth; index++) begin : g_word
+      assign instr_word_o[lane][index] = u_ref.g_lane[lane].u_instr_ram.g_flops.words[index];
+      assign band_word_o[lane][index]  = u_ref.g_lane[lane].u_band_ram.g_flops.words[index];
+    end
+  end
+
+  assign init_index_o = u_ref.init_index_q;
+
+  logic unused;
+  assign unused = ^cls_rd_class;
+
+endmodule

@@ -1,0 +1,34 @@
+[tasks]
+push
+output streams
+cover streams
+
+[options]
+push: mode prove
+push: depth 24
+output: mode prove
+output: depth 8
+cover: mode cover
+cover: depth 50
+timeout 300
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL mrg_pkg.sv mrg_ram_1r1w.sv mrg_fifo.sv mrg_dec_egress.sv mrg_dec.sv mrg_fv_pkg.sv mrg_fv_dec_dut.sv --top mrg_fv_dec_dut
+push: read_slang mrg_pkg.sv mrg_fv_pkg.sv mrg_fv_dec.sv --top mrg_fv_dec
+streams: read_slang -D MRG_FV_OUTPUT mrg_pkg.sv mrg_fv_pkg.sv mrg_fv_dec.sv --top mrg_fv_dec
+prep -flatten -top mrg_fv_dec
+memory_map
+opt -keepdc -fast
+
+[files]
+rtl/mrg_pkg.sv
+rtl/lib/mrg_ram_1r1w.sv
+rtl/lib/mrg_fifo.sv
+rtl/mrg_dec_egress.sv
+rtl/mrg_dec.sv
+dv/formal/mrg_fv_pkg.sv
+dv/formal/mrg_fv_dec_dut.sv
+dv/formal/mrg_fv_dec.sv

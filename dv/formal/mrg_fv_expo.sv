@@ -1,0 +1,375 @@
+// Exposure invariant proof
+
+module mrg_fv_expo
+  import mrg_pkg::*;
+  import mrg_oid_pkg::*;
+  import mrg_fv_pkg::*;
+#(
+    localparam mrg_cfg_t CFG = FvExpoCfg,
+    localparam int unsigned Accounts = CFG.accounts,
+    localparam int unsigned Sets = CFG.oid_sets,
+    localparam int unsigned AccountBits = $clog2(Accounts),
+    localparam int unsigned IdBits = 1,
+    localparam int unsigned TermBits = 2,
+    localparam int unsigned LimitBits = 10,
+    localparam int unsigned MaxOrders = 4,
+    localparam int unsigned MaxReports = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Order issue, one per cycle, and its lane result
+    input logic                   iss_valid_i,
+    input ord_kind_e              kind_i,
+    input logic                   sell_i,
+    input logic [AccountBits-1:0] account_i,
+    input logic                   instrument_i,
+    input logic [     IdBits-1:0] id_i,
+    input logic [   TermBits-1:0] qty_i,
+    input logic [   TermBits-1:0] unit_i,
+    input logic [   TermBits-1:0] tick_i,
+    input logic                   lane_fail_i,
+
+    // Throttle outcome in the commit cycle
+    input logic thr_fail_i,
+
+    // Account limits
+    input logic                   acct_wr_valid_i,
+    input logic [AccountBits-1:0] acct_wr_account_i,
+    input logic [LimitBits-1:0]   acct_wr_max_open_buy_i,
+    input logic [LimitBits-1:0]   acct_wr_max_open_sell_i,
+    input logic [LimitBits-1:0]   acct_wr_max_long_i,
+    input logic [LimitBits-1:0]   acct_wr_max_short_i,
+
+    // Merged reports, one per cycle
+    input logic                rpt_valid_i,
+    input rpt_type_e           rpt_type_i,
+    input ord_kind_e           rpt_request_i,
+    input logic [TermBits-1:0] rpt_price_i,
+    input logic [TermBits-1:0] rpt_qty_i,
+    input logic [  IdBits-1:0] rpt_id_i
+);
+
+  // Cycles from issue to the commit write, and from merge to the released total write
+  localparam int unsigned OrderSettle = CommitOffset + 1;
+  localparam int unsigned ReportSettle = RptVisible + 1;
+  localparam int unsigned Stages = CommitOffset;
+  localparam int unsigned Slots = Sets * OidSlots;
+  localparam int unsigned ProductBits = 2 * TermBits;
+  localparam int unsigned SumBits = ProductBits + $clog2(Slots + 1);
+
+  // Start in reset, then run without another
+  logic init_q = 1'b0;
+
+  always_ff @(posedge clk) init_q <= 1'b1;
+
+  always_comb begin
+    assume (rst_n == init_q);
+  end
+
+  // Design
+  logic oid_init_done;
+  logic expo_init_done;
+  logic init_done;
+  acct_wr_t acct_wr;
+  ord_iss_t iss;
+  logic iss_lane_valid;
+  lane_res_t iss_lane;
+  logic [ReasonWidth-1:0] oid_reason;
+  logic [ReasonWidth-1:0] expo_reason;
+  logic commit_valid;
+  logic commit_accept;
+  rpt_iss_t rpt;
+  logic rpt_applied;
+  logic [Accounts-1:0][TotalWidth-1:0] reserved_buy;
+  logic [Accounts-1:0][TotalWidth-1:0] reserved_sell;
+  logic [Accounts-1:0][3*TotalWidth-1:0] released;
+  logic [Accounts-1:0][3*TotalWidth-1:0] released_own;
+  oid_order_t [Sets-1:0][OidSlots-1:0] order;
+  oid_request_t [Sets-1:0][OidSlots-1:0] request;
+  oid_report_t [Sets-1:0][OidSlots-1:0] report;
+
+  assign init_done = oid_init_done && expo_init_done;
+
+  always_comb begin
+    acct_wr = '0;
+    acct_wr.account = AcctWidth'(acct_wr_account_i);
+    acct_wr.limits.max_open_buy = AmountWidth'(acct_wr_max_open_buy_i);
+    acct_wr.limits.max_open_sell = AmountWidth'(acct_wr_max_open_sell_i);
+    acct_wr.limits.max_long = AmountWidth'(acct_wr_max_long_i);
+    acct_wr.limits.max_short = AmountWidth'(acct_wr_max_short_i);
+
+    iss = '0;
+    iss.kind = kind_i;
+    iss.sell = sell_i;
+    iss.account = AcctWidth'(account_i);
+    iss.instrument = InstrWidth'(instrument_i);
+    iss.qty = QtyWidth'(qty_i);
+    iss.id = IdWidth'(id_i);
+  end
+
+  mrg_fv_expo_dut u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .oid_init_done_o (oid_init_done),
+      .expo_init_done_o(expo_init_done),
+      .acct_wr_valid_i (acct_wr_valid_i),
+      .acct_wr_i       (acct_wr),
+      .iss_valid_i     (iss_valid_i),
+      .iss_i           (iss),
+      .iss_lane_valid_i(iss_lane_valid),
+      .iss_lane_i      (iss_lane),
+      .oid_reason_o    (oid_reason),
+      .expo_reason_o   (expo_reason),
+      .commit_valid_i  (commit_valid),
+      .commit_accept_i (commit_accept),
+      .rpt_valid_i     (rpt_valid_i),
+      .rpt_i           (rpt),
+      .rpt_applied_o   (rpt_applied),
+      .reserved_buy_o  (reserved_buy),
+      .reserved_sell_o (reserved_sell),
+      .released_o      (released),
+      .released_own_o  (released_own),
+      .order_o         (order),
+      .request_o       (request),
+      .report_o        (report)
+  );
+
+  // Traffic waits for the table clear. A message with a receive reason has no kind.
+  m_traffic :
+  assume property (@(posedge clk)
+      init_done || (!iss_valid_i && !acct_wr_valid_i && !rpt_valid_i));
+
+  // Bound the traffic of one run, which keeps the search within the stated depth
+  logic [$clog2(MaxOrders+1)-1:0] orders_q;
+  logic [$clog2(MaxReports+1)-1:0] reports_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      orders_q  <= '0;
+      reports_q <= '0;
+    end else begin
+      if (iss_valid_i) orders_q <= orders_q + 1'b1;
+      if (rpt_valid_i) reports_q <= reports_q + 1'b1;
+    end
+  end
+
+  m_count :
+  assume property (@(posedge clk)
+      (!iss_valid_i || 32'(orders_q) < MaxOrders) &&
+      (!rpt_valid_i || 32'(reports_q) < MaxReports));
+
+  m_kind :
+  assume property (@(posedge clk) kind_i != KIND_NONE || lane_fail_i);
+
+  // Order pipeline as the decision unit runs it
+
+  // The lane result is presented in I + 4 and the commit made in I + 9, accepted only when
+  // the lane, the throttles, the table and the exposure all pass.
+  typedef struct packed {
+    logic                lane_fail;
+    logic [TermBits-1:0] qty;
+    logic [TermBits-1:0] unit;
+    logic [TermBits-1:0] tick;
+  } stage_t;
+
+  logic [Stages:1] stage_valid_q;
+  stage_t stage_q[1:Stages];
+  stage_t issue_stage;
+  stage_t look_stage;
+
+  assign issue_stage.lane_fail = lane_fail_i;
+  assign issue_stage.qty = qty_i;
+  assign issue_stage.unit = unit_i;
+  assign issue_stage.tick = tick_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_valid_q <= '0;
+    else stage_valid_q <= {stage_valid_q[Stages-1:1], iss_valid_i};
+  end
+
+  always_ff @(posedge clk) begin
+    stage_q[1] <= issue_stage;
+    for (int stage = 2; stage <= Stages; stage++) begin
+      stage_q[stage] <= stage_q[stage-1];
+    end
+  end
+
+  assign look_stage = stage_q[LaneResultOffset];
+  assign iss_lane_valid = stage_valid_q[LaneResultOffset];
+
+  always_comb begin
+    iss_lane = '0;
+    iss_lane.reason = look_stage.lane_fail ? RSN_PRICE_BAND : RSN_NONE;
+    iss_lane.notional = AmountWidth'(look_stage.qty * look_stage.unit);
+    iss_lane.unit_notional = UnitWidth'(look_stage.unit);
+    iss_lane.tick = TickWidth'(look_stage.tick);
+  end
+
+  assign commit_valid = stage_valid_q[CommitOffset];
+  assign commit_accept = commit_valid && !stage_q[CommitOffset].lane_fail && !thr_fail_i &&
+      oid_reason == RSN_NONE && expo_reason == RSN_NONE;
+
+  // Reports as the lane receivers pass them on: a known type, a request type for a
+  // rejected report, and a nonzero price and quantity only on fills
+  always_comb begin
+    rpt = '0;
+    rpt.rtype = rpt_type_i;
+    rpt.id = IdWidth'(rpt_id_i);
+    if (rpt_type_i == RPT_REJECTED) rpt.rej_kind = rpt_request_i;
+    if (rpt_type_i == RPT_PARTIAL || rpt_type_i == RPT_FILL) begin
+      rpt.price = PriceWidth'(rpt_price_i);
+      rpt.qty = QtyWidth'(rpt_qty_i);
+    end
+  end
+
+  m_report :
+  assume property (@(posedge clk)
+      !rpt_valid_i || (rpt_type_i >= RPT_ACK && rpt_type_i <= RPT_REJECTED &&
+      (rpt_type_i != RPT_REJECTED || rpt_request_i != KIND_NONE) &&
+      (!(rpt_type_i == RPT_PARTIAL || rpt_type_i == RPT_FILL) ||
+      (rpt_price_i != '0 && rpt_qty_i != '0))));
+
+  // Quiescence: every accepted order and applied report has reached both the table and
+  // the totals
+  logic [OrderSettle-1:0] iss_hist_q;
+  logic [ReportSettle-1:0] rpt_hist_q;
+  logic quiet;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_hist_q <= '0;
+      rpt_hist_q <= '0;
+    end else begin
+      iss_hist_q <= {iss_hist_q[OrderSettle-2:0], iss_valid_i};
+      rpt_hist_q <= {rpt_hist_q[ReportSettle-2:0], rpt_valid_i};
+    end
+  end
+
+  assign quiet = init_done && iss_hist_q == '0 && rpt_hist_q == '0;
+
+  // Sum of R over the open entries of each account and side
+
+  // Terms are at most three at this size, which a_narrow checks, so the products and sums
+  // are formed on the low bits only.
+  typedef logic [ProductBits-1:0] product_t;
+  typedef logic [SumBits-1:0] sum_t;
+
+  function automatic logic [TermBits-1:0] larger(input logic [TermBits-1:0] a,
+                                                 input logic [TermBits-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  logic [Slots-1:0] slot_open;
+  logic [Slots-1:0] slot_narrow;
+  logic [Slots-1:0] slot_sell;
+  logic [AccountBits-1:0] slot_account[Slots];
+  product_t slot_reserve[Slots];
+  sum_t [Accounts-1:0] open_buy;
+  sum_t [Accounts-1:0] open_sell;
+
+  always_comb begin
+    for (int set = 0; set < Sets; set++) begin
+      for (int slot = 0; slot < OidSlots; slot++) begin
+        oid_entry_t entry;
+        logic [TermBits-1:0] live_qty;
+        logic [TermBits-1:0] live_unit;
+        logic [TermBits-1:0] pend_qty;
+        logic [TermBits-1:0] pend_unit;
+        int unsigned index;
+
+        index = set * OidSlots + slot;
+        entry = oid_entry(order[set][slot], request[set][slot], report[set][slot]);
+        slot_open[index] = !(report[set][slot].generation == order[set][slot].generation &&
+            report[set][slot].closed);
+        slot_sell[index] = order[set][slot].sell;
+        slot_account[index] = order[set][slot].account[AccountBits-1:0];
+        slot_narrow[index] = 32'(order[set][slot].account) < Accounts &&
+            32'(entry.live.qty) < (1 << TermBits) &&
+            32'(entry.live.unit_notional) < (1 << TermBits) &&
+            (!entry.replace_pending || (32'(entry.pend.qty) < (1 << TermBits) &&
+            32'(entry.pend.unit_notional) < (1 << TermBits)));
+
+        live_qty = entry.live.qty[TermBits-1:0];
+        live_unit = entry.live.unit_notional[TermBits-1:0];
+        pend_qty = entry.pend.qty[TermBits-1:0];
+        pend_unit = entry.pend.unit_notional[TermBits-1:0];
+        if (entry.replace_pending) begin
+          slot_reserve[index] = product_t'(larger(live_qty, pend_qty)) *
+              product_t'(larger(live_unit, pend_unit));
+        end else begin
+          slot_reserve[index] = product_t'(live_qty) * product_t'(live_unit);
+        end
+      end
+    end
+
+    for (int account = 0; account < Accounts; account++) begin
+      open_buy[account]  = '0;
+      open_sell[account] = '0;
+      for (int index = 0; index < Slots; index++) begin
+        if (slot_open[index] && 32'(slot_account[index]) == account) begin
+          if (slot_sell[index]) open_sell[account] += sum_t'(slot_reserve[index]);
+          else open_buy[account] += sum_t'(slot_reserve[index]);
+        end
+      end
+    end
+  end
+
+  // Properties
+
+  for (genvar account = 0; account < Accounts; account++) begin : g_account
+    logic [TotalWidth-1:0] released_buy;
+    logic [TotalWidth-1:0] released_sell;
+
+    assign released_buy  = released[account][3*TotalWidth-1-:TotalWidth];
+    assign released_sell = released[account][2*TotalWidth-1-:TotalWidth];
+
+    // Reserved less released equals the sum of R over the account's open orders
+    a_open_buy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !quiet || reserved_buy[account] - released_buy == TotalWidth'(open_buy[account]));
+
+    a_open_sell :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !quiet || reserved_sell[account] - released_sell == TotalWidth'(open_sell[account]));
+
+    // Both copies of the released totals agree
+    a_copies :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !init_done || released[account] == released_own[account]);
+
+    c_nonzero :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        quiet && open_buy[account] != '0 && released_buy != '0);
+  end
+
+  // Open entries keep the terms they were given
+  a_narrow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_done || (slot_narrow | ~slot_open) == '1);
+
+  // Reachability: a replace refused because a report was just applied to its target, then
+  // a quiescent point after it
+  logic [BusyWindow+1:0] applied_hist_q;
+  logic collide_seen_q;
+  logic collide;
+
+  assign collide = commit_valid && oid_reason == RSN_BUSY && applied_hist_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      applied_hist_q <= '0;
+      collide_seen_q <= 1'b0;
+    end else begin
+      applied_hist_q <= {applied_hist_q[BusyWindow:0], rpt_applied};
+      if (collide) collide_seen_q <= 1'b1;
+    end
+  end
+
+  c_collide :
+  cover property (@(posedge clk) disable iff (!rst_n) collide);
+
+  c_quiet_after_collide :
+  cover property (@(posedge clk) disable iff (!rst_n) quiet && collide_seen_q);
+
+endmodule

@@ -1,0 +1,146 @@
+// Open-order table, exposure and report amounts under proof
+
+// The design is read with its own assertions left out, so this shell brings the
+// exposure totals and the open-order table out to ports.
+module mrg_fv_expo_dut
+  import mrg_pkg::*;
+  import mrg_oid_pkg::*;
+  import mrg_fv_pkg::*;
+#(
+    localparam mrg_cfg_t CFG = FvExpoCfg,
+    localparam int unsigned Accounts = CFG.accounts,
+    localparam int unsigned Sets = CFG.oid_sets
+) (
+    input logic clk,
+    input logic rst_n,
+
+    output logic oid_init_done_o,
+    output logic expo_init_done_o,
+
+    // Account limits
+    input logic     acct_wr_valid_i,
+    input acct_wr_t acct_wr_i,
+
+    // Order stream, as the decision unit presents it
+    input  logic                   iss_valid_i,
+    input  ord_iss_t               iss_i,
+    input  logic                   iss_lane_valid_i,
+    input  lane_res_t              iss_lane_i,
+    output logic [ReasonWidth-1:0] oid_reason_o,
+    output logic [ReasonWidth-1:0] expo_reason_o,
+    input  logic                   commit_valid_i,
+    input  logic                   commit_accept_i,
+
+    // Merged execution reports
+    input  logic     rpt_valid_i,
+    input  rpt_iss_t rpt_i,
+    output logic     rpt_applied_o,
+
+    // Exposure totals, order copy and report copy of the released totals
+    output logic [Accounts-1:0][TotalWidth-1:0] reserved_buy_o,
+    output logic [Accounts-1:0][TotalWidth-1:0] reserved_sell_o,
+    output logic [Accounts-1:0][3*TotalWidth-1:0] released_o,
+    output logic [Accounts-1:0][3*TotalWidth-1:0] released_own_o,
+
+    // Open-order table, first read copy
+    output oid_order_t   [Sets-1:0][OidSlots-1:0] order_o,
+    output oid_request_t [Sets-1:0][OidSlots-1:0] request_o,
+    output oid_report_t  [Sets-1:0][OidSlots-1:0] report_o
+);
+
+  logic         look_valid;
+  oid_look_t    look;
+  logic         rpt_res_valid;
+  oid_rpt_res_t rpt_res;
+  logic         amt_valid;
+  rpt_amt_t     amt;
+
+  mrg_oid #(
+      .CFG      (CFG),
+      .iss_t    (ord_iss_t),
+      .lane_t   (lane_res_t),
+      .look_t   (oid_look_t),
+      .rpt_t    (rpt_iss_t),
+      .rpt_res_t(oid_rpt_res_t)
+  ) u_oid (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done_o     (oid_init_done_o),
+      .iss_valid_i     (iss_valid_i),
+      .iss_i           (iss_i),
+      .iss_lane_valid_i(iss_lane_valid_i),
+      .iss_lane_i      (iss_lane_i),
+      .look_valid_o    (look_valid),
+      .look_o          (look),
+      .reason_o        (oid_reason_o),
+      .commit_valid_i  (commit_valid_i),
+      .commit_accept_i (commit_accept_i),
+      .rpt_valid_i     (rpt_valid_i),
+      .rpt_i           (rpt_i),
+      .rpt_res_valid_o (rpt_res_valid),
+      .rpt_res_o       (rpt_res)
+  );
+
+  // Report amounts, behind the lane receivers and merge of the report path
+  mrg_exec_amt #(
+      .rpt_res_t(oid_rpt_res_t),
+      .amt_t    (rpt_amt_t)
+  ) u_amt (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .res_valid_i(rpt_res_valid),
+      .res_i      (rpt_res),
+      .amt_valid_o(amt_valid),
+      .amt_o      (amt)
+  );
+
+  mrg_expo #(
+      .CFG      (CFG),
+      .iss_t    (ord_iss_t),
+      .lane_t   (lane_res_t),
+      .look_t   (oid_look_t),
+      .amt_t    (rpt_amt_t),
+      .acct_wr_t(acct_wr_t)
+  ) u_expo (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done_o     (expo_init_done_o),
+      .acct_wr_valid_i (acct_wr_valid_i),
+      .acct_wr_i       (acct_wr_i),
+      .iss_valid_i     (iss_valid_i),
+      .iss_i           (iss_i),
+      .iss_lane_valid_i(iss_lane_valid_i),
+      .iss_lane_i      (iss_lane_i),
+      .look_valid_i    (look_valid),
+      .look_i          (look),
+      .reason_o        (expo_reason_o),
+      .commit_valid_i  (commit_valid_i),
+      .commit_accept_i (commit_accept_i),
+      .amt_valid_i     (amt_valid),
+      .amt_i           (amt)
+  );
+
+  assign rpt_applied_o = rpt_res_valid && rpt_res.outcome == RPT_OUT_APPLIED;
+
+  // Bring out the totals
+  for (genvar account = 0; account < Accounts; account++) begin : g_account
+    assign reserved_buy_o[account] = u_expo.u_ord.u_reserved_buy.g_flops.words[account];
+    assign reserved_sell_o[account] = u_expo.u_ord.u_reserved_sell.g_flops.words[account];
+    assign released_o[account] = u_expo.u_rpt.u_ord.g_flops.words[account];
+    assign released_own_o[account] = u_expo.u_rpt.u_own.g_flops.words[account];
+  end
+
+  // Bring out the table
+  for (genvar slot = 0; slot < OidSlots; slot++) begin : g_slot
+    for (genvar set = 0; set < Sets; set++) begin : g_set
+      assign order_o[set][slot] = u_oid.u_table.order_unpack(
+          u_oid.u_table.g_slot[slot].u_order.g_copy[0].u_ram.g_flops.words[set]);
+      assign request_o[set][slot] =
+          u_oid.u_table.g_slot[slot].u_request.g_copy[0].u_ram.g_flops.words[set];
+      assign report_o[set][slot] =
+          u_oid.u_table.g_slot[slot].u_report.g_copy[0].u_ram.g_flops.words[set];
+    end
+  end
+
+
+endmodule
