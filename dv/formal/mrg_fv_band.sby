@@ -12,6 +12,8 @@ timeout 300
 [engines]
 smtbmc yices
 
+# The design is read without its own assertions, which these tools do not accept,
+# and a shell module brings out the state that the properties read.
 [script]
 read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL mrg_pkg.sv mrg_ram_1r1w.sv mrg_ref.sv mrg_collar.sv mrg_fv_pkg.sv mrg_fv_band_dut.sv --top mrg_fv_band_dut
 read_slang mrg_pkg.sv mrg_fv_pkg.sv mrg_fv_band.sv --top mrg_fv_band

@@ -19,12 +19,12 @@ module mrg_fv_band
     input band_wr_t  band_wr_i,
 
     // Lane messages
-    input logic       [L-1:0]                   early_valid_i,
-    input ord_early_t [L-1:0]                   early_i,
-    input logic       [L-1:0]                   msg_valid_i,
-    input ord_kind_e  [L-1:0]                   kind_i,
+    input logic       [L-1:0]                  early_valid_i,
+    input ord_early_t [L-1:0]                  early_i,
+    input logic       [L-1:0]                  msg_valid_i,
+    input ord_kind_e  [L-1:0]                  kind_i,
     input logic       [L-1:0][ReasonWidth-1:0] rx_reason_i,
-    input logic       [L-1:0]                   kill_i,
+    input logic       [L-1:0]                  kill_i,
     input logic       [L-1:0][ InstrWidth-1:0] instrument_i,
     input logic       [L-1:0][ PriceWidth-1:0] price_i,
     input logic       [L-1:0][   QtyWidth-1:0] qty_i
@@ -43,15 +43,15 @@ module mrg_fv_band
   end
 
   // Lane check as the specification orders it, up to the notional check
-  function automatic logic [ReasonWidth-1:0] reason_of(input ord_msg_t msg, input instr_rec_t ins,
-                                                       input band_rec_t band);
-    if (msg.reason != RSN_NONE) return msg.reason;
-    if (msg.kind != KIND_NEW && msg.kind != KIND_REPLACE) return RSN_NONE;
-    if (msg.kill) return RSN_KILL;
+  function automatic logic [ReasonWidth-1:0] reason_of(
+      input ord_msg_t message, input instr_rec_t ins, input band_rec_t band);
+    if (message.reason != RSN_NONE) return message.reason;
+    if (message.kind != KIND_NEW && message.kind != KIND_REPLACE) return RSN_NONE;
+    if (message.kill) return RSN_KILL;
     if (!ins.valid) return RSN_INSTRUMENT;
     if (ins.restricted) return RSN_RESTRICTED;
-    if (!band.valid || msg.price < band.low || msg.price > band.high) return RSN_PRICE_BAND;
-    if (msg.qty > ins.max_qty) return RSN_MAX_QTY;
+    if (!band.valid || message.price < band.low || message.price > band.high) return RSN_PRICE_BAND;
+    if (message.qty > ins.max_qty) return RSN_MAX_QTY;
     return RSN_NONE;
   endfunction
 

@@ -1,7 +1,5 @@
 // Instrument table and collars under proof
 
-// The design is read with its own assertions left out, so this shell brings the
-// table contents out to ports.
 module mrg_fv_band_dut
   import mrg_pkg::*;
   import mrg_fv_pkg::*;
@@ -30,9 +28,9 @@ module mrg_fv_band_dut
     output lane_res_t [L-1:0] res_o,
 
     // Table contents of each lane replica
-    output instr_rec_t [L-1:0][Depth-1:0] instr_word_o,
-    output band_rec_t  [L-1:0][Depth-1:0] band_word_o,
-    output logic       [   IndexWidth-1:0] init_index_o
+    output instr_rec_t [         L-1:0][Depth-1:0] instr_word_o,
+    output band_rec_t  [         L-1:0][Depth-1:0] band_word_o,
+    output logic       [IndexWidth-1:0]            init_index_o
 );
 
   ref_req_t [L-1:0] ref_req;

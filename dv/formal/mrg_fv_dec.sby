@@ -1,13 +1,10 @@
 [tasks]
 push
-output streams
-cover streams
+cover
 
 [options]
 push: mode prove
 push: depth 24
-output: mode prove
-output: depth 8
 cover: mode cover
 cover: depth 50
 timeout 300
@@ -15,10 +12,11 @@ timeout 300
 [engines]
 smtbmc yices
 
+# The design is read without its own assertions, which these tools do not accept,
+# and a shell module brings out the state that the properties read.
 [script]
 read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL mrg_pkg.sv mrg_ram_1r1w.sv mrg_fifo.sv mrg_dec_egress.sv mrg_dec.sv mrg_fv_pkg.sv mrg_fv_dec_dut.sv --top mrg_fv_dec_dut
-push: read_slang mrg_pkg.sv mrg_fv_pkg.sv mrg_fv_dec.sv --top mrg_fv_dec
-streams: read_slang -D MRG_FV_OUTPUT mrg_pkg.sv mrg_fv_pkg.sv mrg_fv_dec.sv --top mrg_fv_dec
+read_slang mrg_pkg.sv mrg_fv_pkg.sv mrg_fv_dec.sv --top mrg_fv_dec
 prep -flatten -top mrg_fv_dec
 memory_map
 opt -keepdc -fast

@@ -65,10 +65,9 @@ module mrg_fv_dec
     return hash[31:28];
   endfunction
 
-  function automatic logic [MsgWidth-1:0] raw_of(input int unsigned lane,
-                                                 input logic [TagWidth-1:0] tag,
-                                                 input logic [ByteWidth-1:0] msg_type,
-                                                 input logic [ByteWidth-1:0] spare);
+  function automatic logic [MsgWidth-1:0] raw_of(
+      input int unsigned lane, input logic [TagWidth-1:0] tag, input logic [ByteWidth-1:0] msg_type,
+      input logic [ByteWidth-1:0] spare);
     logic [MsgWidth-1:0] beats;
     for (int unsigned nibble = 0; nibble < MsgWidth / 4; nibble++) begin
       beats[4*nibble+:4] = tag ^ nibble_mask(lane, nibble);
@@ -83,8 +82,7 @@ module mrg_fv_dec
     return IdWidth'({1'b1, lane[0], tag});
   endfunction
 
-  function automatic lane_res_t lane_res_of(input int unsigned lane,
-                                            input logic [TagWidth-1:0] tag,
+  function automatic lane_res_t lane_res_of(input int unsigned lane, input logic [TagWidth-1:0] tag,
                                             input logic [ReasonWidth-1:0] reason);
     lane_res_t res;
     res.reason = reason;
@@ -97,7 +95,7 @@ module mrg_fv_dec
   // Outcome message as the specification writes it
   function automatic logic [MsgWidth-1:0] outcome_of(input logic [MsgWidth-1:0] raw,
                                                      input logic [ReasonWidth-1:0] reason);
-    logic [MsgWidth-1:0] beats;
+    logic [ MsgWidth-1:0] beats;
     logic [ByteWidth-1:0] msg_type;
     beats = raw;
     if (reason != '0) begin
@@ -109,34 +107,34 @@ module mrg_fv_dec
   endfunction
 
   // Design
-  logic      [L-1:0]                   lane_res_valid;
-  ord_msg_t  [L-1:0]                   msg;
-  lane_res_t [L-1:0]                   lane_res;
-  logic                                iss_valid;
-  ord_iss_t                            iss;
-  logic                                iss_lane_valid;
-  lane_res_t                           iss_lane;
-  logic                                commit_valid;
-  logic                                commit_accept;
-  logic                                cnt_valid;
-  logic      [ReasonWidth-1:0]         cnt_reason;
-  logic      [L-1:0]                   credit_ok;
-  logic      [L-1:0]                   ord_out_tvalid;
-  logic      [L-1:0][   BeatWidth-1:0] ord_out_tdata;
-  logic      [L-1:0][             7:0] ord_out_tkeep;
-  logic      [L-1:0]                   ord_out_tlast;
-  logic      [L-1:0]                   rej_out_tvalid;
-  logic      [L-1:0][   BeatWidth-1:0] rej_out_tdata;
-  logic      [L-1:0][             7:0] rej_out_tkeep;
-  logic      [L-1:0]                   rej_out_tlast;
-  logic      [L-1:0]                   push_valid;
-  logic      [L-1:0]                   push_accept;
-  logic      [L-1:0][    MsgWidth-1:0] push_data;
-  logic      [L-1:0][  CountWidth-1:0] flight;
-  logic      [L-1:0][  CountWidth-1:0] ord_count;
-  logic      [L-1:0][  CountWidth-1:0] rej_count;
-  logic      [L-1:0][     Streams-1:0] egress_push;
-  logic      [L-1:0][Streams-1:0][MsgWidth-1:0] egress_data;
+  logic      [          L-1:0]                               lane_res_valid;
+  ord_msg_t  [          L-1:0]                               msg;
+  lane_res_t [          L-1:0]                               lane_res;
+  logic                                                      iss_valid;
+  ord_iss_t                                                  iss;
+  logic                                                      iss_lane_valid;
+  lane_res_t                                                 iss_lane;
+  logic                                                      commit_valid;
+  logic                                                      commit_accept;
+  logic                                                      cnt_valid;
+  logic      [ReasonWidth-1:0]                               cnt_reason;
+  logic      [          L-1:0]                               credit_ok;
+  logic      [          L-1:0]                               ord_out_tvalid;
+  logic      [          L-1:0][ BeatWidth-1:0]               ord_out_tdata;
+  logic      [          L-1:0][           7:0]               ord_out_tkeep;
+  logic      [          L-1:0]                               ord_out_tlast;
+  logic      [          L-1:0]                               rej_out_tvalid;
+  logic      [          L-1:0][ BeatWidth-1:0]               rej_out_tdata;
+  logic      [          L-1:0][           7:0]               rej_out_tkeep;
+  logic      [          L-1:0]                               rej_out_tlast;
+  logic      [          L-1:0]                               push_valid;
+  logic      [          L-1:0]                               push_accept;
+  logic      [          L-1:0][  MsgWidth-1:0]               push_data;
+  logic      [          L-1:0][CountWidth-1:0]               flight;
+  logic      [          L-1:0][CountWidth-1:0]               ord_count;
+  logic      [          L-1:0][CountWidth-1:0]               rej_count;
+  logic      [          L-1:0][   Streams-1:0]               egress_push;
+  logic      [          L-1:0][   Streams-1:0][MsgWidth-1:0] egress_data;
 
   mrg_fv_dec_dut u_dut (
       .clk             (clk),
@@ -307,10 +305,10 @@ module mrg_fv_dec
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_count_q <= '0;
+      ref_count_q   <= '0;
       stage_valid_q <= '0;
     end else begin
-      ref_count_q <= (cand_count != '0) ? cand_count - 1'b1 : '0;
+      ref_count_q   <= (cand_count != '0) ? cand_count - 1'b1 : '0;
       stage_valid_q <= {stage_valid_q[Stages-2:0], cand_count != '0};
     end
   end
@@ -355,8 +353,11 @@ module mrg_fv_dec
   assign commit_lane = stage_lane_q[CommitOffset];
   assign commit_tag = stage_tag_q[CommitOffset];
   assign commit_reason = fv_lowest(
-      fv_lowest(rx_reason_q[commit_lane][commit_tag], lane_reason_q[commit_lane][commit_tag]),
-      fv_lowest(oid_reason_i, fv_lowest(thr_reason_i, expo_reason_i))
+      fv_lowest(
+          rx_reason_q[commit_lane][commit_tag], lane_reason_q[commit_lane][commit_tag]
+      ),
+      fv_lowest(
+          oid_reason_i, fv_lowest(thr_reason_i, expo_reason_i))
   );
 
   always_ff @(posedge clk) begin
@@ -373,9 +374,10 @@ module mrg_fv_dec
       push_tag[lane] = tag_hist_q[lane][PushDelay];
       push_reason[lane] = final_reason_q[lane][push_tag[lane]];
       push_expected[lane] = outcome_of(
-          raw_of(lane, push_tag[lane], type_q[lane][push_tag[lane]],
-                 spare_q[lane][push_tag[lane]]),
-          push_reason[lane]
+        raw_of(
+          lane, push_tag[lane], type_q[lane][push_tag[lane]], spare_q[lane][push_tag[lane]]
+        ),
+        push_reason[lane]
       );
     end
   end
@@ -389,15 +391,18 @@ module mrg_fv_dec
   a_issue_message :
   assert property (@(posedge clk) disable iff (!rst_n)
       !iss_valid || (iss.lane == LaneWidth'(issue_lane) &&
-      iss.id == id_of(32'(issue_lane), issue_tag) && iss.kind == issue_kind));
+      iss.id == id_of(
+      32'(issue_lane), issue_tag
+  ) && iss.kind == issue_kind));
 
   a_lane_result_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       iss_lane_valid == stage_valid_q[LaneResultOffset]);
 
   a_lane_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !iss_lane_valid || iss_lane == lane_res_of(32'(look_lane), look_tag, look_reason));
+  assert property (@(posedge clk) disable iff (!rst_n) !iss_lane_valid || iss_lane == lane_res_of(
+      32'(look_lane), look_tag, look_reason
+  ));
 
   // One commit per message at I + 9, accepted only when no check fails, lowest reason
   a_commit_valid :
@@ -437,8 +442,9 @@ module mrg_fv_dec
 
     // Credit invariant: messages in the buffer, in flight and in the receiver fit
     a_flight_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        32'(flight[lane]) == 32'($countones(msg_hist_q[lane])));
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(flight[lane]) == 32'($countones(
+        msg_hist_q[lane]
+    )));
 
     a_ord_credit :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,7 +1,5 @@
 // Decision unit under proof
 
-// The design is read with its own assertions left out, so this shell brings the
-// state that the proof needs out to ports.
 module mrg_fv_dec_dut
   import mrg_pkg::*;
   import mrg_fv_pkg::*;
@@ -96,12 +94,12 @@ module mrg_fv_dec_dut
 
   // Bring out the push and the buffer counts
   for (genvar lane = 0; lane < L; lane++) begin : g_lane
-    assign push_valid_o[lane]  = u_dec.push_valid_q[lane];
-    assign push_accept_o[lane] = u_dec.push_accept_q[lane];
-    assign push_data_o[lane]   = u_dec.push_data[lane];
-    assign flight_o[lane]      = u_dec.flight_q[lane];
-    assign ord_count_o[lane]   = u_dec.g_lane[lane].u_ord_egress.u_fifo.count_q;
-    assign rej_count_o[lane]   = u_dec.g_lane[lane].u_rej_egress.u_fifo.count_q;
+    assign push_valid_o[lane]     = u_dec.push_valid_q[lane];
+    assign push_accept_o[lane]    = u_dec.push_accept_q[lane];
+    assign push_data_o[lane]      = u_dec.push_data[lane];
+    assign flight_o[lane]         = u_dec.flight_q[lane];
+    assign ord_count_o[lane]      = u_dec.g_lane[lane].u_ord_egress.u_fifo.count_q;
+    assign rej_count_o[lane]      = u_dec.g_lane[lane].u_rej_egress.u_fifo.count_q;
 
     assign egress_push_o[lane][0] = u_dec.g_lane[lane].u_ord_egress.push_valid_i;
     assign egress_data_o[lane][0] = u_dec.g_lane[lane].u_ord_egress.push_data_i;

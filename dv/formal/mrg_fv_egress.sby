@@ -12,6 +12,8 @@ timeout 300
 [engines]
 smtbmc yices
 
+# The design is read without its own assertions, which these tools do not accept,
+# and a shell module brings out the state that the properties read.
 [script]
 read_slang --ignore-assertions -D SYNTHESIS mrg_pkg.sv mrg_fifo.sv mrg_dec_egress.sv mrg_fv_egress_dut.sv --top mrg_fv_egress_dut
 read_slang mrg_pkg.sv mrg_fv_egress.sv --top mrg_fv_egress

@@ -185,7 +185,7 @@ module mrg_fv_egress
   logic [PtrWidth-1:0] watch_slot;
   logic [MsgWidth-1:0] watch_entry;
 
-  assign watch_slot = rd_ptr + PtrWidth'(ahead_q - CountWidth'(send_valid));
+  assign watch_slot  = rd_ptr + PtrWidth'(ahead_q - CountWidth'(send_valid));
   assign watch_entry = entry[watch_slot];
 
   a_watch_buffer :

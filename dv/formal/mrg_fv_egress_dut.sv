@@ -1,7 +1,5 @@
 // Egress buffer under proof
 
-// The design is read with its own assertions left out, so this shell brings the
-// buffer and sender state out to ports.
 module mrg_fv_egress_dut
   import mrg_pkg::*;
 #(
@@ -24,13 +22,13 @@ module mrg_fv_egress_dut
     output logic                   m_tlast,
 
     // Buffer and sender state
-    output logic [     Depth-1:0][MsgWidth-1:0] entry_o,
-    output logic [  PtrWidth-1:0]               rd_ptr_o,
-    output logic [  PtrWidth-1:0]               wr_ptr_o,
-    output logic [CountWidth-1:0]               count_o,
-    output logic                                send_valid_o,
-    output logic [BeatIndexWidth-1:0]           send_beat_o,
-    output logic [  MsgWidth-1:0]               send_data_o
+    output logic [         Depth-1:0][MsgWidth-1:0] entry_o,
+    output logic [      PtrWidth-1:0]               rd_ptr_o,
+    output logic [      PtrWidth-1:0]               wr_ptr_o,
+    output logic [    CountWidth-1:0]               count_o,
+    output logic                                    send_valid_o,
+    output logic [BeatIndexWidth-1:0]               send_beat_o,
+    output logic [      MsgWidth-1:0]               send_data_o
 );
 
   mrg_dec_egress #(

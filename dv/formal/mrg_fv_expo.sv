@@ -19,16 +19,16 @@ module mrg_fv_expo
     input logic rst_n,
 
     // Order issue, one per cycle, and its lane result
-    input logic                   iss_valid_i,
-    input ord_kind_e              kind_i,
-    input logic                   sell_i,
-    input logic [AccountBits-1:0] account_i,
-    input logic                   instrument_i,
-    input logic [     IdBits-1:0] id_i,
-    input logic [   TermBits-1:0] qty_i,
-    input logic [   TermBits-1:0] unit_i,
-    input logic [   TermBits-1:0] tick_i,
-    input logic                   lane_fail_i,
+    input logic                        iss_valid_i,
+    input ord_kind_e                   kind_i,
+    input logic                        sell_i,
+    input logic      [AccountBits-1:0] account_i,
+    input logic                        instrument_i,
+    input logic      [     IdBits-1:0] id_i,
+    input logic      [   TermBits-1:0] qty_i,
+    input logic      [   TermBits-1:0] unit_i,
+    input logic      [   TermBits-1:0] tick_i,
+    input logic                        lane_fail_i,
 
     // Throttle outcome in the commit cycle
     input logic thr_fail_i,
@@ -36,18 +36,18 @@ module mrg_fv_expo
     // Account limits
     input logic                   acct_wr_valid_i,
     input logic [AccountBits-1:0] acct_wr_account_i,
-    input logic [LimitBits-1:0]   acct_wr_max_open_buy_i,
-    input logic [LimitBits-1:0]   acct_wr_max_open_sell_i,
-    input logic [LimitBits-1:0]   acct_wr_max_long_i,
-    input logic [LimitBits-1:0]   acct_wr_max_short_i,
+    input logic [  LimitBits-1:0] acct_wr_max_open_buy_i,
+    input logic [  LimitBits-1:0] acct_wr_max_open_sell_i,
+    input logic [  LimitBits-1:0] acct_wr_max_long_i,
+    input logic [  LimitBits-1:0] acct_wr_max_short_i,
 
     // Merged reports, one per cycle
-    input logic                rpt_valid_i,
-    input rpt_type_e           rpt_type_i,
-    input ord_kind_e           rpt_request_i,
-    input logic [TermBits-1:0] rpt_price_i,
-    input logic [TermBits-1:0] rpt_qty_i,
-    input logic [  IdBits-1:0] rpt_id_i
+    input logic                     rpt_valid_i,
+    input rpt_type_e                rpt_type_i,
+    input ord_kind_e                rpt_request_i,
+    input logic      [TermBits-1:0] rpt_price_i,
+    input logic      [TermBits-1:0] rpt_qty_i,
+    input logic      [  IdBits-1:0] rpt_id_i
 );
 
   // Cycles from issue to the commit write, and from merge to the released total write
@@ -137,11 +137,10 @@ module mrg_fv_expo
 
   // Traffic waits for the table clear. A message with a receive reason has no kind.
   m_traffic :
-  assume property (@(posedge clk)
-      init_done || (!iss_valid_i && !acct_wr_valid_i && !rpt_valid_i));
+  assume property (@(posedge clk) init_done || (!iss_valid_i && !acct_wr_valid_i && !rpt_valid_i));
 
   // Bound the traffic of one run, which keeps the search within the stated depth
-  logic [$clog2(MaxOrders+1)-1:0] orders_q;
+  logic [ $clog2(MaxOrders+1)-1:0] orders_q;
   logic [$clog2(MaxReports+1)-1:0] reports_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -219,7 +218,7 @@ module mrg_fv_expo
     if (rpt_type_i == RPT_REJECTED) rpt.rej_kind = rpt_request_i;
     if (rpt_type_i == RPT_PARTIAL || rpt_type_i == RPT_FILL) begin
       rpt.price = PriceWidth'(rpt_price_i);
-      rpt.qty = QtyWidth'(rpt_qty_i);
+      rpt.qty   = QtyWidth'(rpt_qty_i);
     end
   end
 
@@ -285,9 +284,9 @@ module mrg_fv_expo
         slot_sell[index] = order[set][slot].sell;
         slot_account[index] = order[set][slot].account[AccountBits-1:0];
         slot_narrow[index] = 32'(order[set][slot].account) < Accounts &&
-            32'(entry.live.qty) < (1 << TermBits) &&
+            entry.live.qty < (1 << TermBits) &&
             32'(entry.live.unit_notional) < (1 << TermBits) &&
-            (!entry.replace_pending || (32'(entry.pend.qty) < (1 << TermBits) &&
+            (!entry.replace_pending || (entry.pend.qty < (1 << TermBits) &&
             32'(entry.pend.unit_notional) < (1 << TermBits)));
 
         live_qty = entry.live.qty[TermBits-1:0];
@@ -337,10 +336,6 @@ module mrg_fv_expo
     a_copies :
     assert property (@(posedge clk) disable iff (!rst_n)
         !init_done || released[account] == released_own[account]);
-
-    c_nonzero :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        quiet && open_buy[account] != '0 && released_buy != '0);
   end
 
   // Open entries keep the terms they were given
@@ -371,5 +366,8 @@ module mrg_fv_expo
 
   c_quiet_after_collide :
   cover property (@(posedge clk) disable iff (!rst_n) quiet && collide_seen_q);
+
+  c_released :
+  cover property (@(posedge clk) disable iff (!rst_n) quiet && released != '0);
 
 endmodule

@@ -1,7 +1,5 @@
 // Open-order table, exposure and report amounts under proof
 
-// The design is read with its own assertions left out, so this shell brings the
-// exposure totals and the open-order table out to ports.
 module mrg_fv_expo_dut
   import mrg_pkg::*;
   import mrg_oid_pkg::*;
@@ -22,14 +20,14 @@ module mrg_fv_expo_dut
     input acct_wr_t acct_wr_i,
 
     // Order stream, as the decision unit presents it
-    input  logic                   iss_valid_i,
-    input  ord_iss_t               iss_i,
-    input  logic                   iss_lane_valid_i,
-    input  lane_res_t              iss_lane_i,
-    output logic [ReasonWidth-1:0] oid_reason_o,
-    output logic [ReasonWidth-1:0] expo_reason_o,
-    input  logic                   commit_valid_i,
-    input  logic                   commit_accept_i,
+    input  logic                        iss_valid_i,
+    input  ord_iss_t                    iss_i,
+    input  logic                        iss_lane_valid_i,
+    input  lane_res_t                   iss_lane_i,
+    output logic      [ReasonWidth-1:0] oid_reason_o,
+    output logic      [ReasonWidth-1:0] expo_reason_o,
+    input  logic                        commit_valid_i,
+    input  logic                        commit_accept_i,
 
     // Merged execution reports
     input  logic     rpt_valid_i,
@@ -37,8 +35,8 @@ module mrg_fv_expo_dut
     output logic     rpt_applied_o,
 
     // Exposure totals, order copy and report copy of the released totals
-    output logic [Accounts-1:0][TotalWidth-1:0] reserved_buy_o,
-    output logic [Accounts-1:0][TotalWidth-1:0] reserved_sell_o,
+    output logic [Accounts-1:0][  TotalWidth-1:0] reserved_buy_o,
+    output logic [Accounts-1:0][  TotalWidth-1:0] reserved_sell_o,
     output logic [Accounts-1:0][3*TotalWidth-1:0] released_o,
     output logic [Accounts-1:0][3*TotalWidth-1:0] released_own_o,
 
@@ -134,7 +132,8 @@ module mrg_fv_expo_dut
   for (genvar slot = 0; slot < OidSlots; slot++) begin : g_slot
     for (genvar set = 0; set < Sets; set++) begin : g_set
       assign order_o[set][slot] = u_oid.u_table.order_unpack(
-          u_oid.u_table.g_slot[slot].u_order.g_copy[0].u_ram.g_flops.words[set]);
+          u_oid.u_table.g_slot[slot].u_order.g_copy[0].u_ram.g_flops.words[set]
+      );
       assign request_o[set][slot] =
           u_oid.u_table.g_slot[slot].u_request.g_copy[0].u_ram.g_flops.words[set];
       assign report_o[set][slot] =
