@@ -178,10 +178,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 elab: elab-lib $(addprefix elab-,$(BUILDS))
 
-# Checks that do not exist yet fail, so they are never taken for a pass
-formal:
-	@echo "$@: not implemented yet, so this check fails"
-	@exit 1
+include dv/formal/formal.mk
 
 versions:
 	@$(TOOL_VERSIONS)
