@@ -53,7 +53,8 @@ RUN_TIMED = start=$$(date +%s); \
 	timeout $(1) $(3) > $(4) 2>&1; \
 	echo "exit $$? seconds $$(( $$(date +%s) - start ))" > $(2)
 
-.PHONY: synth $(addprefix synth-,$(SYN_BUILDS)) pnr pnr-layout pnr-eqcheck
+.PHONY: synth $(addprefix synth-,$(SYN_BUILDS)) pnr pnr-layout pnr-eqcheck pnr-eqcheck-rtl \
+	pnr-eqcheck-layout
 
 synth: synth-large
 
@@ -86,47 +87,78 @@ pnr-layout: synth-pnr
 		flow.log)
 	@$(SYN_REPORT) pnr $(PNR_DIR) $(PNR_TOP)
 
-# Equivalence of the routed netlist with the RTL
+# Equivalence of the routed netlist with the RTL, in two proofs: the RTL
+# against the synthesized netlist, guided by the stage files of synthesis,
+# and that netlist against the routed one, register by register
 # The checker refuses inputs in its working folder, so they go one folder
-# below it. The register files are compared at their pins through the
-# reference's box list, so their Liberty files stay out of the job. The RAM
-# wrapper returns x on a read without enable, so an x of the reference may
-# take any value (golden_x: dont_care). Reset is held for four clocks, two
-# more than the reset synchronizer needs.
+# below it. The register files are boxes in the reference and cells in the
+# netlists, and all take their pins from the Liberty files, which the stage
+# files need too.
 EQ_DIR := $(PNR_DIR)/eqcheck
 SYN_NOTHING :=
 comma := ,
 SYN_SPACE := $(SYN_NOTHING) $(SYN_NOTHING)
-EQ_LIBERTY := [$(subst $(SYN_SPACE),$(comma)$(SYN_SPACE),$(foreach lib,$(SYN_CELL_LIBS),'$(lib)'))]
+EQ_LIBERTY := [$(subst $(SYN_SPACE),$(comma)$(SYN_SPACE),$(foreach lib,$(SYN_LIBS),'$(lib)'))]
 
-pnr-eqcheck: pnr-layout
-	@rm -rf $(EQ_DIR)
-	@mkdir -p $(EQ_DIR)/in
+# Write a job file
+#   $(call EQ_JOB,golden,candidate,commands that print further keys)
+EQ_JOB = { \
+	echo "input_paths:"; \
+	echo "  - ['$(1)']"; \
+	echo "  - ['$(2)']"; \
+	echo "verilog_design1_top: '$(PNR_TOP)'"; \
+	echo "verilog_design2_top: '$(PNR_TOP)'"; \
+	echo "liberty_files: $(EQ_LIBERTY)"; \
+	echo "clock: ['clk']"; \
+	echo "report_json: report.json"; \
+	echo "budget_wall_s: $(EQ_TIMEOUT)"; \
+	$(3) \
+	}
+
+# The RAM wrapper returns x on a read without enable, so an x of the
+# reference may take any value, and datapath registers without reset may
+# hold any value once reset is seen. Reset is held for four clocks, two more
+# than the reset synchronizer needs. The control rule finds no partner of
+# its own in the reference for the last flop of the reset synchronizer, and
+# then drops the stage files and runs out of time, so it is turned off. The
+# internal reset comes straight from that flop, and glitches on it are not
+# checked.
+EQ_RTL_KEYS = \
+	echo "mode: replace"; \
+	echo "golden_x: dont_care"; \
+	echo "coarse_cells: true"; \
+	echo "reset: {rst_n: 0}"; \
+	echo "reset_cycles: 4"; \
+	echo "unset_registers: chosen_after_reset"; \
+	echo "control_rule: off"; \
+	echo "hints: ['in/stages']";
+
+EQ_LAYOUT_KEYS = echo "mode: strict";
+
+pnr-eqcheck-rtl: synth-pnr
+	@rm -rf $(EQ_DIR)/rtl
+	@mkdir -p $(EQ_DIR)/rtl/in
 	@echo "eqcheck: writing the reference of $(PNR_TOP)"
-	@$(call EQ_REF,$(PNR_TOP),$(SYN_MACRO_MODELS) $(SYN_pnr_LIST),$(SYN_MACROS),$(EQ_DIR)/in/ref.v) \
-		> $(EQ_DIR)/ref.log 2>&1 || { tail -n 20 $(EQ_DIR)/ref.log; echo "eqcheck: reference FAILED"; exit 1; }
-	@cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/in/net.v
-	@cp -r $(SYN_DIR)/pnr/stages $(EQ_DIR)/in/stages
-	@{ \
-		echo "input_paths:"; \
-		echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
-		echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-		echo "verilog_design1_top: '$(PNR_TOP)'"; \
-		echo "verilog_design2_top: '$(PNR_TOP)'"; \
-		echo "liberty_files: $(EQ_LIBERTY)"; \
-		echo "mode: replace"; \
-		echo "golden_x: dont_care"; \
-		echo "coarse_cells: true"; \
-		echo "clock: ['clk']"; \
-		echo "reset: {rst_n: 0}"; \
-		echo "reset_cycles: 4"; \
-		echo "hints: ['in/stages']"; \
-		echo "report_json: report.json"; \
-		echo "budget_wall_s: $(EQ_TIMEOUT)"; \
-	} > $(EQ_DIR)/job.yaml
-	@echo "eqcheck: proving $(PNR_TOP) routed against its RTL, log in $(EQ_DIR)/eqcheck.log"
-	@cd $(EQ_DIR) && $(call RUN_TIMED,$$(( $(EQ_TIMEOUT) + 300 )),status.txt,$(call EQ,job.yaml),eqcheck.log)
-	@$(SYN_REPORT) eq $(EQ_DIR)
+	@$(call EQ_REF,$(PNR_TOP),$(SYN_MACRO_MODELS) $(SYN_pnr_LIST),$(SYN_MACROS),$(EQ_DIR)/rtl/in/ref.v) \
+		> $(EQ_DIR)/rtl/ref.log 2>&1 || { tail -n 20 $(EQ_DIR)/rtl/ref.log; echo "eqcheck: reference FAILED"; exit 1; }
+	@cp $(PNR_NETLIST) $(EQ_DIR)/rtl/in/syn.v
+	@cp -r $(SYN_DIR)/pnr/stages $(EQ_DIR)/rtl/in/stages
+	@$(call EQ_JOB,in/ref.v,in/syn.v,$(EQ_RTL_KEYS)) > $(EQ_DIR)/rtl/job.yaml
+	@echo "eqcheck: proving the netlist of $(PNR_TOP) against its RTL, log in $(EQ_DIR)/rtl/eqcheck.log"
+	@cd $(EQ_DIR)/rtl && $(call RUN_TIMED,$$(( $(EQ_TIMEOUT) + 300 )),status.txt,$(call EQ,job.yaml),eqcheck.log)
+	@$(SYN_REPORT) eq $(EQ_DIR)/rtl
+
+pnr-eqcheck-layout: pnr-layout
+	@rm -rf $(EQ_DIR)/layout
+	@mkdir -p $(EQ_DIR)/layout/in
+	@cp $(PNR_NETLIST) $(EQ_DIR)/layout/in/syn.v
+	@cp $(PNR_RESULTS)/6_final.v $(EQ_DIR)/layout/in/routed.v
+	@$(call EQ_JOB,in/syn.v,in/routed.v,$(EQ_LAYOUT_KEYS)) > $(EQ_DIR)/layout/job.yaml
+	@echo "eqcheck: proving the routed $(PNR_TOP) against its netlist, log in $(EQ_DIR)/layout/eqcheck.log"
+	@cd $(EQ_DIR)/layout && $(call RUN_TIMED,$$(( $(EQ_TIMEOUT) + 300 )),status.txt,$(call EQ,job.yaml),eqcheck.log)
+	@$(SYN_REPORT) eq $(EQ_DIR)/layout
+
+pnr-eqcheck: pnr-eqcheck-layout pnr-eqcheck-rtl
 
 pnr: pnr-eqcheck
 

@@ -1,15 +1,16 @@
 # Synthesis run
 
 # Words: top=T out=DIR sdc=FILE list=FILE.f lib=FILE (cells first, macros
-# last) [dont_use=PATTERN] [keep=MODULE] [blackbox=MODULE] [param=NAME=VALUE]
-# [threads=N] [stages=DIR] [goal=balanced|area|speed]
-set settings [dict create lib {} list {} dont_use {} keep {} blackbox {} param {} threads 1 \
-  stages {} goal balanced]
+# last) [dont_use=PATTERN] [keep=MODULE] [apart=MODULE] [blackbox=MODULE]
+# [param=NAME=VALUE] [threads=N] [stages=DIR] [goal=balanced|area|speed]
+# [build=OPTION of synthesize] [registers=free|keep]
+set settings [dict create lib {} list {} dont_use {} keep {} apart {} blackbox {} param {} \
+  build {} threads 1 stages {} goal balanced registers free]
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     error "synth.tcl: word '$word' is not key=value"
   }
-  if {$key in {lib list dont_use keep blackbox param}} {
+  if {$key in {lib list dont_use keep apart blackbox param build}} {
     dict lappend settings $key $value
   } else {
     dict set settings $key $value
@@ -74,13 +75,19 @@ read_rtl -top $top {*}$options $sources
 if {[llength [dict get $settings keep]] > 0} {
   set_keep_hierarchy {*}[dict get $settings keep]
 }
+
+# Build each kept module once, for all its instances
+if {[llength [dict get $settings apart]] > 0} {
+  set_keep_hierarchy -ports {*}[dict get $settings apart]
+}
 set_design_rules -same_polarity
+set_register_policy [dict get $settings registers]
 read_sdc [dict get $settings sdc]
 
 # Build
 puts "synth: synthesizing $top"
 file mkdir $out
-set build_options [list -goal [dict get $settings goal]]
+set build_options [list -goal [dict get $settings goal] {*}[dict get $settings build]]
 if {[dict get $settings stages] ne {}} {
   lappend build_options -stages [dict get $settings stages]
 }

@@ -109,7 +109,7 @@ def parse_estimate(path):
         elif not line.strip() or row.fullmatch(line) or re.fullmatch(r"\s+arrival\s+load\s+slew\s+pins\s+cell", line):
             continue
         elif re.match(r"(Module \S+: period |Figures \(ps, fF\): |Times count from the edge at the registers\. |"
-                      r"Operators that were built whole)", line):
+                      r"Operators that were built whole|Cells have no names here: )", line):
             continue
         else:
             unparsed(path, number, line)
@@ -130,32 +130,38 @@ def parse_endpoints(path):
 
 
 def parse_cells(path, top):
-    macros = {}
-    total = None
-    area = None
+    """Take the totals of the top, or of the whole hierarchy where modules were kept."""
+    sections = {}
+    section = None
     for number, line in enumerate(read_lines(path), 1):
-        if not line.strip() or line.startswith("# generated-by:") or re.fullmatch(r"=== \S+ ===", line):
+        if not line.strip() or line.startswith("# generated-by:"):
             continue
-        if re.fullmatch(r"\s+\d+\s+- (ports|port bits)", line):
+        match = re.fullmatch(r"=== (.+) ===", line)
+        if match:
+            section = sections.setdefault(match[1], {"cells": None, "area": None, "macros": {}})
+            continue
+        if section is None:
+            unparsed(path, number, line)
+        if re.fullmatch(r"\s+\d+\s+-\s+(ports|port bits|submodules|\S+)", line):
             continue
         if re.fullmatch(r"\s+of which used for sequential elements: " + NUMBER + r" \(" + NUMBER + r"%\)", line):
             continue
         match = re.fullmatch(r"\s+Chip area for (?:top )?module '\\(\S+)': (" + NUMBER + r")", line)
         if match:
-            if match[1] == top:
-                area = float(match[2])
+            section["area"] = float(match[2])
             continue
         match = re.fullmatch(r"\s+(\d+)\s+(" + NUMBER + r")\s+(\S+)", line)
         if match:
             if match[3] == "cells":
-                total = int(match[1])
+                section["cells"] = int(match[1])
             elif match[3].startswith("fake"):
-                macros[match[3]] = macros.get(match[3], 0) + int(match[1])
+                section["macros"][match[3]] = int(match[1])
             continue
         unparsed(path, number, line)
-    if total is None or area is None:
+    totals = sections.get("design hierarchy", sections.get(top))
+    if totals is None or totals["cells"] is None or totals["area"] is None:
         raise ReportError(f"{path}: no total for {top}")
-    return {"cells": total, "area": area, "macros": macros}
+    return totals
 
 
 def parse_memories(path):
@@ -343,12 +349,15 @@ EQ_EXITS = {
 def check_eq(folder):
     status, seconds = check_status(folder, "equivalence check")
     report = read_json(folder / "report.json")
-    verdict = report.get("verdict", report.get("result"))
-    print(f"eqcheck: exit {status}, verdict {verdict}, wall {seconds} s")
-    (folder / "summary.txt").write_text(f"exit {status} verdict {verdict} wall {seconds} s\n")
-    if status != 0:
-        raise ReportError(f"equivalence check: {EQ_EXITS.get(status, f'exit {status}')}, "
-                          f"see {folder / 'eqcheck.log'}")
+    for key in ("verdict", "end", "exit_code"):
+        if key not in report:
+            raise ReportError(f"{folder / 'report.json'}: no {key}")
+    summary = f"verdict {report['verdict']} exit {status} wall {seconds} s"
+    (folder / "summary.txt").write_text(summary + "\n")
+    print(f"eqcheck: {summary}")
+    if status != 0 or report["exit_code"] != 0 or report["end"] != "pass":
+        reason = EQ_EXITS.get(status, f"exit {status}")
+        raise ReportError(f"equivalence check: {reason}: {report.get('why', '')}, see {folder / 'eqcheck.log'}")
 
 
 def main():
