@@ -63,7 +63,7 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 - The `coverage`, `mutants` and `formal` targets exist but are not yet run by CI. Under Verilator the top-level testbench takes over an hour to build at `-O2` and about 20 minutes at `-O0`, which breaks the half-hour aim, and an assertion in `mrg_thr` fires under Verilator in most top-level tests while the simulator passes the same seeds (a difference in how the two evaluate its `$stable` check is suspected, not confirmed). A trial over 33 runs gave 99.3% of line points and 98.2% of branch points of `rtl/`, but `make coverage` has not run to completion.
 - Mutants (`make mutants`, run outside CI): of 30 rows, 21 are killed, m11, m14 and m22 rest on equivalence proofs (`dv/mutants/*.eqy`), and m08 and m23 are waived with their reasons. m03 (malformed-report counter), m13 (unused merge slot default), m24 (class-copy forward in `mrg_ref`) and m32 (a default of `msg_o` that later assignments overwrite) survive and need a test or a proof. The rows m17 to m20 left the table because their lines were rewritten before any run, and m31 to m34 were drawn in their place.
 - `make formal` runs outside CI, 8 runs in about 8 minutes, all passed when run by hand: serializer order and egress by k-induction, the band check by k-induction, and reserved exposure equal to the sum over open orders as a bounded proof of 26 cycles from reset at small sizes (see `dv/formal/README.rst`). The exposure property is not proved beyond that depth or at the shipped sizes. The same properties exist as concurrent SVA checkers (`dv/formal/sva.f`) but are not yet in the top-level test lists.
-- The full-size large build (`make synth`) has not been timed, and synthesis of the large open-order table alone ran out of memory. Timing of the commit loop at full size (design review finding 6) is therefore open. The layout was run at reduced size only, where the loop met the clock.
+- `make synth` on the full large build meets the clock only by the synthesis estimate (+34 ps, 717,942 cells, 17,008 register-file macros), not after layout. The small and large builds cannot be laid out with this router, because the 128x64 register file leaves M4 end-to-end spacing violations.
 - The equivalence check of the routed netlist against the RTL (`make pnr`) had not finished within its one-hour limit, so it counts as not passed. The synthesized netlist has not yet been run through a top-level test or started from unknown values in the simulator.
 - The open-order table needs 379 to 386 bits per slot, about 117 Mbit of register-file macros in the large build against the architecture's estimate of about 80 Mbit.
 - `ord_in_tready` is combinational from `tlast` and from the egress credit, a few gates deep, because only a `tlast` beat that comes too early may be held.
