@@ -81,8 +81,11 @@ TB_MODEL := dv/model/mrg_model.c
 # The ordering, band and exposure checkers of dv/formal are bound into every run
 TB_LISTS_small := rtl/macros.f rtl/small.f dv/tb/tb.f dv/formal/sva.f
 TB_LISTS_large := rtl/macros.f rtl/large.f dv/tb/tb.f dv/formal/sva.f
+# The large build runs with every RAM in flops. Its 17,008 register-file
+# instances made its models the slowest part of the test and coverage builds,
+# and the small build still runs every test on the macro tiling.
 TB_DEFINES_small :=
-TB_DEFINES_large := MRG_TB_LARGE
+TB_DEFINES_large := MRG_TB_LARGE MRG_RAM_BEHAVIOURAL
 
 tb_name = $(word 1,$(subst ., ,$(1)))
 tb_seed = $(word 2,$(subst ., ,$(1)))
