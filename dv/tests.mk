@@ -82,7 +82,7 @@ TB_MODEL := dv/model/mrg_model.c
 TB_LISTS_small := rtl/macros.f rtl/small.f dv/tb/tb.f dv/formal/sva.f
 TB_LISTS_large := rtl/macros.f rtl/large.f dv/tb/tb.f dv/formal/sva.f
 TB_DEFINES_small :=
-TB_DEFINES_large := MRG_TB_LARGE
+TB_DEFINES_large := MRG_TB_LARGE MRG_RAM_BEHAVIOURAL
 
 tb_name = $(word 1,$(subst ., ,$(1)))
 tb_seed = $(word 2,$(subst ., ,$(1)))
