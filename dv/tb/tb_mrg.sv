@@ -253,6 +253,28 @@ module tb_mrg;
   longint cross_stream_inversions;
   longint lane_last_arrival[Lanes];
 
+  // Prediction of ord_in_tready from the egress room, the pacing of held tlasts and the
+  // initialization
+  localparam int EgressDepth = 8;
+  localparam int EgressMargin = 3;
+  localparam int FlightFrom = 2;
+  localparam int FlightTo = PassLatency - 2;
+  bit ready_init_seen;
+  longint flight[Lanes][$];
+  longint egress_due[Streams][$];
+  int egress_held[Streams];
+  bit egress_showing[Streams];
+  bit egress_new[Streams];
+  bit credit_short[Lanes];
+  int credit_free[Streams];
+  int credit_flight[Lanes];
+  longint ready_cycles;
+  longint ready_low_total;
+  longint ready_low_init;
+  longint ready_low_pacing;
+  longint ready_low_credit;
+  bit expect_credit_lows;
+
   // Errors
   function automatic void fail(string kind, string text);
     errors++;
@@ -283,7 +305,11 @@ module tb_mrg;
       ord_last_tlast[l] = -100;
       ord_held[l] = 0;
       lane_last_arrival[l] = -1;
+      flight[l].delete();
+      credit_short[l] = 0;
+      credit_flight[l] = 0;
     end
+    ready_init_seen = 0;
     for (int p = 0; p < ReportLanes; p++) begin
       rpt_nbeats[p]  = 0;
       rpt_keep_ok[p] = 1;
@@ -303,6 +329,11 @@ module tb_mrg;
       out_first_seen[k] = -1;
       out_prev_end[k] = -1;
       out_gap_flag[k] = 0;
+      egress_due[k].delete();
+      egress_held[k] = 0;
+      egress_showing[k] = 0;
+      egress_new[k] = 0;
+      credit_free[k] = EgressDepth;
     end
 
     // Accesses in flight are lost with the block's state
@@ -393,22 +424,75 @@ module tb_mrg;
       fail("ready", $sformatf("md_in_tready %b after initialization", md_in_tready));
   endfunction
 
-  // Order ingress: a tlast that comes too early is held, and no other backpressure
+  // Order ingress readiness, predicted for this cycle from the previous one
   function automatic void check_ord_ready();
-    if (!init_done) return;
+    bit initialized;
+    if (cycle == 0) return;
+    ready_cycles++;
+    if (!in_reset && block_active && rpt_in_tready == '1 && md_in_tready == '1)
+      ready_init_seen = 1;
+    initialized = !in_reset && block_active && ready_init_seen;
     for (int l = 0; l < Lanes; l++) begin
-      bit holding = ord_held[l] && cycle > ord_held_from[l];
-      if (holding && ord_in_tready[l])
-        fail("pacing", $sformatf(
-             "lane %0d ready while it holds a tlast taken in %0d", l, ord_held_from[l]));
-      if (strict_latency && !ord_in_tready[l] && !holding)
-        fail("ingress backpressure", $sformatf(
-             "lane %0d ord_in_tready low (tvalid %b tlast %b, %0d cycles after tlast)",
+      bit holding = initialized && ord_held[l] && cycle > ord_held_from[l];
+      bit boundary = ord_nbeats[l] == 0;
+      bit no_room = initialized && !holding && boundary && credit_short[l];
+      bit predicted = initialized && !holding && !no_room;
+      if (!predicted) begin
+        ready_low_total++;
+        if (!initialized) ready_low_init++;
+        else if (holding) ready_low_pacing++;
+        else ready_low_credit++;
+      end
+      if (ord_in_tready[l] !== predicted)
+        fail("ord_in_tready", $sformatf(
+             "lane %0d ord_in_tready %b, predicted %b (initialized %b, tlast held %b, boundary %b; in cycle %0d: ord_out %0d free, rej_out %0d free, %0d in flight, tlast %0d cycles ago)",
              l,
-             ord_in_tvalid[l],
-             ord_in_tlast[l],
+             ord_in_tready[l],
+             predicted,
+             initialized,
+             holding,
+             boundary,
+             cycle - 1,
+             credit_free[2*l],
+             credit_free[2*l+1],
+             credit_flight[l],
              cycle - ord_last_tlast[l]
              ));
+    end
+  endfunction
+
+  // First beats presented in this cycle, before the scoreboard moves the beat counts
+  function automatic void watch_egress();
+    for (int l = 0; l < Lanes; l++) begin
+      for (int s = 0; s < 2; s++) begin
+        int k = 2 * l + s;
+        bit valid = s == StreamOrd ? ord_out_tvalid[l] : rej_out_tvalid[l];
+        bit ready = s == StreamOrd ? ord_out_tready[l] : rej_out_tready[l];
+        egress_new[k] = valid && out_beat[k] == 0 && !egress_showing[k];
+        egress_showing[k] = valid && out_beat[k] == 0 && !ready;
+      end
+    end
+  endfunction
+
+  // Egress room in this cycle. An outcome is written into its buffer at the end of A + 18 and
+  // leaves it in the cycle before its first beat is presented, and a message is in flight from
+  // the end of A + 1 to the end of A + 18.
+  function automatic void update_credit();
+    for (int k = 0; k < Streams; k++) begin
+      while (egress_due[k].size() != 0 && egress_due[k][0] + FlightTo < cycle) begin
+        void'(egress_due[k].pop_front());
+        egress_held[k]++;
+      end
+      if (egress_new[k]) egress_held[k]--;
+      credit_free[k] = EgressDepth - egress_held[k];
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      int in_flight = 0;
+      while (flight[l].size() != 0 && flight[l][0] + FlightTo < cycle) void'(flight[l].pop_front());
+      foreach (flight[l][i]) if (flight[l][i] + FlightFrom <= cycle) in_flight++;
+      credit_flight[l] = in_flight;
+      credit_short[l] = credit_free[2*l] < in_flight + EgressMargin ||
+          credit_free[2*l+1] < in_flight + EgressMargin;
     end
   endfunction
 
@@ -430,6 +514,7 @@ module tb_mrg;
       );
     orders_in++;
     ord_last_tlast[l] = cycle;
+    flight[l].push_back(cycle);
   endfunction
 
   // Ingress monitors: every message goes to the model with its tlast cycle
@@ -648,6 +733,7 @@ module tb_mrg;
           e.arrival = arrival;
           e.stream  = s;
           expected[2*l+s].push_back(e);
+          egress_due[2*l+s].push_back(arrival);
           if (s == StreamRej) begin
             if (expected_reason.exists(msg_reason(beats))) expected_reason[msg_reason(beats)]++;
             else expected_reason[msg_reason(beats)] = 1;
@@ -944,15 +1030,17 @@ module tb_mrg;
   always @(posedge clk) begin : edge_process
     track_reset();
     check_reset_state();
+    check_ord_ready();
     if (!in_reset) begin
       track_init();
       monitor_axil();
       if (block_active) begin
-        check_ord_ready();
         monitor_inputs();
         mrg_model_advance(cycle);
         pull_expectations();
+        watch_egress();
         monitor_outputs();
+        update_credit();
         pull_bands();
       end
     end

@@ -533,6 +533,11 @@
       );
     $display("Outputs of one lane that left ahead of an earlier arrival on the other output: %0d",
              cross_stream_inversions);
+    $display(
+        "ord_in_tready predicted in %0d cycles on %0d lanes, low in %0d lane cycles: %0d for egress room, %0d for a held tlast, %0d in reset or initialization",
+        ready_cycles, Lanes, ready_low_total, ready_low_credit, ready_low_pacing, ready_low_init);
+    if (expect_credit_lows && ready_low_credit == 0)
+      fail("intent", "output backpressure never left the egress buffers short of room");
     line = "";
     foreach (expected_reason[r])
       line = {line, $sformatf(" %s:%0d", reason_name(r), expected_reason[r])};

@@ -836,6 +836,7 @@
     longint orders = plus_orders(3000);
     cycle_limit = 80 * orders + 40000;
     strict_latency = 0;
+    expect_credit_lows = 1;
     log_outcomes = 0;
     boot();
     setup_standard();
@@ -1703,6 +1704,7 @@
     longint orders = plus_orders(5000);
     cycle_limit = 60 * orders + 80000;
     strict_latency = 0;
+    expect_credit_lows = 1;
     log_outcomes = 0;
     boot();
     setup_standard();
