@@ -268,20 +268,23 @@ module mrg_tb_cover
   localparam int CommitWindow = 8;
   localparam int CommitGap = 3;
 
-  // Arrival of an order message, kept until its outcome is due
+  // Arrival of an order message, kept for the pass latency
   typedef struct {
     bit valid;
     bit [63:0] head;
     bit [63:0] id;
-    bit kill;
   } arrival_t;
 
-  // Arrivals of one cycle on every lane, and whether they form a group on one account or throttle
+  typedef struct {arrival_t lane[Lanes];} arrival_cycle_t;
+
+  // Whole order message waiting for its outcome, with the group its arrival cycle formed on one
+  // account or throttle and the kill state of that cycle
   typedef struct {
-    arrival_t lane[Lanes];
+    bit [255:0] beats;
     bit one_account;
     bit one_bucket;
-  } arrival_cycle_t;
+    bit kill;
+  } waiting_t;
 
   // Volatility bookkeeping per instrument
   typedef struct {
@@ -313,9 +316,16 @@ module mrg_tb_cover
   bit [63:0] md_prices[MdLanes];
   bit md_keep_ok[MdLanes];
 
-  // Egress beat counts
+  // Egress beat counts and the beats that have left
   int ord_out_beat[Lanes];
   int rej_out_beat[Lanes];
+  bit [255:0] ord_out_msg[Lanes];
+  bit [255:0] rej_out_msg[Lanes];
+
+  // Whole messages received, oldest first, until their outcome has left
+  localparam int WaitingLimit = 64;
+  bit [255:0] ord_msg[Lanes];
+  waiting_t waiting[Lanes][$];
 
   // Arrivals up to the pass latency ago, newest first
   arrival_cycle_t recent[PassLatency];
@@ -376,6 +386,18 @@ module mrg_tb_cover
     return kind == TypeCancel || kind == TypeReplace;
   endfunction
 
+  // Oldest waiting message of a lane that an outcome repeats, -1 if none. A reject changes the
+  // type and reason bytes of beat 0.
+  function automatic int waiting_index(int lane, bit [255:0] outcome, bit reject);
+    foreach (waiting[lane][i]) begin
+      bit [255:0] sent = waiting[lane][i].beats;
+      if (reject ? outcome[255:32] == sent[255:32] && outcome[23:8] == sent[23:8] :
+          outcome == sent)
+        return i;
+    end
+    return -1;
+  endfunction
+
   // Cover points that need more lanes than the build has
   function automatic bit applies(int point);
     case (point)
@@ -396,6 +418,10 @@ module mrg_tb_cover
       ord_since_arrival[l] = 100;
       ord_out_beat[l] = 0;
       rej_out_beat[l] = 0;
+      ord_out_msg[l] = '0;
+      rej_out_msg[l] = '0;
+      ord_msg[l] = '0;
+      waiting[l].delete();
     end
     foreach (rpt_beat[p]) begin
       rpt_beat[p] = 0;
@@ -410,8 +436,6 @@ module mrg_tb_cover
     end
     for (int i = 0; i < PassLatency; i++) begin
       for (int l = 0; l < Lanes; l++) recent[i].lane[l].valid = 0;
-      recent[i].one_account = 0;
-      recent[i].one_bucket = 0;
     end
     aw_done = 0;
     w_done = 0;
@@ -471,10 +495,11 @@ module mrg_tb_cover
       bit [63:0] md_beat1[MdLanes];
       bit md_good[MdLanes];
       bit any_order;
+      bit one_account;
+      bit one_bucket;
       bit b_first;
       int commit_kind;
       arrival_cycle_t now;
-      arrival_cycle_t due;
 
       if (reset_traffic) hit[CpResetMidTraffic] = 1;
       if (reset_message) hit[CpResetMidMessage] = 1;
@@ -627,7 +652,6 @@ module mrg_tb_cover
         now.lane[l].valid = ord_whole[l];
         now.lane[l].head = ord_beat0[l];
         now.lane[l].id = ord_beat2[l];
-        now.lane[l].kill = kill_now;
         if (!ord_done[l]) continue;
         any_order = 1;
         if (ord_beat[l] < 3) hit[CpOrderRunt] = 1;
@@ -640,17 +664,17 @@ module mrg_tb_cover
       end
 
       // Lanes in one cycle
-      now.one_account = Lanes > 1;
-      now.one_bucket = Lanes > 1;
+      one_account = Lanes > 1;
+      one_bucket = Lanes > 1;
       for (int l = 0; l < Lanes; l++) begin
         automatic bit order = ord_whole[l] && is_order_kind(ord_beat0[l][7:0]);
-        now.one_account &= order && ord_beat0[l][47:32] == ord_beat0[0][47:32];
-        now.one_bucket &= order && ord_beat0[l][23:16] == ord_beat0[0][23:16];
+        one_account &= order && ord_beat0[l][47:32] == ord_beat0[0][47:32];
+        one_bucket &= order && ord_beat0[l][23:16] == ord_beat0[0][23:16];
         for (int other = l + 1; other < Lanes; other++)
           if (ord_whole[l] && ord_whole[other] && ord_beat2[l] == ord_beat2[other])
             hit[CpSameIdTwoLanes] = 1;
       end
-      now.one_bucket |= now.one_account;
+      one_bucket |= one_account;
       if (Lanes > 2 && ord_whole[0] && ord_beat0[0][7:0] == TypeNew) begin
         automatic bit race = 1;
         for (int l = 1; l <= 2 && l < Lanes; l++)
@@ -658,22 +682,41 @@ module mrg_tb_cover
         if (race) hit[CpTargetRace] = 1;
       end
 
-      // Outcomes due now, joined to their arrivals by the fixed pass latency
-      due = recent[PassLatency-1];
+      // Whole messages wait for their outcomes
       for (int l = 0; l < Lanes; l++) begin
-        automatic bit [63:0] head = due.lane[l].head;
-        if (!due.lane[l].valid) continue;
-        if (rej_out_tvalid[l] && rej_out_beat[l] == 0 && rej_out_tdata[l][63:32] == head[63:32] &&
-            rej_out_tdata[l][23:8] == head[23:8]) begin
-          automatic int reason = int'(rej_out_tdata[l][31:24]);
-          if (due.one_account && reason >= ReasonOpenBuy && reason <= ReasonShort)
-            hit[CpLanesExhaustAccount] = 1;
-          if (due.one_bucket && (reason == ReasonThrSession || reason == ReasonThrAccount))
-            hit[CpThrottleLanes] = 1;
+        if (!ord_whole[l]) continue;
+        if (waiting[l].size() == WaitingLimit) void'(waiting[l].pop_front());
+        waiting[l].push_back('{
+            beats: {ord_in_tdata[l], ord_msg[l][191:0]},
+            one_account: one_account,
+            one_bucket: one_bucket,
+            kill: kill_now
+        });
+      end
+
+      // Outcomes joined to their arrivals as their last beat leaves, however long they were held
+      for (int l = 0; l < Lanes; l++) begin
+        if (rej_out_tvalid[l] && rej_out_tready[l] && rej_out_beat[l] == 3) begin
+          automatic bit [255:0] outcome = {rej_out_tdata[l], rej_out_msg[l][191:0]};
+          automatic int i = waiting_index(l, outcome, 1);
+          if (i >= 0) begin
+            automatic int reason = int'(outcome[31:24]);
+            if (waiting[l][i].one_account && reason >= ReasonOpenBuy && reason <= ReasonShort)
+              hit[CpLanesExhaustAccount] = 1;
+            if (waiting[l][i].one_bucket &&
+                (reason == ReasonThrSession || reason == ReasonThrAccount))
+              hit[CpThrottleLanes] = 1;
+            waiting[l].delete(i);
+          end
         end
-        if (ord_out_tvalid[l] && ord_out_beat[l] == 0 && ord_out_tdata[l] == head &&
-            head[7:0] == TypeCancel && due.lane[l].kill)
-          hit[CpCancelUnderKill] = 1;
+        if (ord_out_tvalid[l] && ord_out_tready[l] && ord_out_beat[l] == 3) begin
+          automatic bit [255:0] outcome = {ord_out_tdata[l], ord_out_msg[l][191:0]};
+          automatic int i = waiting_index(l, outcome, 0);
+          if (i >= 0) begin
+            if (outcome[7:0] == TypeCancel && waiting[l][i].kill) hit[CpCancelUnderKill] = 1;
+            waiting[l].delete(i);
+          end
+        end
       end
 
       // Outputs
@@ -799,17 +842,25 @@ module mrg_tb_cover
         if (ord_in_tvalid[l] && ord_in_tready[l]) begin
           if (ord_beat[l] == 0) ord_head[l] = ord_in_tdata[l];
           if (ord_beat[l] == 2) ord_id[l] = ord_in_tdata[l];
+          if (ord_beat[l] < 4) ord_msg[l][64*ord_beat[l]+:64] = ord_in_tdata[l];
           ord_keep_ok[l] &= ord_in_tkeep[l] == 8'hFF;
           ord_beat[l]++;
           if (ord_in_tlast[l]) begin
             ord_beat[l] = 0;
             ord_keep_ok[l] = 1;
             ord_id[l] = '0;
+            ord_msg[l] = '0;
             ord_since_arrival[l] = since < 4 ? since - 3 : 1;
           end
         end
-        if (ord_out_tvalid[l] && ord_out_tready[l]) ord_out_beat[l] = (ord_out_beat[l] + 1) % 4;
-        if (rej_out_tvalid[l] && rej_out_tready[l]) rej_out_beat[l] = (rej_out_beat[l] + 1) % 4;
+        if (ord_out_tvalid[l] && ord_out_tready[l]) begin
+          ord_out_msg[l][64*ord_out_beat[l]+:64] = ord_out_tdata[l];
+          ord_out_beat[l] = (ord_out_beat[l] + 1) % 4;
+        end
+        if (rej_out_tvalid[l] && rej_out_tready[l]) begin
+          rej_out_msg[l][64*rej_out_beat[l]+:64] = rej_out_tdata[l];
+          rej_out_beat[l] = (rej_out_beat[l] + 1) % 4;
+        end
       end
       for (int p = 0; p < ReportLanes; p++) begin
         if (rpt_in_tvalid[p] && rpt_in_tready[p]) begin
