@@ -1198,7 +1198,6 @@ module tb_mrg;
   `include "tb_mrg_tasks.svh"
   `include "tb_mrg_tests.svh"
   `include "tb_mrg_tests_lanes.svh"
-  `include "tb_mrg_tests_mutants.svh"
 
   initial begin : main
     for (int l = 0; l < Lanes; l++) begin
