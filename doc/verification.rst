@@ -17,7 +17,7 @@ Environment
      - The outcome of every order message, bit for bit, on its lane and output, with its arrival cycle. The counters. The band writes, which the tests read back to place prices inside or just outside a band.
    * - Top-level scoreboard and monitors
      - ``dv/tb/tb_mrg.sv``
-     - Output framing, the pass latency of 20 cycles for every outcome, arrival order per output, ingress readiness and pacing, reset and initialization, AXI4-Lite response timing and codes, and concurrent assertions on every handshake (held while not ready, never unknown).
+     - Output framing, the pass latency of 20 cycles for every outcome, arrival order per output, ``ord_in_tready`` of every lane against its prediction on every cycle (see Ingress readiness), reset and initialization, AXI4-Lite response timing and codes, and concurrent assertions on every handshake (held while not ready, never unknown).
    * - Directed intent checks
      - ``dv/tb/tb_mrg_tests.svh``
      - Each directed case states the outcome the specification gives it. A model that disagrees fails the test with an ``intent`` error, so a directed case does not pass on a fault that the model and the design share.
@@ -46,15 +46,17 @@ Environment
      - ``dv/tb/mrg_tb_cover.sv``
      - The cases of the test plan below, seen at the top-level ports.
 
-``make test`` runs the library tests, the unit testbenches, the model self-test, the NumPy check and every top-level test. ``make formal``, ``make mutants`` and ``make coverage`` run outside CI.
+``make test`` runs the library tests, the unit testbenches, the model self-test, the NumPy check and every top-level test. CI runs ``make coverage``, ``make mutants`` and ``make formal`` as well, together with ``make lint``, ``make test`` and ``make elab``.
 
 Running a test
 --------------
 
-A top-level test is listed in ``TB_TESTS`` of ``dv/tests.mk`` as ``NAME.SEED``. A name that ends in ``_large`` runs on the large build, compiled with the macro ``MRG_TB_LARGE``, and every other name runs on the small build. You can run a test in either of two ways:
+A top-level test is listed in ``TB_TESTS`` of ``dv/tests.mk`` as ``NAME.SEED``. A name that ends in ``_large`` runs on the large build, compiled with the macros ``MRG_TB_LARGE`` and ``MRG_RAM_BEHAVIOURAL``, and every other name runs on the small build. You can run a test in either of two ways:
 
 * ``make test TESTS=top_reasons_1`` runs it as one of the tests of ``make test``, which are named ``top_NAME_SEED``, and writes ``build/test/top_reasons_1.log``.
 * ``make tb-reasons.1`` runs it on its own and writes ``build/test/tb-reasons.1.log``. ``make tb`` runs every entry of ``TB_TESTS`` and prints the count.
+
+The two builds do not run the same memories. The small build's tests use the macro tiling of the RAM wrapper with the register-file models of ``rtl/macros.f``. The large build's top-level tests, and its build for ``make coverage``, use the wrapper's behavioural memories (``MRG_RAM_BEHAVIOURAL``), which keep every array in flops. No top-level test runs the large build on the macro tiling.
 
 Unit testbenches run by their own names, for example ``make test TESTS=tb_mrg_oid``. Pass ``BUILD=DIR`` to keep the logs and work files of your runs apart from others. A test passes when the simulator exits with 0 and the log holds the line ``TEST NAME PASSED``. Errors are counted by kind, and the summary at the end of the log lists them.
 
@@ -79,7 +81,20 @@ The top-level testbench draws all of its stimulus from its own generator (xorshi
    * - ``+MAXPRINT=N``
      - Errors printed per kind, 6 by default
 
-To add a top-level test, you write a task ``test_NAME`` and an ``initial`` block ``run_NAME`` in ``dv/tb/tb_mrg_tests.svh``, add the name to ``known_test``, and list ``NAME.SEED`` in ``TB_TESTS``.
+To add a top-level test, you write a task ``test_NAME`` and an ``initial`` block ``run_NAME`` in ``dv/tb/tb_mrg_tests.svh``, next to the tests of the same feature, add the name to ``known_test``, and list ``NAME.SEED`` in ``TB_TESTS``. Tests that need the four lanes of the large build go in ``dv/tb/tb_mrg_tests_lanes.svh`` and ``known_lanes_test``.
+
+Ingress readiness
+-----------------
+
+The testbench predicts ``ord_in_tready`` of every lane on every cycle from the rules of the interface specification (Streams) and from what it sees at the ports, and fails with an ``ord_in_tready`` error in the first cycle where the port differs. The prediction is low in three cases:
+
+* While the block is in reset or initializing, up to the cycle in which ``rpt_in_tready`` and ``md_in_tready`` rise.
+* From the cycle after a ``tlast`` beat that was taken fewer than four cycles after the lane's previous arrival, up to and including its arrival cycle.
+* At a message boundary, when in the previous cycle the ``ord_out`` or the ``rej_out`` buffer of the lane had fewer than its messages in flight plus three free entries.
+
+For the third case the testbench keeps the state of the egress buffers itself. Every arrival of the lane is in flight from cycle ``A + 2`` to ``A + 18``. Its outcome, on the output that the model gives it, takes an entry of that buffer (eight entries) from cycle ``A + 19`` and frees it in the cycle in which its first beat is first presented, however long ``tready`` held it back. A message counts as at a boundary when no beat of it has been taken.
+
+At the end of a run the testbench prints the cycles it checked and the lane cycles in which it predicted a low ``tready``, split by case. The tests that hold the output ``tready`` low at random are ``backpressure``, ``random`` and their large-build copies, ``top_random_start_6``, and ``reset`` and ``reset_large`` in some of their rounds. All but the reset tests fail with an ``intent`` error if their backpressure never left the egress buffers short of room.
 
 Cover points
 ------------
@@ -88,7 +103,7 @@ Cover points
 
 Each cover point is a ``cover property`` with a label that starts with ``cp_``. At the end of a run the testbench prints the hits of every point under ``Cover points (hits):`` and closes with ``Cover points hit: H of N``. A point that needs more lanes than the build has is printed as ``n/a in this build``. Under Verilator the same properties are counted by ``--coverage-user`` and go into the coverage data of ``make coverage``, whose summary keeps only the points of ``rtl/``.
 
-Note that the points that join an outcome to its arrival (``cp_lanes_exhaust_account``, ``cp_throttle_lanes``, ``cp_cancel_under_kill``) expect the outcome at exactly ``A + 20`` and miss one that backpressure delays.
+The points that join an outcome to its arrival (``cp_lanes_exhaust_account``, ``cp_throttle_lanes``, ``cp_cancel_under_kill``) follow the outcome itself, not its cycle. Every whole order message waits on its lane with the group that its arrival cycle formed and the kill state of that cycle. When an outcome has left on ``ord_out`` or ``rej_out``, it is matched to the oldest waiting message of the lane that it repeats (beats 1 to 3 and the untouched fields of beat 0 for a reject). An outcome that backpressure delays therefore still counts. The match waits for the last beat because beat 0 alone does not tell apart two messages with the same type, session, account and instrument.
 
 Test plan
 ---------
@@ -119,9 +134,9 @@ The table maps the features and rules of the specification to the tests that exe
      - ``malformed``, ``backpressure``, ``random``
      - ``malformed_large``
      - ``cp_tlast_paced``, ``cp_order_runt``
-   * - ``ord_in_tready`` lowered only for egress room, report and market-data lanes never held
-     - every top-level test (checked on every cycle), ``backpressure``, ``random``
-     - ``throughput_large``
+   * - ``ord_in_tready`` lowered only for egress room and a held ``tlast``, report and market-data lanes never held
+     - every top-level test (predicted on every cycle), ``backpressure``, ``random``, ``reset``
+     - ``backpressure_large``, ``random_large``, ``throughput_large``
      - ``cp_ingress_backpressure``
    * - Order, cancel and replace inputs
      - every top-level test
@@ -164,7 +179,7 @@ The table maps the features and rules of the specification to the tests that exe
      - ``throughput_large``
      - ``cp_reject_open_buy``, ``cp_reject_open_sell``, ``cp_reject_long``, ``cp_reject_short``, ``cp_limit_lowered_reject``, ``cp_lanes_exhaust_account``
    * - Execution reports: merge, expected and unexpected reports, releases, position with the recorded tick size
-     - ``reports``, ``cancel_replace``, ``tick_change``, ``fill_in_pipeline``, ``tb_mrg_oid``
+     - ``reports``, ``cancel_replace``, ``tick_change``, ``fill_in_pipeline``, ``release_position`` (releases without a fill leave the position), ``tb_mrg_oid``
      - ``report_lanes_large``
      - ``cp_report_*``, ``cp_report_in_pipeline``, ``cp_fill_in_pipeline``, ``cp_report_lanes_one_order``
    * - ``BUSY`` window from ``C - 8`` to ``C``
@@ -200,7 +215,7 @@ The table maps the features and rules of the specification to the tests that exe
      - ``sweep_large``
      - ``cp_status_sweep_busy``
    * - Visibility of bands (``U + 34``), commits (``W + 3``) and reports (``R + 9``, ``R + 16``)
-     - ``band_live``, ``kill``, ``exposure``, ``throttle``, ``reports``, ``fill_in_pipeline``, ``same_cycle``, ``cfg_commits``, ``tb_mrg_expo``
+     - ``band_live``, ``kill``, ``exposure``, ``throttle``, ``reports``, ``fill_in_pipeline``, ``same_cycle``, ``cfg_commits``, ``md_commit_edge`` (an instrument commit against trades merged in ``W + 1`` to ``W + 5``), ``tb_mrg_expo``
      - ``commits_rate_large``
      - ``cp_order_trade_same_cycle``, ``cp_fill_in_pipeline``, ``cp_commit_instrument_traffic``, ``cp_commit_account_traffic``, ``cp_commit_class_traffic``, ``cp_commit_session_traffic``, ``cp_commits_back_to_back``
    * - Register map, field masks, ``SLVERR``, write address and data in either order, a read in the cycle of a write, indexes past the build's count
@@ -208,7 +223,7 @@ The table maps the features and rules of the specification to the tests that exe
      - ``smoke_large``
      - ``cp_axil_write_apart``, ``cp_axil_write_slverr``, ``cp_axil_read_slverr``
    * - Counters and the high-word snapshot
-     - every top-level test (all counters compared with the model at the end), ``random``
+     - every top-level test (all counters compared with the model at the end), ``counters`` (malformed reports and market data), ``random``
      - ``counters_carry``
      - ``cp_counter_high_nonzero``
    * - Reset in mid-traffic, initialization, commits held through the initialization
@@ -246,7 +261,7 @@ Corner cases
      - ``cp_fill_in_pipeline``: a fill whose ID is that of a new order that arrived 1 to 19 cycles earlier, before its outcome
    * - Four lanes exhausting one account's limit in one cycle
      - ``throughput_large``, ``report_lanes_large``, ``commits_rate_large``
-     - ``cp_lanes_exhaust_account``: last beats of a new order or replace on every lane in one cycle, all on one account, and at least one exposure reject among their outcomes
+     - ``cp_lanes_exhaust_account``: last beats of a new order or replace on every lane in one cycle, all on one account, and at least one exposure reject among their outcomes, whenever it leaves
    * - A limit lowered below current exposure
      - ``exposure``, ``tb_mrg_expo``
      - ``cp_limit_lowered_reject``: an account commit that leaves an exposure above a limit, then an exposure reject on that account
@@ -291,7 +306,7 @@ Large-build directed cases
 Results
 -------
 
-In the last run of ``make coverage``, over 67 unit and top-level runs under Verilator, all 95 cover points were hit. The small build has 89 points and the large build all 95.
+In the last run of ``make coverage``, over 67 unit and top-level runs under Verilator, all 95 cover points were hit. The small build has 89 points and the large build all 95. That run came before the large build's top-level tests moved to the behavioural memories and before ``cp_lanes_exhaust_account``, ``cp_throttle_lanes`` and ``cp_cancel_under_kill`` were tied to the outcome as it leaves.
 
 The table below was recorded earlier, in one run of the 38 entries that ``TB_TESTS`` then held and of ``top_random_start_6`` in the simulator, where 94 of the 95 points were hit. It lists, for each point, the tests in which it was hit at least once. The large-build copies of the directed tests, ``counters_carry``, ``table_full_random``, ``counters``, ``md_commit_edge`` and ``release_position`` came later and are not in it. ``counters_carry`` hits ``cp_counter_high_nonzero``, the one point that was missing then.
 
