@@ -130,7 +130,7 @@ Every stream carries 32-byte messages as four 64-bit beats. Byte 0 of a beat is 
 ``ord_in_tready`` is low while the block is in reset or initializing (see Reset). Afterwards it is lowered in two cases only:
 
 * After a ``tlast`` beat that is transferred fewer than four cycles after the lane's previous arrival. The lane holds the beat until the fourth cycle after the previous arrival, which becomes the beat's arrival cycle, and ``ord_in_tready`` is low from the cycle after the transfer up to and including that arrival cycle. Four-beat messages never meet this rule, so it only paces short messages.
-* Before the first beat of a message, while an egress buffer of the lane is short of space. The ``ord_out`` and ``rej_out`` buffers of a lane hold eight messages each, not counting the message being sent, which leaves its buffer in the cycle before its first beat is presented. A message counts as in flight on its lane from the end of cycle ``A + 1`` to the end of cycle ``A + 18``, when it is written into its buffer. At a message boundary, ``ord_in_tready`` is low in cycle ``c`` when, during cycle ``c - 1``, either buffer had fewer free entries than the lane's messages in flight plus three. With ``ord_out_tready`` and ``rej_out_tready`` held high this never happens.
+* Before the first beat of a message, while an egress buffer of the lane is short of space. The ``ord_out`` and ``rej_out`` buffers of a lane hold eight messages each, not counting the message being sent. A message leaves its buffer at the end of the cycle before its first beat is presented, so its entry is free in the cycle in which that beat is first presented, however long ``tready`` then holds the beat. A message counts as in flight on its lane from the end of cycle ``A + 1`` to the end of cycle ``A + 18``, when it is written into its buffer. At a message boundary, ``ord_in_tready`` is low in cycle ``c`` when, during cycle ``c - 1``, either buffer had fewer free entries than the lane's messages in flight plus three. With ``ord_out_tready`` and ``rej_out_tready`` held high this never happens.
 
 ``rpt_in_tready`` and ``md_in_tready`` are high whenever the block is out of reset and initialized. Report and market-data lanes never apply backpressure. All three rise together, in the cycle after the initialization ends.
 
