@@ -4,6 +4,7 @@ MUTANT_DIR := $(BUILD)/mut
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_WAIVERS := dv/mutants/waivers.tsv
 MUTANT_JOBS ?= $(shell nproc)
+MUTANT_ROWS ?=
 
 # Each row's tree runs make with the makefile that read this one, so a row's
 # test is the same rule as in make test
@@ -20,11 +21,11 @@ mutant_check = $(if $(SIM_BUILD),,$(error $@: SIM_BUILD is not defined in tools/
 
 mutants:
 	$(mutant_check)
-	@$(MUTANT_ENV) scripts/run_mutants.sh
+	@$(MUTANT_ENV) scripts/run_mutants.sh $(addprefix --row ,$(MUTANT_ROWS))
 
 mutants-%:
 	$(mutant_check)
-	@$(MUTANT_ENV) scripts/run_mutants.sh --unit $*
+	@$(MUTANT_ENV) scripts/run_mutants.sh --unit $* $(addprefix --row ,$(MUTANT_ROWS))
 
 # Read and elaborate one test without running it, so that a mutant the
 # simulator refuses is not taken for one that the test caught

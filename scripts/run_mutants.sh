@@ -3,6 +3,8 @@
 #
 # Usage: make mutants             every row of the table
 #        make mutants-UNIT        the rows of one unit
+#        make mutants MUTANT_ROWS='m14 m22'
+#                                 the rows named
 #
 # The make fragment passes in the make command (MUTANT_MAKE), the declared
 # tests (MUTANT_TESTS) and the folders below. Each row gets its own tree in
@@ -27,9 +29,11 @@ cd "$(dirname "$0")/.."
 root=$PWD
 
 unit=
+declare -A wanted=()
 while [ $# -gt 0 ]; do
   case $1 in
     --unit) unit=${2:?--unit needs a unit name}; shift 2 ;;
+    --row) wanted[${2:?--row needs a row id}]=1; shift 2 ;;
     *) echo "mutants: unknown argument $1" >&2; exit 2 ;;
   esac
 done
@@ -93,6 +97,7 @@ while IFS=$'\t' read -r id file line row_unit_name kind fault old new test; do
     *) echo "mutants: row $id names $file, outside rtl/" >&2; exit 1 ;;
   esac
   [ -n "$unit" ] && [ "$row_unit_name" != "$unit" ] && continue
+  [ "${#wanted[@]}" -gt 0 ] && [ -z "${wanted[$id]:-}" ] && continue
   ids+=("$id")
   row_file[$id]=$file row_line[$id]=$line row_unit[$id]=$row_unit_name
   row_old[$id]=$old row_new[$id]=$new row_test[$id]=$test
@@ -101,6 +106,12 @@ if [ "${#ids[@]}" -eq 0 ]; then
   echo "mutants: no rows${unit:+ of unit $unit} in $table" >&2
   exit 1
 fi
+for id in "${!wanted[@]}"; do
+  if [[ " ${ids[*]} " != *" $id "* ]]; then
+    echo "mutants: row $id is not in $table${unit:+ under unit $unit}" >&2
+    exit 1
+  fi
+done
 for id in "${!waived[@]}"; do
   if ! grep -q "^$id"$'\t' "$table"; then
     echo "mutants: waiver $id names no row of $table" >&2
@@ -205,7 +216,7 @@ done
 #   writes place, line and result to ID/result
 run_row() {
   local id=$1 file=${row_file[$1]} line=${row_line[$1]} test=${row_test[$1]}
-  local tree=$out/$1 place=ok found limit result seconds run taken
+  local tree=$out/$1 place=ok found limit result seconds run taken start
   mkdir -p "$tree"
 
   found=$(OLD=${row_old[$id]} awk -v want="$line" '
@@ -257,12 +268,14 @@ run_row() {
   # Prove a survivor equal to the design, gate from the copy and gold through a link
   if [ "$result" = survived ] && [ -n "${proof[$id]:-}" ]; then
     ln -s "$root" "$tree/gold"
+    start=$SECONDS
     if (cd "$tree" && timeout --kill-after=30 "$proof_limit" \
       eqy -f -j "$proof_jobs" -d eqy "$root/${proof[$id]}" >eqy.log 2>&1); then
       result=equivalent
     else
       result="survived, proof failed (log in $tree/eqy.log)"
     fi
+    seconds=$((seconds + SECONDS - start))
   fi
   printf '%s\t%s\t%s\t%s\n' "$place" "$line" "$result" "$seconds" >"$tree/result"
 }
