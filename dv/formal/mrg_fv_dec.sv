@@ -29,7 +29,7 @@ module mrg_fv_dec
 );
 
   localparam int unsigned LaneSelWidth = (L > 1) ? $clog2(L) : 1;
-  localparam int unsigned TagWidth = 4;
+  localparam int unsigned TagWidth = 3;
   localparam int unsigned Tags = 1 << TagWidth;
   localparam int unsigned CountWidth = 4;
   localparam int unsigned EgressDepth = 8;
@@ -57,8 +57,10 @@ module mrg_fv_dec
     if (!init_q) assume (!rst_n);
   end
 
-  // Message content. Every nibble is the tag XOR a constant that differs by lane and
-  // position, so no data bit is constant and no beat of one message equals a beat of another.
+  // Message content. Every nibble is the tag with its parity XOR a constant that differs by
+  // lane and position, so no data bit is constant and no beat of one message equals a beat of
+  // another. A lane holds at most five messages between msg_valid and push, so eight tags
+  // are enough.
   function automatic logic [3:0] nibble_mask(input int unsigned lane, input int unsigned nibble);
     logic [31:0] hash;
     hash = (32'(lane) * 32'd64 + 32'(nibble)) * 32'h9E3779B1;
@@ -70,7 +72,7 @@ module mrg_fv_dec
       input logic [ByteWidth-1:0] spare);
     logic [MsgWidth-1:0] beats;
     for (int unsigned nibble = 0; nibble < MsgWidth / 4; nibble++) begin
-      beats[4*nibble+:4] = tag ^ nibble_mask(lane, nibble);
+      beats[4*nibble+:4] = {^tag, tag} ^ nibble_mask(lane, nibble);
     end
     beats[7:0]   = msg_type;
     beats[31:24] = spare;
