@@ -7,6 +7,8 @@ SBY ?= sby
 # Each run is JOB.TASK, the job file being dv/formal/mrg_fv_JOB.sby. The longest runs
 # come first, so that a parallel make starts them first.
 FORMAL_RUNS := \
+	expo.lifecycle \
+	expo.lifecycle_cover \
 	expo.bmc \
 	dec.push \
 	expo.invariants \
@@ -19,7 +21,7 @@ FORMAL_RUNS := \
 	egress.cover
 
 # Runs kept out of make formal because they do not pass, see dv/formal/README.rst
-FORMAL_TRIALS := expo.prove
+FORMAL_TRIALS := expo.prove oid.prove
 
 # Runs of dv/formal/mrg_fv_check.sby, each of which must fail with the given result
 FORMAL_CHECKS := \

@@ -3,6 +3,8 @@ bmc
 invariants
 cover
 prove
+lifecycle
+lifecycle_cover
 
 [options]
 bmc: mode bmc
@@ -17,6 +19,14 @@ invariants: depth 12
 invariants: timeout 1800
 cover: timeout 1200
 prove: timeout 3600
+lifecycle: mode bmc
+lifecycle: depth 31
+lifecycle: skip 30
+lifecycle_cover: mode cover
+lifecycle_cover: depth 30
+lifecycle_cover: skip 28
+lifecycle: timeout 2700
+lifecycle_cover: timeout 1800
 
 # Writing a VCD of this model takes minutes, so traces are kept as witness files only
 vcd off
@@ -25,6 +35,9 @@ vcd off
 # invariant within the bound is still there in the last step, and only that step is solved.
 # The invariants task checks the invariants for the induction in every step instead.
 bmc: skip 25
+
+# The lifecycle task checks the in-flight form of the invariant in its last step, after the
+# fastest lifecycle has completed. Its cover only looks for the lifecycle's last steps.
 
 [engines]
 smtbmc bitwuzla
@@ -36,11 +49,13 @@ smtbmc bitwuzla
 # cycles without a read) are taken as zero and registers whose input is constant hold that
 # constant from the start. This removes the constant upper bits of IDs, accounts and terms.
 [script]
-read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_exec_amt.sv mrg_expo_mul.sv mrg_expo_ord.sv mrg_expo_rpt.sv mrg_expo.sv mrg_fv_pkg.sv mrg_fv_expo_dut.sv --top mrg_fv_expo_dut
-bmc: read_slang mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
-cover: read_slang mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
-invariants: read_slang -D MRG_FV_EXPO_INVARIANTS mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
-prove: read_slang -D MRG_FV_EXPO_INVARIANTS mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
+read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_exec_amt.sv mrg_expo_mul.sv mrg_expo_ord.sv mrg_expo_rpt.sv mrg_expo.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo_dut.sv --top mrg_fv_expo_dut
+bmc: read_slang mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
+cover: read_slang mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
+invariants: read_slang -D MRG_FV_EXPO_INVARIANTS mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
+prove: read_slang -D MRG_FV_EXPO_INVARIANTS -D MRG_FV_EXPO_LEMMA -D MRG_FV_OID_LEMMA_ASSUMED mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_oid_lemma.sv mrg_fv_expo.sv --top mrg_fv_expo
+lifecycle: read_slang -D MRG_FV_EXPO_INVARIANTS -D MRG_FV_EXPO_LIFECYCLE mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
+lifecycle_cover: read_slang -D MRG_FV_EXPO_LIFECYCLE mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
 prep -flatten -top mrg_fv_expo
 memory_map
 setundef -zero
@@ -61,5 +76,8 @@ rtl/mrg_expo_ord.sv
 rtl/mrg_expo_rpt.sv
 rtl/mrg_expo.sv
 dv/formal/mrg_fv_pkg.sv
+dv/formal/mrg_fv_oid_pkg.sv
+dv/formal/mrg_fv_oid_probe.svh
 dv/formal/mrg_fv_expo_dut.sv
+dv/formal/mrg_fv_oid_lemma.sv
 dv/formal/mrg_fv_expo.sv

@@ -4,6 +4,7 @@ module mrg_fv_expo
   import mrg_pkg::*;
   import mrg_oid_pkg::*;
   import mrg_fv_pkg::*;
+  import mrg_fv_oid_pkg::*;
 #(
     localparam mrg_cfg_t CFG = FvExpoCfg,
     localparam int unsigned Accounts = CFG.accounts,
@@ -13,7 +14,11 @@ module mrg_fv_expo
     localparam int unsigned TermBits = 2,
     localparam int unsigned LimitBits = 10,
     localparam int unsigned MaxOrders = 4,
+`ifdef MRG_FV_EXPO_LIFECYCLE
+    localparam int unsigned MaxReports = 4
+`else
     localparam int unsigned MaxReports = 3
+`endif
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,7 +52,10 @@ module mrg_fv_expo
     input ord_kind_e                rpt_request_i,
     input logic      [TermBits-1:0] rpt_price_i,
     input logic      [TermBits-1:0] rpt_qty_i,
-    input logic      [  IdBits-1:0] rpt_id_i
+    input logic      [  IdBits-1:0] rpt_id_i,
+
+    // The issue is the second order of the lifecycle task
+    input logic second_i
 );
 
   // Cycles from issue to the commit write, and from merge to the released total write
@@ -105,6 +113,7 @@ module mrg_fv_expo
   logic reserve_sell;
   logic [TotalWidth-1:0] reserve_data;
   logic [AmountWidth-1:0] reserve_amount;
+  fv_oid_state_t oid_state;
 
   assign init_done = oid_init_done && expo_init_done;
 
@@ -163,7 +172,8 @@ module mrg_fv_expo
       .reserve_account_o(reserve_account),
       .reserve_sell_o  (reserve_sell),
       .reserve_data_o  (reserve_data),
-      .reserve_amount_o(reserve_amount)
+      .reserve_amount_o(reserve_amount),
+      .oid_state_o     (oid_state)
   );
 
   // Traffic waits for the table clear. A message with a receive reason has no kind.
@@ -553,6 +563,160 @@ module mrg_fv_expo
 
 `endif
 
+`ifdef MRG_FV_EXPO_LEMMA
+  // Lookup lemma of the oid job, taken as an assumption
+  mrg_fv_oid_lemma #(
+      .Sets       (Sets),
+      .Accounts   (Accounts),
+      .Instruments(CFG.instruments)
+  ) u_lemma (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (oid_init_done),
+      .order_i       (order),
+      .request_i     (request),
+      .report_i      (report),
+      .order_copy_i  (order_copy),
+      .request_copy_i(request_copy),
+      .report_copy_i (report_copy),
+      .state_i       (oid_state)
+  );
+
+  // The order stages of this wrapper run in step with the lookup pipeline
+  for (genvar stage = 1; stage < Stages; stage++) begin : g_stage
+    a_stage :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stage_valid_q[stage] == oid_state.ord.valid[stage] &&
+        QtyWidth'(stage_q[stage].qty) == oid_state.ord_data[stage].qty);
+  end
+
+  a_stage_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid_q[Stages] == oid_state.ord_commit_valid &&
+      oid_state.unit == UnitWidth'(stage_q[Stages-1].unit) &&
+      oid_state.tick == TickWidth'(stage_q[Stages-1].tick));
+`endif
+
+`ifdef MRG_FV_EXPO_LIFECYCLE
+  // Lifecycle of one entry
+
+  // The messages of one entry come in a fixed order: new, acknowledged, partial fill,
+  // replace, replaced, cancel and cancelled. A second new order on the same account may
+  // come at any point after the first, and limits are written before the first. Timing,
+  // values and sides stay free.
+  typedef enum logic [2:0] {
+    LIFE_NEW,
+    LIFE_ACK,
+    LIFE_PARTIAL,
+    LIFE_REPLACE,
+    LIFE_REPLACED,
+    LIFE_CANCEL,
+    LIFE_CANCELLED,
+    LIFE_DONE
+  } life_step_e;
+
+  life_step_e life_step_q;
+  logic second_seen_q;
+  logic [AccountBits-1:0] life_account_q;
+  logic [IdBits-1:0] life_id_q;
+  logic life_order;
+  logic life_report;
+  ord_kind_e life_kind;
+  rpt_type_e life_type;
+
+  always_comb begin
+    life_order = 1'b0;
+    life_report = 1'b0;
+    life_kind = KIND_NEW;
+    life_type = RPT_ACK;
+    case (life_step_q)
+      LIFE_NEW: life_order = 1'b1;
+      LIFE_ACK: life_report = 1'b1;
+      LIFE_PARTIAL: begin
+        life_report = 1'b1;
+        life_type = RPT_PARTIAL;
+      end
+      LIFE_REPLACE: begin
+        life_order = 1'b1;
+        life_kind = KIND_REPLACE;
+      end
+      LIFE_REPLACED: begin
+        life_report = 1'b1;
+        life_type = RPT_REPLACED;
+      end
+      LIFE_CANCEL: begin
+        life_order = 1'b1;
+        life_kind = KIND_CANCEL;
+      end
+      LIFE_CANCELLED: begin
+        life_report = 1'b1;
+        life_type = RPT_CANCELLED;
+      end
+      default: ;
+    endcase
+  end
+
+  // Take the account and ID from the first order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      life_step_q <= LIFE_NEW;
+      second_seen_q <= 1'b0;
+    end else begin
+      if ((iss_valid_i && !second_i) || rpt_valid_i) life_step_q <= life_step_e'(life_step_q + 1'b1);
+      if (iss_valid_i && second_i) second_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (iss_valid_i && life_step_q == LIFE_NEW) begin
+      life_account_q <= account_i;
+      life_id_q <= id_i;
+    end
+  end
+
+  m_life_order :
+  assume property (@(posedge clk)
+      !iss_valid_i || second_i || (life_order && kind_i == life_kind &&
+      (life_step_q == LIFE_NEW || (account_i == life_account_q && id_i == life_id_q))));
+
+  m_life_second :
+  assume property (@(posedge clk)
+      !iss_valid_i || !second_i || (!second_seen_q && life_step_q != LIFE_NEW &&
+      kind_i == KIND_NEW && account_i == life_account_q));
+
+  m_life_report :
+  assume property (@(posedge clk)
+      !rpt_valid_i || (life_report && rpt_type_i == life_type && rpt_id_i == life_id_q &&
+      !(iss_valid_i && !second_i)));
+
+  // Account limits are written before the first order only, and every order passes the
+  // lane and throttle checks
+  m_life_limits :
+  assume property (@(posedge clk) !acct_wr_valid_i || life_step_q == LIFE_NEW);
+
+  m_life_pass :
+  assume property (@(posedge clk) !lane_fail_i && !thr_fail_i);
+
+  // Count the orders accepted and the reports applied
+  logic [2:0] accepted_q;
+  logic [2:0] applied_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_q <= '0;
+      applied_q  <= '0;
+    end else begin
+      if (commit_accept) accepted_q <= accepted_q + 1'b1;
+      if (rpt_applied) applied_q <= applied_q + 1'b1;
+    end
+  end
+
+  // The whole lifecycle, every order accepted and every report applied
+  c_lifecycle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      life_step_q == LIFE_DONE && second_seen_q && accepted_q == 3'd4 && applied_q == 3'd4);
+`else
+
   // Reachability: a replace refused because a report was just applied to its target, then
   // a quiescent point after it
   logic [BusyWindow+1:0] applied_hist_q;
@@ -579,5 +743,6 @@ module mrg_fv_expo
 
   c_released :
   cover property (@(posedge clk) disable iff (!rst_n) quiet && released != '0);
+`endif
 
 endmodule

@@ -4,6 +4,7 @@ module mrg_fv_expo_dut
   import mrg_pkg::*;
   import mrg_oid_pkg::*;
   import mrg_fv_pkg::*;
+  import mrg_fv_oid_pkg::*;
 #(
     localparam mrg_cfg_t CFG = FvExpoCfg,
     localparam int unsigned Accounts = CFG.accounts,
@@ -63,7 +64,10 @@ module mrg_fv_expo_dut
     output logic                   reserve_account_o,
     output logic                   reserve_sell_o,
     output logic [ TotalWidth-1:0] reserve_data_o,
-    output logic [AmountWidth-1:0] reserve_amount_o
+    output logic [AmountWidth-1:0] reserve_amount_o,
+
+    // Lookup pipelines and commit stage of the table
+    output fv_oid_state_t oid_state_o
 );
 
   logic         look_valid;
@@ -181,5 +185,6 @@ module mrg_fv_expo_dut
   assign reserve_data_o = u_expo.u_ord.reserved_wr_data;
   assign reserve_amount_o = u_expo.u_ord.amount;
 
+`include "mrg_fv_oid_probe.svh"
 
 endmodule
