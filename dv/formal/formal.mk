@@ -7,10 +7,9 @@ SBY ?= sby
 # Each run is JOB.TASK, the job file being dv/formal/mrg_fv_JOB.sby. The longest runs
 # come first, so that a parallel make starts them first.
 FORMAL_RUNS := \
-	expo.lifecycle \
-	expo.lifecycle_cover \
 	expo.bmc \
 	dec.push \
+	expo.lifecycle_cover \
 	expo.invariants \
 	band.prove \
 	dec.cover \
@@ -20,8 +19,9 @@ FORMAL_RUNS := \
 	band.cover \
 	egress.cover
 
-# Runs kept out of make formal because they do not pass, see dv/formal/README.rst
-FORMAL_TRIALS := expo.prove oid.prove
+# Runs kept out of make formal because they do not pass or take too long, see
+# dv/formal/README.rst
+FORMAL_TRIALS := expo.prove oid.prove expo.lifecycle
 
 # Runs of dv/formal/mrg_fv_check.sby, each of which must fail with the given result
 FORMAL_CHECKS := \

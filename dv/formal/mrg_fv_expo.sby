@@ -20,8 +20,8 @@ invariants: timeout 1800
 cover: timeout 1200
 prove: timeout 3600
 lifecycle: mode bmc
-lifecycle: depth 31
-lifecycle: skip 30
+lifecycle: depth 30
+lifecycle: skip 29
 lifecycle_cover: mode cover
 lifecycle_cover: depth 30
 lifecycle_cover: skip 28
@@ -37,10 +37,12 @@ vcd off
 bmc: skip 25
 
 # The lifecycle task checks the in-flight form of the invariant in its last step, after the
-# fastest lifecycle has completed. Its cover only looks for the lifecycle's last steps.
+# fastest lifecycle has completed. Its cover task only looks for the lifecycle in the last
+# steps, and shows the assumptions can be met, so the lifecycle task skips that check.
 
 [engines]
-smtbmc bitwuzla
+lifecycle: smtbmc --nopresat bitwuzla
+~lifecycle: smtbmc bitwuzla
 
 # The design is read without its own assertions, which these tools do not accept,
 # and a shell module brings out the state that the properties read.

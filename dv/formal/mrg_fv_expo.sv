@@ -584,17 +584,25 @@ module mrg_fv_expo
 
   // The order stages of this wrapper run in step with the lookup pipeline
   for (genvar stage = 1; stage < Stages; stage++) begin : g_stage
+    stage_t held;
+
+    assign held = stage_q[stage];
+
     a_stage :
     assert property (@(posedge clk) disable iff (!rst_n)
         stage_valid_q[stage] == oid_state.ord.valid[stage] &&
-        QtyWidth'(stage_q[stage].qty) == oid_state.ord_data[stage].qty);
+        QtyWidth'(held.qty) == oid_state.ord_data[stage].qty);
   end
+
+  stage_t last_stage;
+
+  assign last_stage = stage_q[Stages-1];
 
   a_stage_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_valid_q[Stages] == oid_state.ord_commit_valid &&
-      oid_state.unit == UnitWidth'(stage_q[Stages-1].unit) &&
-      oid_state.tick == TickWidth'(stage_q[Stages-1].tick));
+      oid_state.unit == UnitWidth'(last_stage.unit) &&
+      oid_state.tick == TickWidth'(last_stage.tick));
 `endif
 
 `ifdef MRG_FV_EXPO_LIFECYCLE

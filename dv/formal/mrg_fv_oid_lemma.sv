@@ -163,22 +163,18 @@ module mrg_fv_oid_lemma
       !state_i.ord_commit_valid && !state_i.rpt_commit_valid && !state_i.res_valid;
 
   always_comb begin
-
     if (rst_n) begin
-
       a_idle :
-
       `MRG_FV_LEMMA (init_done || pipes_empty);
-
     end
-
   end
 
   // Both read copies of the table agree
   always_comb begin
     if (rst_n) begin
       a_lemma_copies :
-      `MRG_FV_LEMMA (order_i == order_copy_i && request_i == request_copy_i && report_i == report_copy_i);
+      `MRG_FV_LEMMA (order_i == order_copy_i && request_i == request_copy_i &&
+          report_i == report_copy_i);
     end
   end
 
@@ -277,21 +273,14 @@ module mrg_fv_oid_lemma
     assign read_entry = oid_entry(read_view.order, read_view.request, read_view.report);
 
     always_comb begin
-
       if (rst_n) begin
-
         a_look :
-
-        `MRG_FV_LEMMA (state_i.look_valid[stage] == state_i.ord.valid[stage] && (!state_i.ord.valid[stage] ||
-
+        `MRG_FV_LEMMA (state_i.look_valid[stage] == state_i.ord.valid[stage] &&
+            (!state_i.ord.valid[stage] ||
             (state_i.look[stage].hit == read_view.hit &&
-
             state_i.look[stage].live_qty == read_entry.live.qty &&
-
             state_i.look[stage].live_unit == read_entry.live.unit_notional)));
-
       end
-
     end
   end
 
@@ -365,37 +354,29 @@ module mrg_fv_oid_lemma
   end
 
   always_comb begin
-
     if (rst_n) begin
-
       a_commit_valid :
-
-      `MRG_FV_LEMMA (state_i.ord_commit_valid == ord_valid_q && state_i.rpt_commit_valid == rpt_valid_q &&
-
+      `MRG_FV_LEMMA (state_i.ord_commit_valid == ord_valid_q &&
+          state_i.rpt_commit_valid == rpt_valid_q &&
           state_i.res_valid == res_valid_q && state_i.accepted == history_q[1].order.valid);
-
     end
-
   end
 
   for (genvar accepted = 0; accepted < 2; accepted++) begin : g_outcome
     always_comb begin
       if (rst_n) begin
         a_order_result :
-        `MRG_FV_LEMMA (!state_i.ord_commit_valid || state_i.ord_res[accepted] == ord_expected[accepted]);
+        `MRG_FV_LEMMA (!state_i.ord_commit_valid ||
+            state_i.ord_res[accepted] == ord_expected[accepted]);
       end
     end
 
     always_comb begin
-
       if (rst_n) begin
-
         a_report_result :
-
-        `MRG_FV_LEMMA (!state_i.rpt_commit_valid || state_i.rpt_res[accepted] == rpt_expected[accepted]);
-
+        `MRG_FV_LEMMA (!state_i.rpt_commit_valid ||
+            state_i.rpt_res[accepted] == rpt_expected[accepted]);
       end
-
     end
   end
 
@@ -405,15 +386,10 @@ module mrg_fv_oid_lemma
   always_ff @(posedge clk) res_expected_q <= rpt_expected[state_i.accepted].res;
 
   always_comb begin
-
     if (rst_n) begin
-
       a_result :
-
       `MRG_FV_LEMMA (!state_i.res_valid || state_i.res == res_expected_q);
-
     end
-
   end
 
   // The commit's own copies of the last two cycles of writes. Their data registers have no
@@ -427,21 +403,13 @@ module mrg_fv_oid_lemma
   endfunction
 
   always_comb begin
-
     if (rst_n) begin
-
       a_write_copies :
-
       `MRG_FV_LEMMA (same_order(state_i.order_wr_q1, history_q[1].order) &&
-
           same_order(state_i.order_wr_q2, history_q[2].order) &&
-
           same_report(state_i.report_wr_q1, history_q[1].report) &&
-
           same_report(state_i.report_wr_q2, history_q[2].report));
-
     end
-
   end
 
 endmodule
