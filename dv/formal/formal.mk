@@ -9,6 +9,7 @@ SBY ?= sby
 FORMAL_RUNS := \
 	expo.bmc \
 	dec.push \
+	expo.lifecycle_cover \
 	expo.invariants \
 	band.prove \
 	dec.cover \
@@ -18,8 +19,9 @@ FORMAL_RUNS := \
 	band.cover \
 	egress.cover
 
-# Runs kept out of make formal because they do not pass, see dv/formal/README.rst
-FORMAL_TRIALS := expo.prove
+# Runs kept out of make formal because they do not pass or take too long, see
+# dv/formal/README.rst
+FORMAL_TRIALS := expo.prove oid.prove expo.lifecycle
 
 # Runs of dv/formal/mrg_fv_check.sby, each of which must fail with the given result
 FORMAL_CHECKS := \
