@@ -12,9 +12,12 @@ SYNTH_THREADS ?= $(shell nproc)
 
 # Simulate and run at once
 #   $(call SIM,file lists,sources and C files,top,seed,defines,extra options)
-# The simulator exits 1 on $error or a failed assertion.
-SIM = $(POPPY) sim --timescale $(SIM_TIMESCALE) $(addprefix -D ,$(5)) $(addprefix -f ,$(1)) \
-	$(2) --top $(3) --seed $(4) $(6)
+# The simulator exits 1 on $error or a failed assertion. A run ends at its
+# SIM_ERROR_LIMIT-th error, because a broken design can print millions of
+# assertion failures and then outlast a mutant run's wall-clock limit.
+SIM_ERROR_LIMIT ?= 1000
+SIM = $(POPPY) sim --timescale $(SIM_TIMESCALE) --stop-after-errors $(SIM_ERROR_LIMIT) \
+	$(addprefix -D ,$(5)) $(addprefix -f ,$(1)) $(2) --top $(3) --seed $(4) $(6)
 
 # Read and elaborate without running, to tell a build error from a failed run
 #   $(call SIM_BUILD,file lists,sources and C files,top,defines)
