@@ -46,7 +46,7 @@ make -j$(nproc) coverage mutants formal lint test elab
 | Target | What it runs |
 | --- | --- |
 | `lint` | Verilator `-Wall` and slang on both builds and on the library |
-| `test` | the unit testbenches, every top-level test on the small and on the large build with the SVA checkers of `dv/formal` bound in, the model's own test and the NumPy check, ending with a line `N passed, N failed` |
+| `test` | the unit testbenches, every top-level test on the small build (register-file macros) and on the large build (every RAM in flops, see [doc/verification.rst](doc/verification.rst)) with the SVA checkers of `dv/formal` bound in, the model's own test and the NumPy check, ending with a line `N passed, N failed` |
 | `elab` | both builds read as synthesis does, refusing latches, combinational loops, undriven or multiply driven nets and any path from an input port to an output port through logic alone |
 | `coverage` | every unit and top-level test under Verilator, merged line and branch points of `rtl/` per unit, and the count of every cover point of the testbench. It fails below 90% in any unit or in total, and on a cover point that no test hits. Exclusions and their reasons are in [dv/coverage_exclusions.txt](dv/coverage_exclusions.txt). |
 | `formal` | the SymbiYosys jobs of `dv/formal` (see [dv/formal/README.rst](dv/formal/README.rst)). An undecided induction, an unreached cover, a time-out or a tool error fails it. |
@@ -60,17 +60,19 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | --- | --- | --- | --- |
 | Pass latency, last beat in to first beat out, accepts and rejects | one fixed value, at most 24 cycles | 20 cycles for every message of every top-level test on both builds without output backpressure (200,004 of 200,004 in the throughput run), counted for a held runt from the end of its hold | `make test` |
 | Large-build throughput | four lanes each sending one order every four cycles, with full-rate reports and market data, no ingress backpressure | 200,000 orders in 200,036 cycles, no ingress backpressure | `make test` (`top_throughput_large_1`) |
+| Ingress readiness | `ord_in_tready` low only for initialization, a held `tlast` and egress room, in the cycles the specification gives | predicted from the rule and matched on every cycle of every top-level test of both builds, with random output backpressure in `backpressure`, `random` and their large copies (20,205 lane cycles predicted low for egress room in `backpressure.1`) | `make test` |
 | Combinational paths from an input port to an output port | none | none in either build (29 input and 19 output ports) | `make elab` |
 | Market-data visibility | every order arriving more than 40 cycles after the update | every order with an arrival cycle at least 34 cycles after the update's merge, which is at most 37 cycles after its last beat | `make test` (`top_band_live_1`) |
 | Sigma against double precision after warm-up | within 1% or one tick | worst case 0.4% of the allowance over 2,773 trades | `make test` (`vol_numpy`) |
 | Floor square root | r^2 <= x < (r+1)^2 | 22,291 values, boundary sweep and random, none outside | `make test` (`tb_mrg_band_sqrt`, `vol_numpy`) |
 | Open-order table fill | committed count with random IDs, no set-full reject | 8,192 random IDs, no `TABLE_FULL` | `make test` (`tb_mrg_oid`) |
-| Line and branch coverage of `rtl/`, and the testbench's cover points, over 67 unit and top-level runs under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.6% of line points (460 of 462) and 99.8% of branch points (555 of 556) in total, every unit at least 97.9%, 95 of 95 cover points hit | `make coverage` |
-| Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order and egress proved by k-induction, no accepted order outside its committed band proved by k-induction, reserved exposure equal to the sum over open orders to a bound of 26 cycles, every cover reached | `make formal` |
-| Mutants | every one of 30 rows killed or proved equivalent, at most two waived | 22 killed by their tests in the last full run and m16 by its new test `release_position` in a run of its own, m11, m13, m14, m22 and m32 proved equivalent by eqy, m08 and m23 waived with their reasons | `make mutants` |
+| Line and branch coverage of `rtl/`, and the testbench's cover points, over 68 unit and top-level runs under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.6% of line points (460 of 462) and 99.8% of branch points (555 of 556) in total, every unit at least 97.9%, 95 of 95 cover points hit | `make coverage` |
+| Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band proved by k-induction, reserved exposure equal to the sum over open orders to a bound of 26 cycles from reset, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29 | `make formal` |
+| Mutants | every one of 30 rows killed or proved equivalent, at most two waived | every one of 30 rows in the CI run of the release commit: 23 killed by their tests, m11, m13, m14 (built with two accounts), m22 and m32 proved equivalent by eqy, m08 and m23 waived with their reasons | `make mutants` |
 | Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | 721,696 cells (75,586 registers) and 17,008 register-file macros, +70 ps by the synthesis estimate of the layout, worst path from `u_vol.u_var.u_recip.recip[3]` to `u_vol.u_var.chunk_product7_q[1][39]` | `make synth` |
 | Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | 205,782 cells after synthesis and 307,923 after layout, 462 register-file macros, 300,634 of 300,634 nets routed, 0 violations, setup slack +159 ps (slow) and +1,061 ps (fast), hold slack +36 ps (slow) and +14 ps (fast), 17 minutes on three cores | `make pnr-layout` |
 | Equivalence of the routed reduced build with its RTL | every proof passes | the fourteen unit modules (the volatility unit as its four parts) and the top level proved against the RTL at `CFG_PNR`, the longest in 160 s, and the routed netlist proved against the synthesized one register by register in 20 s | `make pnr` |
+| CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within the two-hour limit on 2 cores | 30.5 minutes on 8 cores and 94.5 minutes on 2 (`taskset -c 0,1`, on a commit before the last proof speed-ups), both passing, while other work loaded the machine (see [tools/README.rst](tools/README.rst)) | `.ci/run` |
 | Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched | `make gl-test` |
 | Netlist started from unknown values | every control output known from the first clock in reset, initialization done | small build's netlist and the reduced build's synthesized and routed netlists: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles (small) and 67 cycles (reduced), `STATUS` reads initialization done | `make gl-xstart` |
 
@@ -78,22 +80,20 @@ The layout, its timing and the equivalence proofs run on the reduced build `mrg_
 
 ## Release status
 
-This is not release 1.0. Every feature of the first, second and third releases is built and tested, and the sign-off runs above passed, but the third release asks for a proof that reserved exposure always equals the sum over open orders, and that property is proved only to a bound of 26 cycles from reset (see the known issues).
+This is release 1.0, tagged `v1.0`. Every feature of the first, second and third releases is built and tested on both builds, the sign-off runs above passed, and the whole CI run (`.ci/run`) passed in a fresh clone on the release commit. The third release asks for a proof that reserved exposure always equals the sum over open orders. That property is proved only to a bound of 26 cycles from reset, and an induction did not close in two attempts (see the known issues). The release goes ahead with that bound stated.
 
 ## Known issues
 
 Each line is a failing check, a missed target, a step not yet run or a weakness found by a test, a review or by reading, with its reason. None of them fails CI.
 
-- Reserved exposure equal to the sum over open orders is checked by SymbiYosys only as a bounded model check of 26 cycles from reset at small sizes, with its supporting invariants checked in every cycle to a depth of 12 (`make formal`). k-induction did not close in two attempts, because the lookup views that `mrg_oid_pipe` and `mrg_oid_commit` hold in flight are tied to the table by no invariant, and deeper bounds ran past the time limit (see [dv/formal/README.rst](dv/formal/README.rst)). The same invariants run as concurrent SVA in every top-level test.
-- The serializer order is proved unbounded with two lanes in the formal wrapper. Four lanes are reached by a cover task only.
-- The whole CI run misses its half-hour aim on 8 cores. One run of `.ci/run` in a fresh clone took 56 minutes on this machine while other jobs shared it, and stopped early on two formal time-outs that have since been raised, so its coverage runs took 3.5 minutes more on their own. The Verilator build of the large top-level testbench alone took 24 minutes, because Verilator generates code for each of the 17,008 register-file instances of the large build, and the proof of mutant m14 takes over 20 minutes.
+- Reserved exposure equal to the sum over open orders is checked by SymbiYosys only as a bounded model check of 26 cycles from reset at small sizes, with its supporting invariants checked in every cycle to a depth of 12 (`make formal`). k-induction did not close in two attempts. The second states a lemma that ties every lookup in flight in `mrg_oid_pipe` and `mrg_oid_commit` to the table (`make formal-oid.prove`), but its own induction step was not decided in 15 minutes, and the invariants that the `mrg_expo` and `mrg_exec_amt` pipelines need are not written. A bounded check that drives one order through new, acknowledged, partial fill, replace, replaced, cancel and cancelled with a second order on the account (`make formal-expo.lifecycle`) did not finish in 20 minutes and runs outside `make formal`. Only its cover, which reaches the whole lifecycle in cycle 29, is part of `make formal`. The same invariants run as concurrent SVA in every top-level test (see [dv/formal/README.rst](dv/formal/README.rst)).
+- The serializer order is proved unbounded with two lanes. A four-lane induction at depth 24 ran out of its 15-minute limit in its base case (step 15 of 24), so four lanes are reached by a cover task only.
+- The whole CI run took 30.5 minutes on 8 cores, half a minute over its aim of half an hour, in a run that shared the machine with other work. Pinned to two cores it took 94.5 minutes, inside the two-hour limit. There the mutants take one core for about an hour and bound the run.
 - Three line and branch points of `rtl/` are never reached: the default arm of the report-outcome case in `mrg_cfg`, the saturation of a queued message's age in `mrg_dec`, and the overflow arm of the market-data merge in `mrg_vol_merge`.
 - The proof of mutant m13 rests on the merge's own outputs. That `mrg_oid` takes a merged report only together with its valid flag is read from the RTL, not proved.
 - `make synth` on the full large build meets the clock by the synthesis estimate (+70 ps), not after layout. The small and large builds cannot be laid out with this router, because the 128x64 register file leaves M4 end-to-end spacing violations, so the layout runs on the reduced build.
 - A proof of the whole reduced build against its RTL did not finish within its one-hour limit, so the routed netlist is proved unit by unit, with `mrg_vol` as its four parts. The proof of the top level turns off the check for glitches on the internal reset, which comes straight from the last flop of the reset synchronizer.
 - Only `smoke` runs at gate level, on the small build, and the large build's netlist is not simulated.
 - A runt's `tlast` beat that the lane holds counts its pass latency of 20 cycles from the end of the hold, which the specification defines as its arrival cycle. Counted from the beat's transfer at the port, such a reject leaves 21 to 23 cycles later. Well-formed messages never meet this.
-- The cycle in which `ord_in_tready` falls under output backpressure follows the rule that the specification states, but the testbench checks only that no outcome is lost or reordered, not that cycle.
-- Three cover points (`cp_lanes_exhaust_account`, `cp_throttle_lanes`, `cp_cancel_under_kill`) look for an outcome exactly 20 cycles after its arrival, so they miss outcomes that output backpressure delays.
 - The open-order table needs 379 to 386 bits per slot, about 117 Mbit of register-file macros in the large build against the architecture's estimate of about 80 Mbit.
 - With every register started from random values, outputs can be high at the first clock edge while `rst_n` is low, because no reset edge reaches a register whose reset net starts low. The testbench skips its reset check on that first edge only.
