@@ -439,6 +439,31 @@ package mrg_oid_pkg;
     return res;
   endfunction
 
+  // Group entries. A group keeps its leg record in the committed terms, which a group
+  // leaves unused, and its committed quantity is zero, which no single order can have.
+  localparam int unsigned OidGroupRefWidth = $bits(leg_ref_t);
+
+  function automatic logic oid_is_group(input oid_order_t order);
+    return order.terms.qty == '0;
+  endfunction
+
+  function automatic leg_ref_t oid_group_ref(input oid_order_t order);
+    return leg_ref_t'(order.terms.unit_notional[OidGroupRefWidth-1:0]);
+  endfunction
+
+  function automatic oid_order_t oid_group_order(input logic [IdWidth-1:0] id,
+                                                 input logic [AcctWidth-1:0] account,
+                                                 input logic generation, input leg_ref_t record);
+    oid_order_t order;
+
+    order = '0;
+    order.id = id;
+    order.account = account;
+    order.generation = generation;
+    order.terms.unit_notional = UnitWidth'(record);
+    return order;
+  endfunction
+
   // verilator lint_on UNUSEDSIGNAL
 
 endpackage

@@ -13,6 +13,7 @@ package mrg_pkg;
     int unsigned oid_sets;
     int unsigned sessions;
     int unsigned classes;
+    int unsigned leg_records;
   } mrg_cfg_t;
 
   localparam mrg_cfg_t CFG_SMALL = '{
@@ -24,7 +25,8 @@ package mrg_pkg;
       open_orders: 8192,
       oid_sets: 1024,
       sessions: 16,
-      classes: 16
+      classes: 16,
+      leg_records: 1024
   };
 
   localparam mrg_cfg_t CFG_LARGE = '{
@@ -36,7 +38,8 @@ package mrg_pkg;
       open_orders: 65536,
       oid_sets: 8192,
       sessions: 64,
-      classes: 16
+      classes: 16,
+      leg_records: 8192
   };
 
   // Reduced sizes for the layout run
@@ -49,7 +52,8 @@ package mrg_pkg;
       open_orders: 512,
       oid_sets: 64,
       sessions: 4,
-      classes: 16
+      classes: 16,
+      leg_records: 16
   };
 
   // Fixed widths of message fields and internal records
@@ -74,6 +78,24 @@ package mrg_pkg;
   localparam int unsigned FactorWidth = 12;
   localparam int unsigned KWidth = 4;
   localparam int unsigned IntervalWidth = 32;
+
+  // Multi-leg fields. Order beat 0 carries the leg index in bits 10:9 and the leg
+  // count in bits 13:11. Report beat 0 carries the leg index of a fill in bits 23:16.
+  localparam int unsigned LegMin = 2;
+  localparam int unsigned LegMax = 4;
+  localparam int unsigned LegIndexWidth = 2;
+  localparam int unsigned LegCountWidth = 3;
+  localparam int unsigned LegIndexLsb = 9;
+  localparam int unsigned LegCountLsb = 11;
+  localparam int unsigned RptLegLsb = 16;
+  localparam int unsigned RptLegWidth = 8;
+  localparam int unsigned LegRecordWidthMax = 13;
+  localparam int unsigned LegTimeoutWidth = 16;
+  localparam int unsigned LegTimeoutReset = 1024;
+  localparam int unsigned LegTimeoutMin = 4;
+
+  // Four leg notionals below 2^63 each sum below 2^65
+  localparam int unsigned GroupTotalWidth = AmountWidth + 2;
 
   // Open-order table geometry
   localparam int unsigned OidBanks = 4;
@@ -110,12 +132,15 @@ package mrg_pkg;
   localparam int unsigned MdVisible = 34;
   localparam int unsigned CollarResultOffset = 6;
   localparam int unsigned CfgVisible = 3;
+  localparam int unsigned LegSpacing = MsgBeats;
+  localparam int unsigned LegFreeVisible = 3;
 
   // Order message types
   typedef enum logic [7:0] {
     ORD_NEW     = 8'h01,
     ORD_CANCEL  = 8'h02,
     ORD_REPLACE = 8'h03,
+    ORD_LEG     = 8'h04,
     ORD_REJECT  = 8'h80
   } ord_type_e;
 
@@ -157,10 +182,15 @@ package mrg_pkg;
     RSN_OPEN_SELL     = 8'd17,
     RSN_LONG          = 8'd18,
     RSN_SHORT         = 8'd19,
-    RSN_TABLE_FULL    = 8'd20
+    RSN_TABLE_FULL    = 8'd20,
+    RSN_LEG_SEQUENCE  = 8'd21,
+    RSN_GROUP_FULL    = 8'd22,
+    RSN_GROUP_REPLACE = 8'd23
   } reason_e;
 
+  // Reject counters of the single-order set, and of the set with multi-leg orders
   localparam int unsigned ReasonCount = 21;
+  localparam int unsigned GroupReasonCount = 24;
 
   // Order kinds inside the pipeline
   typedef enum logic [1:0] {
@@ -346,6 +376,143 @@ package mrg_pkg;
     logic [VarWidth-1:0]    variance;
     class_rec_t             params;
   } vol_res_t;
+
+  // Leg fields of an order message, registered with the message into A + 1
+  typedef struct packed {
+    logic                     leg;
+    logic [LegIndexWidth-1:0] index;
+    logic [LegCountWidth-1:0] count;
+  } ord_leg_t;
+
+  // Lane pacing from the lane part of mrg_leg, valid from A + 2 for the arrival in A.
+  // outcomes is the k of the held-tlast rule, 1 while a group stays open.
+  typedef struct packed {
+    logic                     open;
+    logic [LegCountWidth-1:0] outcomes;
+  } leg_pace_t;
+
+  // Unit of outcomes from the lane part to the serializer, in A + 1 of the unit's arrival
+  typedef struct packed {
+    logic                     group;
+    logic                     broken;
+    logic                     timeout;
+    logic [LegCountWidth-1:0] outcomes;
+  } leg_unit_t;
+
+  // Terms of one leg, held by the lane part and written to the leg record
+  typedef struct packed {
+    logic                 sell;
+    logic [TickWidth-1:0] tick;
+    logic [UnitWidth-1:0] unit_notional;
+    logic [QtyWidth-1:0]  qty;
+  } leg_terms_t;
+
+  // Held legs of a group, in the lane result of its last leg at A + 6
+  typedef struct packed {
+    logic                       buy_legs;
+    logic                       sell_legs;
+    logic [GroupTotalWidth-1:0] buy_held;
+    logic [GroupTotalWidth-1:0] sell_held;
+  } grp_lane_t;
+
+  // Group fields of a serialized issue, beside ord_iss_t in I
+  typedef struct packed {
+    logic                     group;
+    logic [LegCountWidth-1:0] tokens;
+  } grp_iss_t;
+
+  // Leg record reference, as held by the free list and the open-order entry
+  typedef struct packed {
+    logic [LegRecordWidthMax-1:0] index;
+    logic                         generation;
+  } leg_ref_t;
+
+  // Leg record, order half, written at the group's commit
+  typedef struct packed {
+    logic                       generation;
+    logic [LegCountWidth-1:0]   count;
+    leg_terms_t [LegMax-1:0]    legs;
+  } leg_order_t;
+
+  // Leg record, report half of one leg
+  typedef struct packed {
+    logic                done;
+    logic [QtyWidth-1:0] remaining;
+  } leg_fill_t;
+
+  // Leg record, report half, written at the report commit
+  typedef struct packed {
+    logic                   generation;
+    leg_fill_t [LegMax-1:0] legs;
+  } leg_report_t;
+
+  // Free record at the head of the read-ahead queue, to the group commit in C
+  typedef struct packed {
+    logic     valid;
+    leg_ref_t head;
+  } leg_alloc_t;
+
+  // Group commit write of a leg record
+  typedef struct packed {
+    logic                         valid;
+    logic [LegRecordWidthMax-1:0] index;
+    leg_order_t                   order;
+  } leg_order_wr_t;
+
+  // Report-stream leg read, from the open-order view in R + 3
+  typedef struct packed {
+    logic                         group;
+    logic [LegRecordWidthMax-1:0] index;
+    logic [RptLegWidth-1:0]       leg;
+  } leg_rpt_req_t;
+
+  // Leg state of a report in its commit cycle R + 9, forwarded from every earlier commit
+  typedef struct packed {
+    leg_order_t              order;
+    leg_fill_t [LegMax-1:0]  fills;
+    logic                    leg_in_range;
+  } leg_rpt_rsp_t;
+
+  // Report commit write of a leg record, freeing it when the group closes
+  typedef struct packed {
+    logic                         valid;
+    logic                         free;
+    logic [LegRecordWidthMax-1:0] index;
+    leg_report_t                  report;
+  } leg_report_wr_t;
+
+  // Change of one leg at a report commit
+  typedef struct packed {
+    logic                 sell;
+    logic [UnitWidth-1:0] unit_notional;
+    logic [QtyWidth-1:0]  released_qty;
+  } grp_leg_delta_t;
+
+  // Group part of a report result, beside oid_rpt_res_t in R + 10. For a fill the
+  // single-order sell and tick fields carry the filled leg's.
+  typedef struct packed {
+    logic                        group;
+    grp_leg_delta_t [LegMax-1:0] legs;
+  } grp_rpt_res_t;
+
+  // Report-side exposure update of both sides, in R + 14
+  typedef struct packed {
+    logic [AcctWidth-1:0]   account;
+    logic [AmountWidth-1:0] buy_released;
+    logic [AmountWidth-1:0] sell_released;
+    logic                   pos_valid;
+    logic [AmountWidth-1:0] pos_delta;
+    logic                   pos_sell;
+  } grp_amt_t;
+
+  // Counter events of the multi-leg set, one commit per cycle
+  typedef struct packed {
+    logic [LegCountWidth-1:0] outcomes;
+    logic                     grp_accepted;
+    logic                     grp_rejected;
+    logic                     grp_broken;
+    logic                     grp_timeout;
+  } cnt_grp_ev_t;
 
   // Counter events
   typedef struct packed {

@@ -20,7 +20,8 @@ package mrg_fv_pkg;
       open_orders: 8,
       oid_sets: 2,
       sessions: 2,
-      classes: 16
+      classes: 16,
+      leg_records: 4
   };
 
   // Order lanes, instrument table and collar
@@ -33,7 +34,8 @@ package mrg_fv_pkg;
       open_orders: 8,
       oid_sets: 2,
       sessions: 2,
-      classes: 16
+      classes: 16,
+      leg_records: 4
   };
 
   // Open-order table, exposure and report path, the smallest table the RAMs accept
@@ -46,7 +48,8 @@ package mrg_fv_pkg;
       open_orders: 8,
       oid_sets: 2,
       sessions: 2,
-      classes: 16
+      classes: 16,
+      leg_records: 4
   };
 
   // Lowest nonzero reason, as the specification ranks rejects
