@@ -1,7 +1,7 @@
 Merenguix-PTR interface specification
 =====================================
 
-Merenguix-PTR is a pre-trade risk gate that sits between a strategy engine and an order-entry TCP engine. Every order, cancel and replace from the strategy engine is checked against a volatility-scaled price collar, fat-finger limits, per-account exposure, duplicate client order IDs and rate throttles. It is then released unchanged to the TCP engine or answered with a reject message. Execution reports from the TCP engine release or convert the exposure that orders reserved, and trade and quote updates from the feed handler drive the collar.
+Merenguix-PTR is a pre-trade risk gate that sits between a strategy engine and an order-entry TCP engine. Every order, cancel, replace and multi-leg order from the strategy engine is checked against a volatility-scaled price collar, fat-finger limits, per-account exposure, duplicate client order IDs and rate throttles. It is then released unchanged to the TCP engine or answered with a reject message. Execution reports from the TCP engine release or convert the exposure that orders reserved, and trade and quote updates from the feed handler drive the collar.
 
 This document states what you see at the ports and registers. It is written so that a reference model and a testbench can be built from it alone. Where a rule gives a cycle, it is exact, not a bound.
 
@@ -43,6 +43,11 @@ Both builds come from one configuration record in ``mrg_pkg`` (``CFG_SMALL`` and
    * - Instrument classes
      - 16
      - 16
+   * - Leg records (open multi-leg orders)
+     - 1,024
+     - 8,192
+
+The reduced build used for the layout (``CFG_PNR``) has 16 leg records.
 
 Ports
 -----
@@ -120,7 +125,7 @@ There is one clock and one reset. All ports are synchronous to ``clk``. Lane por
 Cycle numbering
 ~~~~~~~~~~~~~~~
 
-A cycle is the clock period that ends at a rising edge. A transfer happens in cycle ``n`` when ``tvalid`` and ``tready`` are both high at the edge that ends cycle ``n``. The arrival cycle ``A`` of a message is the cycle of its ``tlast`` transfer, or for a ``tlast`` beat that the lane holds (see Streams) the cycle in which the hold ends. Inputs such as ``time_ns`` and ``kill_i`` are "sampled in cycle ``n``" when their value at the edge that ends cycle ``n`` is used.
+A cycle is the clock period that ends at a rising edge. A transfer happens in cycle ``n`` when ``tvalid`` and ``tready`` are both high at the edge that ends cycle ``n``. The arrival cycle ``A`` of a message is the cycle of its ``tlast`` transfer, or for a ``tlast`` beat that the lane holds (see Streams) the cycle in which the hold ends. The expiry of a leg timeout (see Multi-leg orders) is also an arrival on its lane. Inputs such as ``time_ns`` and ``kill_i`` are "sampled in cycle ``n``" when their value at the edge that ends cycle ``n`` is used.
 
 Streams
 ~~~~~~~
@@ -129,8 +134,8 @@ Every stream carries 32-byte messages as four 64-bit beats. Byte 0 of a beat is 
 
 ``ord_in_tready`` is low while the block is in reset or initializing (see Reset). Afterwards it is lowered in two cases only:
 
-* After a ``tlast`` beat that is transferred fewer than four cycles after the lane's previous arrival. The lane holds the beat until the fourth cycle after the previous arrival, which becomes the beat's arrival cycle, and ``ord_in_tready`` is low from the cycle after the transfer up to and including that arrival cycle. Four-beat messages never meet this rule, so it only paces short messages.
-* Before the first beat of a message, while an egress buffer of the lane is short of space. The ``ord_out`` and ``rej_out`` buffers of a lane hold eight messages each, not counting the message being sent, which leaves its buffer in the cycle before its first beat is presented. A message counts as in flight on its lane from the end of cycle ``A + 1`` to the end of cycle ``A + 18``, when it is written into its buffer. At a message boundary, ``ord_in_tready`` is low in cycle ``c`` when, during cycle ``c - 1``, either buffer had fewer free entries than the lane's messages in flight plus three. With ``ord_out_tready`` and ``rej_out_tready`` held high this never happens.
+* After a ``tlast`` beat that is transferred fewer than ``4k`` cycles after the lane's previous arrival ``Ap``. Here ``k`` is 1 when the arrival in ``Ap`` was a leg that left its group open, and otherwise ``k`` is the number of outcomes of the unit that ``Ap`` completed (see Multi-leg orders). The lane holds the beat until cycle ``Ap + 4k``, which becomes the beat's arrival cycle, and ``ord_in_tready`` is low from the cycle after the transfer up to and including that arrival cycle. For single messages ``k = 1``, and four-beat messages never meet the rule. After a group of ``n`` legs, or a unit of ``k`` rejected legs and messages, the next ``tlast`` is held until ``Ap + 4n`` or ``Ap + 4k``.
+* Before the first beat of a message, while an egress buffer of the lane is short of space. The ``ord_out`` and ``rej_out`` buffers of a lane hold eight messages each, not counting the message being sent, which leaves its buffer in the cycle before its first beat is presented. Outcome ``i`` of a unit with arrival ``A`` (``i`` from 0, see Pass latency) is written into its buffer at the end of cycle ``A + 18 + 4i``. Each message counts as in flight on its lane from the end of cycle ``Am + 1``, where ``Am`` is its own arrival, to the end of the cycle in which its outcome is written, so a leg held for its group counts from its own arrival. At a message boundary, ``ord_in_tready`` is low in cycle ``c`` when, during cycle ``c - 1``, either buffer had fewer free entries than the lane's messages in flight plus three. At most five messages of a lane are in flight at once, so with ``ord_out_tready`` and ``rej_out_tready`` held high this never happens.
 
 ``rpt_in_tready`` and ``md_in_tready`` are high whenever the block is out of reset and initialized. Report and market-data lanes never apply backpressure. All three rise together, in the cycle after the initialization ends.
 
@@ -193,10 +198,19 @@ Order input
      - Field
    * - 0
      - 7:0
-     - Type: ``0x01`` new order, ``0x02`` cancel, ``0x03`` replace
+     - Type: ``0x01`` new order, ``0x02`` cancel, ``0x03`` replace, ``0x04`` leg of a multi-leg order
    * - 0
-     - 15:8
-     - Flags: bit 8 is the side (0 buy, 1 sell), bits 15:9 are ignored
+     - 8
+     - Side: 0 buy, 1 sell
+   * - 0
+     - 10:9
+     - Leg index, from 0 (legs only, ignored otherwise)
+   * - 0
+     - 13:11
+     - Leg count ``n``, 2 to 4 (legs only, ignored otherwise)
+   * - 0
+     - 15:14
+     - Ignored
    * - 0
      - 23:16
      - Session
@@ -217,12 +231,14 @@ Order input
      - Quantity, unsigned. For a replace, the new open quantity.
    * - 2
      - 63:0
-     - Client order ID. For a cancel or replace, the ID of the order it targets.
+     - Client order ID. For a cancel or replace, the ID of the order it targets. For a leg, the ID of its multi-leg order, the same in every leg.
    * - 3
      - 63:0
      - User data, echoed in a reject
 
 A new order opens an entry under its client order ID. A cancel asks the exchange to cancel the target order. A replace asks to change the target's price and open quantity, keeping its ID, side, account and instrument. A cancel uses only the type, session, account, instrument and ID fields. Price and quantity are ignored in a cancel.
+
+A leg carries the fields of a new order (session, account, instrument, side, price, quantity) and its own user data. The ``n`` legs of one multi-leg order are sent back to back on one lane, index 0 first, with the same session, account, ID and count. They are accepted or rejected together, and a multi-leg order that is accepted opens one entry under its ID. The rules are in Multi-leg orders.
 
 Accepted message output
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -242,7 +258,7 @@ A reject leaves on ``rej_out`` of the lane the message arrived on. Beats 1 to 3 
      - Field
    * - 0
      - 7:0
-     - ``0x80`` ORed with the received type when it is 1, 2 or 3, otherwise ``0x80``
+     - ``0x80`` ORed with the received type when it is 1, 2, 3 or 4, otherwise ``0x80``
    * - 0
      - 31:24
      - Reason code (see Reject reasons)
@@ -265,7 +281,10 @@ Execution report input
      - 15:8
      - For a rejected report, the type of the rejected request (1 new, 2 cancel, 3 replace). Ignored otherwise.
    * - 0
-     - 63:16
+     - 23:16
+     - For a fill of a multi-leg order, the index of the leg filled. Ignored otherwise.
+   * - 0
+     - 63:24
      - Ignored
    * - 1
      - 31:0
@@ -275,10 +294,12 @@ Execution report input
      - Fill quantity (fills only)
    * - 2
      - 63:0
-     - Client order ID
+     - Client order ID, for a multi-leg order the ID of the order
    * - 3
      - 63:0
      - Ignored
+
+A multi-leg order is acknowledged, cancelled and rejected as a whole, and it is filled leg by leg. The rejected report of its new request names request type 1.
 
 Market-data input
 ~~~~~~~~~~~~~~~~~
@@ -311,7 +332,7 @@ Market-data input
 Order checks
 ------------
 
-Every message that reaches ``tlast`` on an order lane gets exactly one outcome on that lane: it is forwarded on ``ord_out`` or answered on ``rej_out``. When several checks fail, the reject carries the lowest reason code among them.
+Every message that reaches ``tlast`` on an order lane gets exactly one outcome on that lane: it is forwarded on ``ord_out`` or answered on ``rej_out``. The only exception is a leg held for its group when the block is reset (see Reset). When several checks fail, the reject carries the lowest reason code among them.
 
 Reject reasons
 ~~~~~~~~~~~~~~
@@ -330,22 +351,22 @@ Reject reasons
    * - 2
      - ``FIELD``
      - all
-     - The type is not 1, 2 or 3, or the session, account or instrument is not below the build's count, or a new order or replace has a price or quantity of zero.
+     - The type is not 1, 2, 3 or 4, or the session, account or instrument is not below the build's count, or a new order, replace or leg has a price or quantity of zero, or a leg that would open a group has a count outside 2 to 4.
    * - 3
      - ``KILL``
-     - new, replace
+     - new, replace, leg
      - The kill state was active in the arrival cycle (see Kill switch).
    * - 4
      - ``INSTRUMENT``
-     - new, replace
+     - new, replace, leg
      - The instrument's record is not valid.
    * - 5
      - ``RESTRICTED``
-     - new, replace
+     - new, replace, leg
      - The instrument is restricted.
    * - 6
      - ``DUPLICATE``
-     - new
+     - new, group
      - An open order has the same client order ID.
    * - 7
      - ``UNKNOWN_ORDER``
@@ -365,67 +386,81 @@ Reject reasons
      - An execution report was applied to the target, or the target was opened, in the cycles from ``C - 8`` to ``C``, where ``C`` is the replace's commit cycle.
    * - 11
      - ``PRICE_BAND``
-     - new, replace
+     - new, replace, leg
      - The instrument's band is not valid, or the price is below its low or above its high.
    * - 12
      - ``MAX_QTY``
-     - new, replace
+     - new, replace, leg
      - The quantity is above the instrument's maximum quantity.
    * - 13
      - ``MAX_NOTIONAL``
-     - new, replace
-     - The notional does not fit in 63 bits, or is above the instrument's maximum notional.
+     - new, replace, leg, group
+     - The notional does not fit in 63 bits, or is above the instrument's maximum notional. For a group, also when its buy total or its sell total does not fit in 63 bits.
    * - 14
      - ``THR_SESSION``
-     - new, replace
+     - new, replace, group
      - The session's throttle does not conform.
    * - 15
      - ``THR_ACCOUNT``
-     - new, replace
+     - new, replace, group
      - The account's throttle does not conform.
    * - 16
      - ``OPEN_BUY``
-     - new, replace (buy)
+     - new, replace (buy), group with a buy leg
      - The open-buy limit would be exceeded.
    * - 17
      - ``OPEN_SELL``
-     - new, replace (sell)
+     - new, replace (sell), group with a sell leg
      - The open-sell limit would be exceeded.
    * - 18
      - ``LONG``
-     - new, replace (buy)
+     - new, replace (buy), group with a buy leg
      - The long limit would be exceeded.
    * - 19
      - ``SHORT``
-     - new, replace (sell)
+     - new, replace (sell), group with a sell leg
      - The short limit would be exceeded.
    * - 20
      - ``TABLE_FULL``
-     - new
+     - new, group
      - All sixteen candidate slots of the open-order table are occupied.
+   * - 21
+     - ``LEG_SEQUENCE``
+     - all
+     - The message breaks the sequence of legs on its lane, or is a leg held for a group that was broken or timed out (see Multi-leg orders).
+   * - 22
+     - ``GROUP_FULL``
+     - group
+     - Every leg record is taken.
+   * - 23
+     - ``GROUP_REPLACE``
+     - replace
+     - The target is a multi-leg order.
 
-A cancel is checked only for ``MALFORMED``, ``FIELD``, ``UNKNOWN_ORDER`` and ``PENDING``. Cancels pass the kill switch and are never throttled.
+A cancel is checked only for ``MALFORMED``, ``FIELD``, ``UNKNOWN_ORDER`` and ``PENDING``. Cancels pass the kill switch and are never throttled. A replace whose target is a multi-leg order is not checked for ``MISMATCH``, ``PENDING``, ``BUSY`` or exposure, so its reason is the lowest of ``MALFORMED``, ``FIELD``, ``KILL``, ``INSTRUMENT``, ``RESTRICTED``, ``PRICE_BAND``, ``MAX_QTY``, ``MAX_NOTIONAL``, ``THR_SESSION``, ``THR_ACCOUNT`` and ``GROUP_REPLACE`` that fail.
+
+A group is checked as a whole. Its reason is the lowest code among the lane reasons of all its legs (``MALFORMED`` to ``RESTRICTED`` and ``PRICE_BAND`` to ``MAX_NOTIONAL``, each leg on its own instrument) and the group checks at its commit (``DUPLICATE``, ``MAX_NOTIONAL`` on its totals, ``THR_SESSION``, ``THR_ACCOUNT``, ``OPEN_BUY`` to ``SHORT``, ``TABLE_FULL`` and ``GROUP_FULL``). Every leg of a rejected group carries that reason. ``LEG_SEQUENCE`` is not ranked with the others: the messages of a broken sequence are not checked, and every one of them carries ``LEG_SEQUENCE``. The full order of precedence is therefore the code order from 1 to 20, then ``GROUP_FULL`` and ``GROUP_REPLACE``, with ``LEG_SEQUENCE`` replacing every other reason in the units where it applies.
 
 Serial order and commit
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Messages from all order lanes are processed as if one at a time, in order of arrival cycle and, within a cycle, of lane index. Malformed messages take their place in this order too. The issue cycle ``I`` of each message follows from that order:
+Messages from all order lanes are processed in units as if one unit at a time, in order of arrival cycle and, within a cycle, of lane index. A single message is a unit of its own, and the legs of a multi-leg order, or the legs and message of a broken sequence, make one unit whose arrival is that of its last message or of its timeout (see Multi-leg orders). Malformed messages take their place in this order too. The issue cycle ``I`` of each unit follows from that order:
 
 ``I(k) = max(A(k) + 2, I(k-1) + 1)``
 
-The commit cycle is ``C = I + 9``. At the commit, every check is evaluated against the state left by every earlier commit, of orders and of execution reports (see Execution reports for their commit cycle). If every check passes, the message is accepted and its updates (open-order table, throttles, exposure) are applied at once. A rejected message changes no state.
+The commit cycle is ``C = I + 9``. At the commit, every check is evaluated against the state left by every earlier commit, of orders and of execution reports (see Execution reports for their commit cycle). If every check passes, the message or group is accepted and its updates (open-order table, leg record, throttles, exposure) are applied at once. A rejected unit changes no state, and a unit of a broken sequence is always rejected.
 
-The instrument record and the band that a new order or replace is checked against are those in force in its arrival cycle (see Visibility). Account limits and throttle parameters are those in force in its issue cycle.
+The instrument record and the band that a new order, replace or leg is checked against are those in force in its own arrival cycle (see Visibility). Account limits and throttle parameters are those in force in the unit's issue cycle.
 
 Pass latency
 ~~~~~~~~~~~~
 
-The first beat of every outcome, accept or reject, is presented on its output in cycle ``A + 20``, provided the output's ``tready`` has not held back an earlier message of the lane. The pass latency from last beat in to first beat out is then exactly 20 cycles. For a ``tlast`` beat that the lane held, it counts from the end of the hold, which is the message's arrival cycle. The outcomes on each output of a lane leave in arrival order. Under backpressure they are delayed, never reordered or lost. The two outputs of a lane are independent, so a reject can leave ahead of an earlier accept that is held back by ``ord_out_tready``.
+The outcomes of a unit with arrival ``A`` are numbered ``i`` from 0 in arrival order of their messages (for a group, in leg order). The first beat of outcome ``i``, accept or reject, is presented on its output in cycle ``A + 20 + 4i``, provided the output's ``tready`` has not held back an earlier message of the lane. Every outcome of a unit goes to the same output. The pass latency from last beat in to first beat out is then exactly 20 cycles for a single message, and a group's ``n`` outcomes leave back to back from ``A + 20``. For a ``tlast`` beat that the lane held, the latency counts from the end of the hold, which is the message's arrival cycle. The outcomes on each output of a lane leave in arrival order of their units. Under backpressure they are delayed, never reordered or lost. The two outputs of a lane are independent, so a reject can leave ahead of an earlier accept that is held back by ``ord_out_tready``.
 
 Notional and collar
 ~~~~~~~~~~~~~~~~~~~
 
-Tick size ``t`` is the value of one price tick in account currency units, from the instrument record. The notional of a new order or replace is ``price * quantity * t``, computed exactly. Its unit notional is ``price * t`` (48 bits). The notional must be below ``2^63`` and not above the instrument's maximum notional.
+Tick size ``t`` is the value of one price tick in account currency units, from the instrument record. The notional of a new order, replace or leg is ``price * quantity * t``, computed exactly. Its unit notional is ``price * t`` (48 bits). The notional must be below ``2^63`` and not above the instrument's maximum notional. Each leg is checked against its own instrument. The buy total ``Db`` of a group is the exact sum of the notionals of its buy legs, and the sell total ``Ds`` that of its sell legs. Each must be below ``2^63``. The instrument's maximum notional applies to each leg, not to the totals.
 
 Exposure
 ~~~~~~~~
@@ -437,7 +472,7 @@ Every open order reserves an amount that is a function of its entry:
 * Without a replace pending, ``R = Ql * ul``, where ``Ql`` is the live open quantity and ``ul`` the live unit notional.
 * With a replace pending, ``R = max(Ql, Qp) * max(ul, up)``, where ``Qp`` and ``up`` are the pending open quantity and unit notional.
 
-``R`` saturates at ``2^63 - 1``. The open buy (or sell) of an account is always the sum of ``R`` over its open buy (or sell) orders. Each event changes it by exactly the change in ``R``.
+``R`` saturates at ``2^63 - 1``. A multi-leg order reserves on each side separately. Its buy reservation is ``Rb = sum(Qj * uj)`` over its buy legs ``j`` that are not done, where ``Qj`` is the leg's remaining quantity and ``uj`` its unit notional, and its sell reservation ``Rs`` is the same sum over its sell legs. The open buy (or sell) of an account is always the sum of ``R`` over its open buy (or sell) orders plus the sum of ``Rb`` (or ``Rs``) over its open multi-leg orders. Each event changes it by exactly the change in these amounts.
 
 A message with side buy and amount ``d`` passes if both hold, with exact signed arithmetic:
 
@@ -446,9 +481,11 @@ A message with side buy and amount ``d`` passes if both hold, with exact signed 
 
 A sell passes if ``open_sell + d <= max_open_sell`` (else ``OPEN_SELL``) and ``open_sell - position + d <= max_short`` (else ``SHORT``).
 
+A group is checked on both sides in its one commit. If it has a buy leg, ``open_buy + Db <= max_open_buy`` (else ``OPEN_BUY``) and ``position + open_buy + Db <= max_long`` (else ``LONG``). If it has a sell leg, ``open_sell + Ds <= max_open_sell`` (else ``OPEN_SELL``) and ``open_sell - position + Ds <= max_short`` (else ``SHORT``). A side with no leg is not checked. An accepted group adds ``Db`` to the open buy and ``Ds`` to the open sell of its account in its commit cycle.
+
 For a new order, ``d`` is its notional. For a replace, ``R_old = Ql * ul`` and ``R_new = max(Ql, Qp) * max(ul, up)`` are taken from the target with ``Qp`` the replace's quantity and ``up`` its unit notional. If ``R_new <= R_old`` the replace passes the exposure checks whatever the limits, and reserves nothing. Otherwise ``d = R_new - R_old``. A limit lowered below current exposure therefore rejects every increase, lets every cancel and every replace that does not increase ``R`` through, and changes no reservation.
 
-The open buy and sell that an order is checked against include every earlier accepted order exactly. The releases and position changes of execution reports are included when the report's merge cycle ``R`` satisfies ``R + 16 <= I`` for the order's issue cycle ``I``, and not otherwise.
+The open buy and sell that an order or group is checked against include every earlier accepted order and group exactly. The releases and position changes of execution reports are included when the report's merge cycle ``R`` satisfies ``R + 16 <= I`` for the order's issue cycle ``I``, and not otherwise.
 
 Open-order table
 ~~~~~~~~~~~~~~~~
@@ -458,6 +495,10 @@ The table holds open orders keyed by the full 64-bit client order ID. It has fou
 The table is sized for the committed number of open orders, but no reject is tied to that number. A new order is refused only by ``TABLE_FULL``. An accepted new order takes a free slot. The bank is the one whose candidate set has the most free ways, the lowest bank on ties, and the way is the lowest free way of that set. A slot is free when it has never been used since reset or its order has closed. The entry holds the ID, side, account, instrument, tick size, state (pending new or live), the cancel-pending and replace-pending flags, the live terms (``Ql``, ``ul``) and, while a replace is pending, the pending terms (``Qp``, ``up``). A new order starts pending new with ``Ql`` its quantity and ``ul`` its unit notional.
 
 An accepted cancel sets cancel pending. An accepted replace sets replace pending with ``Qp`` the replace's quantity and ``up`` its unit notional.
+
+An accepted group takes one slot under its ID by the same rule, and one leg record. Its entry holds the ID, the account, the state (pending new or live), the cancel-pending flag and the index of its leg record. The leg record holds the count ``n`` and, per leg, the side, the tick size, the unit notional ``uj``, the remaining quantity ``Qj`` (at first the leg's quantity) and a done flag. Groups and single orders share the ID space, so a new order whose ID is that of an open group is a ``DUPLICATE``, and so is a group whose ID is that of an open order. A cancel that targets a group is checked and applied as for a single order and cancels every leg. A replace that targets a group is rejected with ``GROUP_REPLACE``.
+
+The leg records are a pool of the build's size. A group is rejected with ``GROUP_FULL`` when, in its commit cycle ``C``, no record is free. A record is taken at the commit of the group that took it and freed when the group closes, and a freed record can be taken again as the Visibility table states. The number of free records in cycle ``C`` is the build's count, minus the groups accepted before ``C``, plus the records freed early enough to be seen in ``C``. Which record a group takes is not visible at the ports.
 
 Execution reports
 ~~~~~~~~~~~~~~~~~
@@ -501,15 +542,163 @@ A report is looked up by ID among open orders. If none has the ID, it is dropped
 
 An applied report releases ``R_before - R_after`` from the open buy or sell of the entry's account (a closed order has ``R_after = 0``). A fill of ``q`` at ``p`` also moves the position by ``q * p * t`` with the tick size ``t`` recorded in the entry when it opened, up for a buy and down for a sell, saturating.
 
+A report for a multi-leg order finds its entry by the order's ID in the same way. A fill names its leg ``j`` in beat 0, and the other reports apply to the whole order and ignore that field:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Report
+     - Expected when
+     - Effect on the group
+   * - Acknowledged
+     - pending new
+     - State live
+   * - Partial fill of ``q`` at ``p`` on leg ``j``
+     - open, ``j < n`` and leg ``j`` not done
+     - ``Qj = max(Qj - q, 0)``, state live
+   * - Full fill of ``q`` at ``p`` on leg ``j``
+     - open, ``j < n`` and leg ``j`` not done
+     - Leg ``j`` done and ``Qj = 0``, state live. The order closes when every leg is done.
+   * - Cancelled
+     - open
+     - Order closes
+   * - Replaced
+     - never
+     -
+   * - Rejected, request new
+     - pending new
+     - Order closes
+   * - Rejected, request cancel
+     - cancel pending
+     - Cancel pending cleared
+   * - Rejected, request replace
+     - never
+     -
+
+A fill whose leg index is ``n`` or more, or names a leg already done, is dropped and counted as unexpected. An applied report releases, for every leg, ``(Qj_before - Qj_after) * uj`` from the open buy or sell of the leg's side, where a closed order has ``Qj_after = 0`` on every leg. A partial fill therefore releases ``min(q, Qj) * uj``, a full fill releases ``Qj * uj``, and a cancel or reject of the new order releases what every leg still holds, on both sides in one update. A fill of ``q`` at ``p`` moves the position by ``q * p * tj`` with leg ``j``'s recorded tick size, up for a buy leg and down for a sell leg, saturating. A report that arrives before the group's commit finds no entry and is counted as unknown, as is any report after the group has closed.
+
+The leg record is read after the entry is found, within the same report pipeline, so the commit cycle ``R + 9`` and the exposure visibility ``R + 16`` are the same for every report.
+
 Throttles
 ~~~~~~~~~
 
-Each session and each account has a token bucket in theoretical-arrival-time form, with interval ``T`` and tolerance ``B`` in nanoseconds (32 bits each) and a 64-bit theoretical arrival time ``TAT`` that is zero after reset. A new order or replace with time ``t`` (``time_ns`` sampled in its arrival cycle) conforms to a bucket when ``T = 0`` or ``t + B >= TAT``. An accepted new order or replace sets ``TAT = max(TAT, t) + T`` in both its session's and its account's bucket, unless ``T = 0`` for that bucket.
+Each session and each account has a token bucket in theoretical-arrival-time form, with interval ``T`` and tolerance ``B`` in nanoseconds (32 bits each) and a 64-bit theoretical arrival time ``TAT`` that is zero after reset. A new order or replace takes one token and a group takes ``n``, one per leg. With time ``t`` (``time_ns`` sampled in the arrival cycle, for a group that of its last leg), a message or group taking ``m`` tokens conforms to a bucket when ``T = 0`` or ``TAT + (m - 1) * T <= t + B``, in exact arithmetic. An accepted new order, replace or group sets ``TAT = max(TAT, t) + m * T`` in both its session's and its account's bucket, unless ``T = 0`` for that bucket. With ``m = 1`` this is the rule for single orders.
 
 Kill switch
 ~~~~~~~~~~~
 
-The kill state in cycle ``n`` is ``kill_i`` sampled in cycle ``n`` ORed with ``CTRL.KILL`` as in force in cycle ``n`` (see Visibility). A new order or replace is rejected with ``KILL`` when the kill state was active in its arrival cycle. Cancels pass, and nothing is cancelled by the gate.
+The kill state in cycle ``n`` is ``kill_i`` sampled in cycle ``n`` ORed with ``CTRL.KILL`` as in force in cycle ``n`` (see Visibility). A new order or replace is rejected with ``KILL`` when the kill state was active in its arrival cycle. A leg takes ``KILL`` in the same way, so a group is rejected with ``KILL`` when the kill state was active in the arrival cycle of any of its legs. Cancels pass, and nothing is cancelled by the gate.
+
+Multi-leg orders
+----------------
+
+A multi-leg order, or group, is two to four legs that must reach the exchange together or not at all. Its legs are sent back to back on one lane. Each leg is checked in the lane as a new order at its own arrival (``FIELD``, ``KILL``, ``INSTRUMENT``, ``RESTRICTED``, ``PRICE_BAND``, ``MAX_QTY`` and ``MAX_NOTIONAL`` on its own instrument), and the lane holds legs 0 to ``n - 2`` with their results. The group then takes one place in the serial order at the arrival of its last leg, with one issue and one commit in which its ID, leg record, throttles and exposure are checked, and its ``n`` outcomes leave back to back on one output.
+
+Lane sequence
+~~~~~~~~~~~~~
+
+Each order lane is idle or has one group open. A group is open from the arrival of its leg 0 up to and including the arrival of its unit. While a group of ``n`` legs is open and ``j`` legs are held, the lane expects leg ``j`` with count ``n`` and the group's session, account and ID. Every arrival is classified from its received type, leg index, leg count, session, account and ID, whether or not the message is malformed, and fields of beats that were not received are taken as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Arrival
+     - Result
+   * - idle
+     - Leg with index 0 and count 2 to 4
+     - Opens a group with that count, session, account and ID, and holds the leg
+   * - idle
+     - Leg with an index other than 0
+     - Unit of one message, rejected with ``LEG_SEQUENCE``
+   * - idle
+     - Any other message, a leg with index 0 and a count outside 2 to 4 included
+     - Single unit, checked as usual (such a leg fails ``FIELD``)
+   * - open
+     - Leg ``j`` with count ``n`` and the group's session, account and ID, ``j < n - 1``
+     - Holds the leg
+   * - open
+     - The same with ``j = n - 1``
+     - Group unit of ``n`` legs. The lane becomes idle.
+   * - open
+     - Any other message
+     - Unit of the held legs and this message, rejected with ``LEG_SEQUENCE``. The lane becomes idle.
+   * - open
+     - Timeout expiry
+     - Unit of the held legs, rejected with ``LEG_SEQUENCE``. The lane becomes idle.
+
+A message that breaks a sequence is never checked or applied on its own, whether it is a new order, a cancel, a replace or leg 0 of another group. After a broken sequence the lane is idle, so the remaining legs of the broken group arrive with indices other than 0 and are rejected one at a time with ``LEG_SEQUENCE``.
+
+A leg with a fault of its own (``MALFORMED``, or ``FIELD`` for a range or a zero price or quantity) takes its place in the group when its type, index, count, session, account and ID fit, and the group is then rejected with the lowest reason among its legs and checks. Side, instrument, price and quantity are free in every leg, and two legs may name the same instrument.
+
+Units
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Arrival ``A``
+     - Outcomes ``k``
+     - Result
+   * - Single message
+     - The message
+     - 1
+     - Its own checks
+   * - Group
+     - Its last leg
+     - ``n``
+     - Accepted, or every leg rejected with the group's reason (see Reject reasons)
+   * - Broken sequence
+     - The breaking message
+     - held legs + 1
+     - Every message rejected with ``LEG_SEQUENCE``
+   * - Timeout
+     - The expiry
+     - held legs
+     - Every leg rejected with ``LEG_SEQUENCE``
+
+Every unit takes one place in the serial order, issues and commits by the rules of Serial order and commit, and releases outcome ``i`` from ``A + 20 + 4i`` (see Pass latency). A broken-sequence or timeout unit changes no state. The outcomes of a unit are its held legs in index order followed by its last message. The next ``tlast`` on the lane is held until ``A + 4k`` (see Streams), so every lane still yields at most one unit every four cycles.
+
+Timeout
+~~~~~~~
+
+While a group is open, the lane counts the cycles after the arrival ``Ah`` of its latest held leg in which ``ord_in_tready`` is high. The group times out in the first cycle ``E`` after ``Ah`` in which ``ord_in_tready`` is high, no ``tlast`` is transferred on the lane and the count, cycle ``E`` included, is at least ``max(LEG_TIMEOUT, 4)`` with ``LEG_TIMEOUT`` as in force in ``E``. ``E`` is the arrival of the timeout unit. A ``tlast`` transferred in the expiry cycle is an arrival of its own and takes precedence, so the group does not time out. Cycles in which the lane holds ``ord_in_tready`` low, for a held ``tlast`` or for egress credit, are not counted, so the gate's own backpressure never breaks a well-formed group. Because the count must reach at least 4, no ``tlast`` beat is ever held on the lane in the expiry cycle.
+
+Timing of a group
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - ``Aj``, arrival of leg ``j``
+     - Instrument record, band and kill state of leg ``j``
+   * - ``A``, arrival of the last leg
+     - ``time_ns`` of the group
+   * - ``I = max(A + 2, I_prev + 1)``
+     - Issue. Account limits and throttle parameters.
+   * - ``C = I + 9``
+     - Commit: every check, and on accept the entry, the leg record, the throttles and both reservations
+   * - ``A + 18 + 4i``
+     - Outcome ``i`` written into its egress buffer
+   * - ``A + 20 + 4i``
+     - First beat of outcome ``i``, with the output ready
+   * - ``A + 4n``
+     - Earliest arrival of the lane's next message
+
+For example, a two-leg group whose legs arrive in cycles 100 and 104 on an otherwise idle gate issues in 106 and commits in 115. Its outcomes begin in 124 and 128, and a ``tlast`` that comes on the lane in cycle 108 is held until 112.
+
+Special cases
+~~~~~~~~~~~~~
+
+* A reset discards the held legs, which get no outcome (see Reset).
+* A kill state that is active at the arrival of any leg rejects the group with ``KILL``, or with a lower reason of another leg. A kill during a broken sequence changes nothing, because every message of the unit carries ``LEG_SEQUENCE``.
+* A cancel of the group's ID that commits before the group finds no order and fails ``UNKNOWN_ORDER``. Reports that commit before the group are counted as unknown.
+* A replace of an open group fails ``GROUP_REPLACE`` and changes nothing.
+* A fill for a leg index of ``n`` or more, or for a leg already done, is counted as unexpected.
+* Changing ``LEG_TIMEOUT`` while a group is open changes the threshold from the cycle the write takes effect. The count is not restarted.
 
 Volatility band
 ---------------
@@ -611,8 +800,14 @@ Visibility
      - Kill state from cycle ``W + 3``
    * - Execution report with merge cycle ``R`` (exposure and position)
      - Orders with ``I >= R + 16``
-   * - Execution report with merge cycle ``R`` (open-order entry)
+   * - Execution report with merge cycle ``R`` (open-order entry and leg record)
      - Orders committing after ``R + 9``, and in the same cycle (report first)
+   * - Execution report with merge cycle ``R`` that closes a group (its leg record free)
+     - Groups with ``C >= R + 12``
+   * - Group accepted in cycle ``C`` (entry and leg record)
+     - Orders committing after ``C``, and reports committing after ``C``
+   * - Write of ``LEG_TIMEOUT`` in cycle ``W``
+     - Timeout decisions from cycle ``W + 3``
 
 A market-data update is therefore seen by every order that arrives 37 or more cycles after the update's last beat (``U <= A_md + 3``), within the 41-cycle bound.
 
@@ -639,7 +834,7 @@ An access to an unmapped address, a write to a read-only register and a read of 
    * - ``0x0004``
      - ``VERSION``
      - RO
-     - ``0x00010000``
+     - ``0x00010100``
      - Interface version
    * - ``0x0008``
      - ``BUILD``
@@ -661,6 +856,11 @@ An access to an unmapped address, a write to a read-only register and a read of 
      - RO
      - build
      - Number of sessions
+   * - ``0x0018``
+     - ``LEG_RECORDS``
+     - RO
+     - build
+     - Number of leg records
    * - ``0x0020``
      - ``CTRL``
      - RW
@@ -670,7 +870,17 @@ An access to an unmapped address, a write to a read-only register and a read of 
      - ``STATUS``
      - RO
      - 0
-     - 0 ``INIT_DONE``, 1 ``KILL_ACTIVE`` (kill state), 2 ``SWEEP_BUSY`` (``r > 0``)
+     - 0 ``INIT_DONE``, 1 ``KILL_ACTIVE`` (kill state), 2 ``SWEEP_BUSY`` (``r > 0``), 3 ``GROUP_OPEN`` (a group is open on some lane)
+   * - ``0x0028``
+     - ``LEG_TIMEOUT``
+     - RW
+     - ``0x00000400``
+     - 15:0 leg timeout in cycles (see Timeout). Values below 4 act as 4.
+   * - ``0x002C``
+     - ``LEG_FREE``
+     - RO
+     - 0
+     - 15:0 free leg records, as a group committing in the cycle of the read would count them
    * - ``0x0100``
      - ``INS_INDEX``
      - RW
@@ -797,6 +1007,8 @@ An access to an unmapped address, a write to a read-only register and a read of 
      - 0
      - See Counters
 
+``STATUS`` and ``LEG_FREE`` return the state in the cycle in which the read address is accepted. ``INIT_DONE`` covers the leg records, which the initialization frees, so ``LEG_FREE`` reads the build's count once ``INIT_DONE`` is set and no group has been accepted.
+
 Bits not listed read as zero and are ignored on writes. An index at or above the build's count is accepted, and its commit changes nothing and starts no re-band sweep. The staging registers keep their values after a commit. Each commit writes its record to every copy of its table in one cycle, so an order sees either the old record or the new one, never a mix. Class records reset to zero (``K`` then takes effect as 4, and the band is 0 ticks wide).
 
 Counters
@@ -812,10 +1024,10 @@ Counters are 64 bits wide, wrap to zero after 2^64 - 1 and are cleared only by r
      - Counts
    * - 0
      - ``ORD_ACCEPTED``
-     - Messages forwarded on ``ord_out``
+     - Messages forwarded on ``ord_out``, each leg counted
    * - 1
      - ``ORD_REJECTED``
-     - Messages answered on ``rej_out``
+     - Messages answered on ``rej_out``, each leg counted
    * - 2
      - ``RPT_APPLIED``
      - Execution reports applied
@@ -834,20 +1046,32 @@ Counters are 64 bits wide, wrap to zero after 2^64 - 1 and are cleared only by r
    * - 7
      - ``MD_MALFORMED``
      - Market-data messages dropped as malformed
+   * - 8
+     - ``GRP_ACCEPTED``
+     - Groups accepted
+   * - 9
+     - ``GRP_REJECTED``
+     - Groups rejected, counted once per group
+   * - 10
+     - ``GRP_BROKEN``
+     - Broken-sequence and timeout units
+   * - 11
+     - ``GRP_TIMEOUT``
+     - Timeout units
    * - ``32 + c``
      - ``REJECT_c``
-     - Rejects with reason code ``c`` (1 to 20)
+     - Rejected messages with reason code ``c`` (1 to 23), each leg counted
 
-An order outcome is counted at its commit, a report at its commit or, when malformed, at its ``tlast``, and a market-data message at its merge or, when malformed, at its ``tlast``.
+An order outcome is counted at its commit, a report at its commit or, when malformed, at its ``tlast``, and a market-data message at its merge or, when malformed, at its ``tlast``. The outcomes of a unit and its group counter are counted together at the unit's commit, so ``ORD_ACCEPTED``, ``ORD_REJECTED`` and ``REJECT_c`` can grow by up to four in one cycle. A report is counted once whether it names a single order or a group.
 
 Reset
 -----
 
-``rst_n`` resets the whole block. Its deassertion is synchronized, and the block leaves reset at the second rising edge at which ``rst_n`` is seen high. A reset in mid-traffic discards partial messages and all work in flight, drops every output ``tvalid`` at once, clears the registers and counters and starts the initialization.
+``rst_n`` resets the whole block. Its deassertion is synchronized, and the block leaves reset at the second rising edge at which ``rst_n`` is seen high. A reset in mid-traffic discards partial messages, the legs held for open groups, which get no outcome, and all work in flight, drops every output ``tvalid`` at once, clears the registers and counters and starts the initialization.
 
 The AXI4-Lite readies are low in reset and in the first cycle after the block leaves reset, and rise at the end of that cycle, so an access presented in the first cycle is taken in the second. A reset drops any AXI4-Lite access in progress, including an address or data taken without its partner and a commit waiting for the initialization, so the AXI4-Lite master must be reset with the block. The tables held in memory are then cleared by an initialization that takes at most ``instruments + 64`` cycles. Until it ends, ``STATUS.INIT_DONE`` is clear and ``ord_in_tready``, ``rpt_in_tready`` and ``md_in_tready`` are low. A commit written during the initialization waits for its end: its ``bvalid`` is held until the record has been written, and no further write is accepted before that.
 
-After the initialization, every instrument record is not valid, every band is not valid, every account limit and throttle parameter is zero, the open-order table is empty and every volatility state is zero. A new order is then rejected until its instrument, its account and a band are set up.
+After the initialization, every instrument record is not valid, every band is not valid, every account limit and throttle parameter is zero, the open-order table is empty, every leg record is free, no group is open and every volatility state is zero. A new order is then rejected until its instrument, its account and a band are set up.
 
 Appendix: open-order hash masks
 -------------------------------

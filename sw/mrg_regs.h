@@ -12,14 +12,20 @@
 #define MRG_INSTRUMENTS             0x000Cu
 #define MRG_ACCOUNTS                0x0010u
 #define MRG_SESSIONS                0x0014u
+#define MRG_LEG_RECORDS             0x0018u
 #define MRG_CTRL                    0x0020u
 #define MRG_STATUS                  0x0024u
+#define MRG_LEG_TIMEOUT             0x0028u
+#define MRG_LEG_FREE                0x002Cu
 
 #define MRG_ID_VALUE                0x4D524750u
 #define MRG_CTRL_KILL               (1u << 0)
 #define MRG_STATUS_INIT_DONE        (1u << 0)
 #define MRG_STATUS_KILL_ACTIVE      (1u << 1)
 #define MRG_STATUS_SWEEP_BUSY       (1u << 2)
+#define MRG_STATUS_GROUP_OPEN       (1u << 3)
+#define MRG_LEG_TIMEOUT_RESET       0x0400u
+#define MRG_LEG_TIMEOUT_MIN         4u
 
 #define MRG_BUILD_ORD_LANES(v)      ((v) & 0xFu)
 #define MRG_BUILD_RPT_LANES(v)      (((v) >> 4) & 0xFu)
@@ -78,6 +84,10 @@
 #define MRG_CNT_RPT_UNEXPECTED      5u
 #define MRG_CNT_MD_APPLIED          6u
 #define MRG_CNT_MD_MALFORMED        7u
+#define MRG_CNT_GRP_ACCEPTED        8u
+#define MRG_CNT_GRP_REJECTED        9u
+#define MRG_CNT_GRP_BROKEN          10u
+#define MRG_CNT_GRP_TIMEOUT         11u
 #define MRG_CNT_REJECT(reason)      (32u + (uint32_t)(reason))
 
 /* Reject reasons, carried in byte 3 of a reject message */
@@ -101,13 +111,17 @@ enum mrg_reason {
   MRG_RSN_OPEN_SELL = 17,
   MRG_RSN_LONG = 18,
   MRG_RSN_SHORT = 19,
-  MRG_RSN_TABLE_FULL = 20
+  MRG_RSN_TABLE_FULL = 20,
+  MRG_RSN_LEG_SEQUENCE = 21,
+  MRG_RSN_GROUP_FULL = 22,
+  MRG_RSN_GROUP_REPLACE = 23
 };
 
 /* Message types */
 #define MRG_MSG_NEW                 0x01u
 #define MRG_MSG_CANCEL              0x02u
 #define MRG_MSG_REPLACE             0x03u
+#define MRG_MSG_LEG                 0x04u
 #define MRG_MSG_REJECT              0x80u
 #define MRG_RPT_ACK                 0x20u
 #define MRG_RPT_PARTIAL_FILL        0x21u
@@ -117,5 +131,13 @@ enum mrg_reason {
 #define MRG_RPT_REJECTED            0x25u
 #define MRG_MD_TRADE                0x30u
 #define MRG_MD_QUOTE                0x31u
+
+/* Leg fields of order beat 0, and the filled leg of report beat 0 */
+#define MRG_LEG_SELL                (1u << 8)
+#define MRG_LEG_INDEX(j)            (((uint32_t)(j) & 0x3u) << 9)
+#define MRG_LEG_COUNT(n)            (((uint32_t)(n) & 0x7u) << 11)
+#define MRG_RPT_LEG(j)              (((uint32_t)(j) & 0xFFu) << 16)
+#define MRG_LEG_MIN                 2u
+#define MRG_LEG_MAX                 4u
 
 #endif
