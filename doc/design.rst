@@ -5,19 +5,20 @@ The gate is a single-clock pipeline at 390.625 MHz (2.56 ns). A lane carries a 3
 
 .. code-block:: text
 
-   ord_in[i] -> mrg_ord_rx -> mrg_ref replica i -> mrg_collar ---+
-                                                                 |
-                         +---------------------------------------+
+   ord_in[i] -> mrg_ord_rx -> mrg_ref replica i -> mrg_collar -> mrg_leg lane part i --+
+                                                                                     |
+                         +-----------------------------------------------------------+
                          v
                       mrg_dec serializer (one order per cycle)
                          |  issue I
                          +--> mrg_oid   order port  --+
                          +--> mrg_thr                 +--> commit C = I + 9 (accept = AND of all checks)
                          +--> mrg_expo  order side  --+
+                         +--> mrg_leg   shared part --+
                          |
                       mrg_dec release (pad to fixed latency) -> ord_out[i] / rej_out[i]
 
-   rpt_in[j] -> mrg_exec deframe -> merge R -> mrg_oid report port -> mrg_exec amounts -> mrg_expo report side
+   rpt_in[j] -> mrg_exec deframe -> merge R -> mrg_oid report port (+ mrg_leg record) -> mrg_exec amounts -> mrg_expo report side
 
    md_in[m]  -> mrg_vol deframe -> merge U -> state read-modify-write -> variance -> mrg_band -> mrg_ref bands
 
@@ -41,6 +42,9 @@ Units
    * - ``mrg_collar``
      - per order lane
      - Band check, notional, fat-finger checks, lane reason
+   * - ``mrg_leg``
+     - lane part per order lane, shared part
+     - Leg sequence, held legs and their results, timeout pacing, group totals, leg records and their free list
    * - ``mrg_dec``
      - shared
      - Serializer, commit decision, fixed-latency release, reject messages, egress buffers
@@ -188,6 +192,158 @@ Exposure and throttles
 ``mrg_thr`` reads the arrival times late, in ``I + 5``, so only the commits of ``I + 4`` to ``I + 8`` are forwarded. Both outcomes of the commit in ``C - 1`` are prepared in ``I + 8``, and the accept only selects between them. Parameter commits are written in ``W + 2``.
 
 ``mrg_exec`` registers each lane's report in ``A + 1`` and merges in arrival and lane order into ``R``. From the table result in ``R + 10`` it forms both reservations and the position change from 16x16 partial products and delivers the amounts in ``R + 14``.
+
+Multi-leg orders
+----------------
+
+A group enters the shared pipeline as one unit at the arrival ``A`` of its last leg and uses one serializer slot, one open-order lookup, one throttle read and one exposure read. Every cycle of single orders stays as above: issue ``I = max(A + 2, I_prev + 1)``, commit ``I + 9`` and first beat ``A + 20``. The new work sits in the lanes before the serializer, in parallel compares inside the existing commit loop, and in the report pipeline before ``R + 9``.
+
+Interfaces
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Cycle
+     - Content
+   * - ``leg``
+     - ``mrg_ord_rx`` to ``mrg_leg`` lane part
+     - ``A + 1``
+     - ``ord_leg_t`` beside ``msg``: leg flag, index and count
+   * - ``timeout``
+     - ``mrg_ord_rx`` to ``mrg_leg`` lane part
+     - ``E + 1``
+     - Strobe for a timeout expiry in ``E``
+   * - ``pace``
+     - ``mrg_leg`` lane part to ``mrg_ord_rx``
+     - ``A + 2``
+     - ``leg_pace_t``: group open, and ``k`` of the held-tlast rule
+   * - ``unit``
+     - ``mrg_leg`` lane part to ``mrg_dec``
+     - ``A + 1``, combinational
+     - ``leg_unit_t``: the arrival completes a unit, its kind and ``k``
+   * - ``grp_lane``
+     - ``mrg_leg`` lane part to ``mrg_dec``, then to ``mrg_expo``
+     - ``A + 6``, then ``I + 4``
+     - ``grp_lane_t``: sides present and held totals of legs 0 to ``n - 2``
+   * - ``grp_iss``
+     - ``mrg_dec`` to ``mrg_oid``, ``mrg_thr``, ``mrg_expo``, ``mrg_leg``
+     - ``I``
+     - ``grp_iss_t``: group flag and tokens (``n``, or 1 for a single order)
+   * - ``leg_alloc``, ``leg_reason``
+     - ``mrg_leg`` to ``mrg_oid``, ``mrg_dec``
+     - ``C``
+     - Head of the free list (a register) and ``GROUP_FULL``
+   * - ``leg_rpt_req``
+     - ``mrg_oid`` to ``mrg_leg``
+     - ``R + 3``
+     - ``leg_rpt_req_t``: group hit, record index, filled leg
+   * - ``leg_rpt_rsp``
+     - ``mrg_leg`` to ``mrg_oid``
+     - ``R + 9``
+     - ``leg_rpt_rsp_t``: both halves of the record, forwarded
+   * - ``leg_report_wr``
+     - ``mrg_oid`` to ``mrg_leg``
+     - ``R + 9``
+     - ``leg_report_wr_t``: new report half, and the free flag when the group closes
+   * - ``grp_rpt_res``
+     - ``mrg_oid`` to ``mrg_exec``
+     - ``R + 10``
+     - ``grp_rpt_res_t`` beside ``rpt_res``: per leg side, unit notional and released quantity
+   * - ``grp_amt``
+     - ``mrg_exec`` to ``mrg_expo``
+     - ``R + 14``
+     - ``grp_amt_t``: releases on both sides and the position change
+
+Order lane
+~~~~~~~~~~
+
+``mrg_ord_rx`` decodes the leg index and count with the other fields at ``tlast`` and registers them into ``A + 1``. A leg with index 0 and a count outside 2 to 4 is a ``FIELD`` reject in the lane.
+
+The hold counter still loads three at every arrival. In ``A + 2`` the lane part returns ``k`` for that arrival, and the counter is extended by ``4(k - 1)``, so a ``tlast`` is held until ``A + 4k``. Because ``tready`` for cycle ``A + 4`` is computed in ``A + 3``, the extension arrives in time for every beat that it can hold.
+
+The timeout counter also lives in ``mrg_ord_rx``, because only the receiver sees its own ``tready`` and the ``tlast`` transfers of the port in the same cycle. It clears at every arrival and counts cycles with the ``tready`` register high. It expires in a cycle with ``tready`` high and no ``tlast`` transfer, when the lane part reports the group open and the count with this cycle reaches ``max(LEG_TIMEOUT, 4)``. The register comes from ``mrg_cfg`` delayed to ``W + 3``. An expiry is treated as an arrival: the hold counter loads, the counter clears and a ``timeout`` strobe goes to the lane part in ``E + 1``. The group-open flag is only known from ``A + 2``, but the minimum of four keeps an expiry out of ``A + 1`` to ``A + 3``.
+
+Lane part of mrg_leg
+~~~~~~~~~~~~~~~~~~~~
+
+The lane part keeps the group header (open flag, count, index expected, session, account, ID) in registers. In ``A + 1`` it compares the registered message with the header (one 64-bit and a few short equalities), classifies the arrival by the table in the interface specification and drives ``unit`` to the serializer in the same cycle. It registers the new header and ``pace`` into ``A + 2``.
+
+Held legs are written into one of two banks per lane. A bank is taken by a group at its leg 0 and released after its commit, and the next group uses the other bank, so a bank is never rewritten before the commit that reads it (the group after next cannot write before ``A + 22``, and the commit is at most ``A + 14``). Each held leg stores its side and quantity from ``msg`` in ``A + 1`` and its tick size, unit notional, notional and lane reason from ``lane_res`` in ``A + 6``. In ``A + 7`` the bank's lowest reason and the buy or sell held total are updated, with a 65-bit add.
+
+For the unit's last message the lane part passes the collar's ``lane_res`` to ``mrg_dec`` in ``A + 6`` with the reason replaced by the lowest of the held reason and its own, and with ``grp_lane`` from the bank. Leg ``n - 2`` arrives by ``A - 4``, so its result is in the bank by ``A + 3``, before the last leg's result is passed on. For a broken sequence the lane part forces the reason to ``LEG_SEQUENCE``, and for a timeout it produces the lane result itself in ``E + 6`` from a short delay line.
+
+Serializer and release
+~~~~~~~~~~~~~~~~~~~~~~
+
+``mrg_dec`` enters one serializer candidate per ``unit`` strobe instead of one per message. Held legs do not enter the queue, and a timeout enters without a message. The wait bound of three is kept, because every lane gives at most one unit per four cycles. The issue record of a group is built from its last leg (session, account, ID and ``time_ns``) with kind new and ``grp_iss``, and a broken or timeout unit issues with kind none and its reason.
+
+Every message, held legs included, is written into the lane's raw buffer in ``A + 1``, and the slot pointer advances per message. A unit's messages therefore occupy consecutive slots, and the track record carries the first slot and ``k``. The pad line is unchanged and brings each unit's outcome to ``A + 17``. There a per-lane release counter reads slot ``first + i`` in ``A + 17 + 4i`` and pushes outcome ``i`` into the egress FIFO in ``A + 18 + 4i``, with the unit's accept and reason. The counter is free again before the next unit reaches ``A' + 17``, since ``A' >= A + 4k``. At most five messages of a lane sit between ``msg`` and the push, so the eight raw slots and eight egress entries are enough.
+
+The flight counter already counts from ``msg`` to the push, so held legs count as in flight with no change, and ``credit_ok`` keeps its threshold of three.
+
+At the commit, ``commit_accept`` becomes the registered lane pass ANDed with four unit reasons being zero, the fourth being ``leg_reason``. The reason path drops the exposure reason when the open-order reason is ``GROUP_REPLACE``, because ``mrg_expo`` checks a replace against terms that a group entry does not have. The counter event adds ``cnt_grp_ev_t`` with ``k`` and the group flags.
+
+Open-order table
+~~~~~~~~~~~~~~~~
+
+A group entry uses the order half of a single order with fields that a group leaves unused. The committed quantity is zero, which marks the entry as a group, since no accepted single order has a zero quantity. The leg record index and generation sit in the low bits of the committed unit notional, and side, instrument and tick size are zero. ``oid_group_order``, ``oid_is_group`` and ``oid_group_ref`` in ``mrg_oid_pkg`` build and read this form, so the RAM layout is unchanged.
+
+On the order port a group is a new order for ``DUPLICATE``, ``TABLE_FULL`` and the choice of slot. Its order-half write takes the record reference from ``leg_alloc``, which is a register, so the write data is ready before ``C`` and nothing is added to the loop. A replace that finds a group entry returns ``GROUP_REPLACE`` in place of ``MISMATCH``, ``PENDING`` and ``BUSY``. A cancel of a group toggles its cancel request as for a single order.
+
+On the report port the stage-3 view gives the entry and, for a group, ``leg_rpt_req`` to ``mrg_leg``. The record is read in ``R + 3`` with data in ``R + 4``, and ``mrg_leg`` forwards into it every report-half write of ``R + 4`` to ``R + 8`` and every order-half write of a group committed in ``R + 3`` to ``R + 8``. A group that commits inside the window reaches the report through both forwards, the open-order view and the order half, matched by record index. In ``R + 9`` ``oid_report_eval`` takes ``leg_rpt_rsp`` for a group entry: a fill is expected when the leg index is below ``n`` and the leg is not done, its remaining quantity falls by ``min(q, Qj)`` or to zero, and the group closes on a cancelled report, a rejected new request or a full fill that leaves every leg done. The record's report half is a read-modify-write loop of one cycle beside the entry's own, with the same saturating subtract.
+
+Shared part of mrg_leg
+~~~~~~~~~~~~~~~~~~~~~~
+
+The leg table is split by writer. The order half (``leg_order_t``, 392 bits) is written only at a group commit and read only by the report stream, so it needs one copy. The report half (``leg_report_t``, 133 bits) is written only at a report commit. Both use the RAM wrapper, with 1,024 entries in the small build and 8,192 in the large. A new occupant carries the other generation, so the report half of the previous group is ignored until the first report of the new one.
+
+At a group commit the order half is written from the lane's bank (legs 0 to ``n - 2``, read in ``C`` from the issuing lane) and from the last leg's side and quantity (from ``iss``) and tick size and unit notional (from ``iss_lane``), piped to ``C``.
+
+The free list is a FIFO of ``leg_ref_t`` in a RAM with a read-ahead queue of two registers (head and next). A read is issued in every cycle in which the RAM is not empty and the queue, counting the read in flight and the pop of this cycle, has fewer than two entries. This keeps the head valid for one commit per cycle. The commit tests the head's valid bit, and ``GROUP_FULL`` is that bit inverted. A record freed by the report commit in ``R + 9`` is written to the RAM in that cycle, read in ``R + 10`` and registered in ``R + 11``, so a group can take it from ``R + 12``, which is the visibility rule of the specification. The record must not be bypassed into the queue earlier, or a group would pass where the model expects ``GROUP_FULL``. The initialization sweep writes every index into the RAM with generation 1 and primes the queue, and the leg count (``LEG_RECORDS``) never exceeds the instrument count, so the sweep bound is unchanged. ``LEG_FREE`` is a counter that falls at an accepted group commit and rises in ``R + 12`` of a freeing report.
+
+Throttles and exposure
+~~~~~~~~~~~~~~~~~~~~~~
+
+``mrg_thr`` receives the token count ``m`` in ``I``. It forms ``m * T`` and ``(m - 1) * T`` for both buckets with a shift and an add as soon as the parameters are read, well before ``I + 8``. In ``I + 8`` both prepared outcomes compare ``TAT + (m - 1) * T`` against ``t + B`` and add ``m * T`` to ``max(TAT, t)``, so the accept still only selects between them.
+
+``mrg_expo`` reads both reserved totals of the account for a group in ``I + 1`` (the buy and sell RAMs are separate, so only the read enables change) and forms exact headroom for all four limits in ``I + 3``. In ``I + 4`` it adds the last leg's notional from ``iss_lane`` to its side of ``grp_lane``, and registers both totals and the 63-bit overflow as ``MAX_NOTIONAL`` into ``I + 5``. In ``C`` the four compares (open buy, long, open sell, short) run in parallel, each one carry-save level and one carry chain as today, and a side with no leg is masked by a flag registered before the loop. The previous commit is forwarded per side, because a group changes both totals of its account in one cycle, and an accepted group writes both reserved RAMs.
+
+Report amounts
+~~~~~~~~~~~~~~
+
+For a group, ``mrg_oid`` delivers the released quantity ``Qj_before - Qj_after`` of every leg with its side and unit notional in ``R + 10``, and the filled leg's side and tick size in the single-order fields. ``mrg_exec`` multiplies each leg's released quantity by its unit notional with four copies of the existing 32x48 partial-product multiplier in its existing stages, sums each side of up to four products in the last stage and delivers ``grp_amt`` with the unchanged position change in ``R + 14``. ``mrg_expo`` writes both released totals and the position of the account's report-side row in ``R + 16``, as for a single report, so the visibility rule ``I >= R + 16`` holds for groups too.
+
+Cycle summary
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Group step
+   * - ``Aj + 1``
+     - Leg ``j`` classified, held in its bank (side, quantity)
+   * - ``Aj + 6``, ``Aj + 7``
+     - Leg ``j`` result into the bank, held reason and total updated
+   * - ``A + 1``
+     - Last leg classified, ``unit`` to the serializer, raw beats in their slot
+   * - ``A + 6``
+     - Group lane result with ``grp_lane``
+   * - ``I``
+     - Issue with ``grp_iss``
+   * - ``I + 1`` to ``I + 5``
+     - Lookup, both account rows, headroom, totals, ``m * T``
+   * - ``C = I + 9``
+     - One commit: entry, leg record, free-list pop, throttles, both reservations
+   * - ``A + 17 + 4i``, ``A + 18 + 4i``
+     - Raw read and egress push of outcome ``i``
+   * - ``R + 3`` to ``R + 9``
+     - Report: record read, forwarding, leg update and close
+   * - ``R + 10`` to ``R + 14``
+     - Per-leg release products and side sums
 
 Market data
 -----------
