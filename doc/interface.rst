@@ -597,7 +597,7 @@ A multi-leg order, or group, is two to four legs that must reach the exchange to
 Lane sequence
 ~~~~~~~~~~~~~
 
-Each order lane is idle or has one group open. A group is open from the arrival of its leg 0 up to and including the arrival of its unit. While a group of ``n`` legs is open and ``j`` legs are held, the lane expects leg ``j`` with count ``n`` and the group's session, account and ID. Every arrival is classified from its received type, leg index, leg count, session, account and ID, whether or not the message is malformed, and fields of beats that were not received are taken as zero.
+Each order lane is idle or has one group open. A group is open in the cycles after the arrival of its leg 0, up to and including the arrival of its unit. While a group of ``n`` legs is open and ``j`` legs are held, the lane expects leg ``j`` with count ``n`` and the group's session, account and ID. Every arrival is classified from its received type, leg index, leg count, session, account and ID, whether or not the message is malformed, and fields of beats that were not received are taken as zero.
 
 .. list-table::
    :header-rows: 1
