@@ -93,6 +93,7 @@ package mrg_pkg;
   localparam int unsigned LegTimeoutWidth = 16;
   localparam int unsigned LegTimeoutReset = 1024;
   localparam int unsigned LegTimeoutMin = 4;
+  localparam int unsigned LegBanks = 2;
 
   // Four leg notionals below 2^63 each sum below 2^65
   localparam int unsigned GroupTotalWidth = AmountWidth + 2;
@@ -397,6 +398,7 @@ package mrg_pkg;
     logic                     broken;
     logic                     timeout;
     logic [LegCountWidth-1:0] outcomes;
+    logic                     bank;
   } leg_unit_t;
 
   // Terms of one leg, held by the lane part and written to the leg record
@@ -419,7 +421,18 @@ package mrg_pkg;
   typedef struct packed {
     logic                     group;
     logic [LegCountWidth-1:0] tokens;
+    logic                     bank;
   } grp_iss_t;
+
+  // Held-leg bank read by the group commit, request in C - 1 and registered response in C
+  typedef struct packed {
+    logic                 valid;
+    logic [LaneWidth-1:0] lane;
+    logic                 bank;
+  } leg_bank_req_t;
+
+  // Legs 0 to n - 2 of the bank, the last leg comes with the issue
+  typedef struct packed {leg_terms_t [LegMax-2:0] legs;} leg_bank_rsp_t;
 
   // Leg record reference, as held by the free list and the open-order entry
   typedef struct packed {
@@ -464,6 +477,7 @@ package mrg_pkg;
     logic                         group;
     logic [LegRecordWidthMax-1:0] index;
     logic [RptLegWidth-1:0]       leg;
+    logic [IdWidth-1:0]           id;
   } leg_rpt_req_t;
 
   // Leg state of a report in its commit cycle R + 9, forwarded from every earlier commit
