@@ -9,7 +9,14 @@ module mrg_oid
     parameter type lane_t = lane_res_t,
     parameter type look_t = oid_look_t,
     parameter type rpt_t = rpt_iss_t,
-    parameter type rpt_res_t = oid_rpt_res_t
+    parameter type rpt_res_t = oid_rpt_res_t,
+    parameter type grp_t = grp_iss_t,
+    parameter type alloc_t = leg_alloc_t,
+    parameter type order_rec_t = leg_order_wr_t,
+    parameter type rec_req_t = leg_rpt_req_t,
+    parameter type rec_rsp_t = leg_rpt_rsp_t,
+    parameter type rec_wr_t = leg_report_wr_t,
+    parameter type grp_res_t = grp_rpt_res_t
 ) (
     input logic clk,
     // The assertions also read the reset in their disable condition.
@@ -33,11 +40,27 @@ module mrg_oid
     input  logic                    commit_valid_i,
     input  logic                    commit_accept_i,
 
+    // Groups on the order stream
+    // verilator lint_off UNUSEDSIGNAL
+    // The table takes only the group flag, the tokens belong to the throttles.
+    input grp_t       grp_iss_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input alloc_t     leg_alloc_i,
+    input order_rec_t leg_order_i,
+
     // Report stream
     input  logic     rpt_valid_i,
     input  rpt_t     rpt_i,
     output logic     rpt_res_valid_o,
-    output rpt_res_t rpt_res_o
+    output rpt_res_t rpt_res_o,
+
+    // Leg records on the report stream
+    input  logic     [RptLegWidth-1:0] rpt_leg_i,
+    output logic                       leg_req_valid_o,
+    output rec_req_t                   leg_req_o,
+    input  rec_rsp_t                   leg_rsp_i,
+    output rec_wr_t                    leg_wr_o,
+    output grp_res_t                   grp_res_o
 );
 
   localparam int unsigned LookStage = OidLookupOffset;
@@ -87,6 +110,12 @@ module mrg_oid
   // The lookup result takes only the hit and the open slot's live terms.
   oid_view_t               ord_read_view;
   // verilator lint_on UNUSEDSIGNAL
+  // verilator lint_off UNUSEDSIGNAL
+  // The order stream has no leg read.
+  logic                    ord_caught_valid;
+  logic      [IdWidth-1:0] ord_caught_id;
+  oid_view_t               ord_caught_view;
+  // verilator lint_on UNUSEDSIGNAL
   logic                    ord_valid;
   logic      [IdWidth-1:0] ord_id;
   oid_sets_t               ord_sets;
@@ -114,6 +143,9 @@ module mrg_oid
       .order_wr_q2_i (order_wr_q2),
       .read_valid_o  (ord_read_valid),
       .read_view_o   (ord_read_view),
+      .caught_valid_o(ord_caught_valid),
+      .caught_id_o   (ord_caught_id),
+      .caught_view_o (ord_caught_view),
       .valid_o       (ord_valid),
       .id_o          (ord_id),
       .sets_o        (ord_sets),
@@ -126,6 +158,12 @@ module mrg_oid
   // The report stream gives no result before its commit.
   logic                    rpt_read_valid;
   oid_view_t               rpt_read_view;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                    rpt_caught_valid;
+  logic      [IdWidth-1:0] rpt_caught_id;
+  // verilator lint_off UNUSEDSIGNAL
+  // The leg read takes only the hit and the group's committed terms.
+  oid_view_t               rpt_caught_view;
   // verilator lint_on UNUSEDSIGNAL
   logic                    rpt_valid;
   logic      [IdWidth-1:0] rpt_id;
@@ -154,6 +192,9 @@ module mrg_oid
       .order_wr_q2_i (order_wr_q2),
       .read_valid_o  (rpt_read_valid),
       .read_view_o   (rpt_read_view),
+      .caught_valid_o(rpt_caught_valid),
+      .caught_id_o   (rpt_caught_id),
+      .caught_view_o (rpt_caught_view),
       .valid_o       (rpt_valid),
       .id_o          (rpt_id),
       .sets_o        (rpt_sets),
@@ -208,12 +249,53 @@ module mrg_oid
     end
   end
 
+  // Carry the group flag to the commit
+  logic grp_q[1:OidLastStage];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 1; stage <= OidLastStage; stage++) begin
+        grp_q[stage] <= 1'b0;
+      end
+    end else begin
+      grp_q[1] <= iss_valid_i && grp_iss_i.group;
+      for (int stage = 2; stage <= OidLastStage; stage++) begin
+        grp_q[stage] <= grp_q[stage-1];
+      end
+    end
+  end
+
+  // Carry the filled leg of each report
+  logic [RptLegWidth-1:0] rpt_leg_q[1:OidLastStage];
+
+  always_ff @(posedge clk) begin
+    rpt_leg_q[1] <= rpt_leg_i;
+    for (int stage = 2; stage <= OidLastStage; stage++) begin
+      rpt_leg_q[stage] <= rpt_leg_q[stage-1];
+    end
+  end
+
+  // Ask for the record of a group entry from the caught-up view
+  assign leg_req_valid_o = rpt_caught_valid;
+
+  always_comb begin
+    leg_req_o.group = rpt_caught_view.hit && oid_is_group(rpt_caught_view.order);
+    leg_req_o.index = oid_group_ref(rpt_caught_view.order).index;
+    leg_req_o.leg   = rpt_leg_q[OidViewStage];
+    leg_req_o.id    = rpt_caught_id;
+  end
+
   // Commit both streams
   mrg_oid_commit #(
-      .CFG      (CFG),
-      .iss_t    (iss_t),
-      .rpt_t    (rpt_t),
-      .rpt_res_t(rpt_res_t)
+      .CFG        (CFG),
+      .iss_t      (iss_t),
+      .rpt_t      (rpt_t),
+      .rpt_res_t  (rpt_res_t),
+      .alloc_t    (alloc_t),
+      .order_rec_t(order_rec_t),
+      .rec_rsp_t  (rec_rsp_t),
+      .rec_wr_t   (rec_wr_t),
+      .grp_res_t  (grp_res_t)
   ) u_commit (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -224,11 +306,16 @@ module mrg_oid
       .ord_unit_i     (unit_q[OidLastStage]),
       .ord_tick_i     (tick_q[OidLastStage]),
       .ord_view_i     (ord_view),
+      .ord_group_i    (grp_q[OidLastStage]),
+      .leg_alloc_i    (leg_alloc_i),
+      .leg_order_i    (leg_order_i),
       .rpt_valid_i    (rpt_valid),
       .rpt_id_i       (rpt_id),
       .rpt_sets_i     (rpt_sets),
       .rpt_i          (rpt),
       .rpt_view_i     (rpt_view),
+      .rpt_leg_i      (rpt_leg_q[OidLastStage]),
+      .leg_rsp_i      (leg_rsp_i),
       .reason_o       (reason_o),
       .commit_valid_i (commit_valid_i),
       .commit_accept_i(commit_accept_i),
@@ -239,7 +326,9 @@ module mrg_oid
       .report_wr_q1_o (report_wr_q1),
       .report_wr_q2_o (report_wr_q2),
       .rpt_res_valid_o(rpt_res_valid_o),
-      .rpt_res_o      (rpt_res_o)
+      .rpt_res_o      (rpt_res_o),
+      .leg_wr_o       (leg_wr_o),
+      .grp_res_o      (grp_res_o)
   );
 
 `ifndef SYNTHESIS

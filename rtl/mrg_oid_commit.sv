@@ -10,7 +10,12 @@ module mrg_oid_commit
     // verilator lint_on UNUSEDPARAM
     parameter type iss_t = ord_iss_t,
     parameter type rpt_t = rpt_iss_t,
-    parameter type rpt_res_t = oid_rpt_res_t
+    parameter type rpt_res_t = oid_rpt_res_t,
+    parameter type alloc_t = leg_alloc_t,
+    parameter type order_rec_t = leg_order_wr_t,
+    parameter type rec_rsp_t = leg_rpt_rsp_t,
+    parameter type rec_wr_t = leg_report_wr_t,
+    parameter type grp_res_t = grp_rpt_res_t
 ) (
     input logic clk,
     // The assertions also read the reset in their disable condition.
@@ -29,16 +34,23 @@ module mrg_oid_commit
     input logic      [UnitWidth-1:0] ord_unit_i,
     input logic      [TickWidth-1:0] ord_tick_i,
     input oid_view_t                 ord_view_i,
+    input logic                      ord_group_i,
+
+    // Free record and order half of the group in its commit
+    input alloc_t     leg_alloc_i,
+    input order_rec_t leg_order_i,
 
     // Report in its last stage before commit
-    input logic                    rpt_valid_i,
-    input logic      [IdWidth-1:0] rpt_id_i,
-    input oid_sets_t               rpt_sets_i,
+    input logic                        rpt_valid_i,
+    input logic      [    IdWidth-1:0] rpt_id_i,
+    input oid_sets_t                   rpt_sets_i,
     // verilator lint_off UNUSEDSIGNAL
     // The ID was taken by the lookup.
-    input rpt_t                    rpt_i,
+    input rpt_t                        rpt_i,
     // verilator lint_on UNUSEDSIGNAL
-    input oid_view_t               rpt_view_i,
+    input oid_view_t                   rpt_view_i,
+    input logic      [RptLegWidth-1:0] rpt_leg_i,
+    input rec_rsp_t                    leg_rsp_i,
 
     // Order commit
     output logic [ReasonWidth-1:0] reason_o,
@@ -55,11 +67,16 @@ module mrg_oid_commit
 
     // Report result
     output logic     rpt_res_valid_o,
-    output rpt_res_t rpt_res_o
+    output rpt_res_t rpt_res_o,
+
+    // Leg record write of the report commit, and the group releases beside the result
+    output rec_wr_t  leg_wr_o,
+    output grp_res_t grp_res_o
 );
 
   // Commit stage registers, one result for each outcome of the commit before
   logic            ord_commit_valid_q;
+  logic            ord_group_q;
   logic            rpt_commit_valid_q;
   logic            accepted_q;
   oid_order_res_t  ord_res_q          [2];
@@ -73,20 +90,30 @@ module mrg_oid_commit
 
   assign reason_o = ord_commit_valid_q ? ord_res.reason : '0;
 
+  // A group entry takes the head of the free list, a register, at its commit
+  oid_order_wr_t ord_wr;
+
+  always_comb begin
+    ord_wr = ord_res.wr;
+    if (ord_group_q) ord_wr.order.terms.unit_notional = UnitWidth'(leg_alloc_i.head);
+  end
+
   // Write an order only when accepted, a report whenever the entry expects it
   always_comb begin
-    order_wr_o = ord_res.wr;
-    order_wr_o.valid = ord_commit_valid_q && ord_res.wr.valid && commit_valid_i && commit_accept_i;
+    order_wr_o = ord_wr;
+    order_wr_o.valid = ord_commit_valid_q && ord_wr.valid && commit_valid_i && commit_accept_i;
     report_wr_o = rpt_res.wr;
     report_wr_o.valid = rpt_commit_valid_q && rpt_res.wr.valid;
+    leg_wr_o = rpt_res.leg_wr;
+    leg_wr_o.valid = rpt_commit_valid_q && rpt_res.leg_wr.valid;
   end
 
   // Order write as it stands if the commit is accepted
   oid_order_wr_t order_wr_if_accepted;
 
   always_comb begin
-    order_wr_if_accepted = ord_res.wr;
-    order_wr_if_accepted.valid = ord_commit_valid_q && ord_res.wr.valid;
+    order_wr_if_accepted = ord_wr;
+    order_wr_if_accepted.valid = ord_commit_valid_q && ord_wr.valid;
   end
 
   // Bring both views up to date, then add this cycle's report commit
@@ -109,9 +136,30 @@ module mrg_oid_commit
   assign ord_terms.qty = ord_iss_i.qty;
   assign ord_terms.unit_notional = ord_unit_i;
 
+  // Leg record of the report, with the leg write of this cycle's report commit
+  leg_rpt_rsp_t rpt_record;
+  leg_rpt_rsp_t rpt_record_fresh;
+  logic         rpt_fresh_group;
+
+  always_comb begin
+    rpt_record = leg_rsp_i;
+    if (leg_wr_o.valid && (leg_wr_o.index == oid_group_ref(rpt_seen.order).index)) begin
+      rpt_record.fills = leg_wr_o.report.legs;
+    end
+
+    // A group accepted in this cycle under the report's ID has a record no report has touched
+    rpt_fresh_group = order_wr_if_accepted.valid && ord_group_q &&
+        (order_wr_if_accepted.order.id == rpt_id_i);
+    rpt_record_fresh.order = leg_order_i.order;
+    rpt_record_fresh.fills = oid_group_fresh(leg_order_i.order);
+    rpt_record_fresh.leg_in_range = 32'(rpt_leg_i) < 32'(leg_order_i.order.count);
+  end
+
   always_comb begin
     oid_order_wr_t order_wr;
     oid_view_t view;
+    oid_report_res_t single_res;
+    oid_report_res_t group_res;
 
     for (int accepted = 0; accepted < 2; accepted++) begin
       order_wr = order_wr_if_accepted;
@@ -119,8 +167,20 @@ module mrg_oid_commit
 
       // The report sees this cycle's order commit
       view = oid_apply_order(rpt_view, order_wr, rpt_sets_i, rpt_id_i);
-      rpt_res_next[accepted] = oid_report_eval(view, rpt_sets_i, rpt_valid_i, rpt_i.rtype,
-                                               rpt_i.rej_kind, rpt_i.price, rpt_i.qty);
+      single_res = oid_report_eval(view, rpt_sets_i, rpt_valid_i, rpt_i.rtype, rpt_i.rej_kind,
+                                   rpt_i.price, rpt_i.qty);
+      group_res = oid_group_report_eval(
+        view,
+        ((accepted != 0) && rpt_fresh_group) ? rpt_record_fresh : rpt_record,
+        rpt_sets_i,
+        rpt_valid_i,
+        rpt_i.rtype,
+        rpt_i.rej_kind,
+        rpt_i.price,
+        rpt_i.qty,
+        rpt_leg_i
+      );
+      rpt_res_next[accepted] = (view.hit && oid_is_group(view.order)) ? group_res : single_res;
 
       // The order also sees the report that commits in its own cycle
       view = oid_apply_order(ord_view, order_wr, ord_sets_i, ord_id_i);
@@ -135,7 +195,8 @@ module mrg_oid_commit
         ord_iss_i.instrument,
         ord_id_i,
         ord_terms,
-        ord_tick_i
+        ord_tick_i,
+        ord_group_i
       );
     end
   end
@@ -144,10 +205,12 @@ module mrg_oid_commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ord_commit_valid_q <= 1'b0;
+      ord_group_q <= 1'b0;
       rpt_commit_valid_q <= 1'b0;
       accepted_q <= 1'b0;
     end else begin
       ord_commit_valid_q <= ord_valid_i;
+      ord_group_q <= ord_valid_i && ord_group_i;
       rpt_commit_valid_q <= rpt_valid_i;
       accepted_q <= order_wr_o.valid;
     end
@@ -203,6 +266,7 @@ module mrg_oid_commit
 
   // Register the report result
   rpt_res_t rpt_result_q;
+  grp_res_t grp_result_q;
   logic     rpt_res_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -215,10 +279,12 @@ module mrg_oid_commit
 
   always_ff @(posedge clk) begin
     rpt_result_q <= rpt_res.res;
+    grp_result_q <= rpt_res.grp;
   end
 
   assign rpt_res_valid_o = rpt_res_valid_q;
   assign rpt_res_o = rpt_result_q;
+  assign grp_res_o = grp_result_q;
 
 `ifndef SYNTHESIS
   localparam int unsigned HistoryDepth = OidLastStage - 1;
@@ -315,6 +381,12 @@ module mrg_oid_commit
   assert property (@(posedge clk) disable iff (!rst_n)
       order_wr_o.valid && order_wr_o.insert |-> insert_onehot)
   else $error("mrg_oid_commit: insert slot not one-hot");
+
+  // A group takes a free record at its commit
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_wr_o.valid && ord_group_q |-> leg_alloc_i.valid && leg_order_i.valid &&
+      (leg_order_i.index == leg_alloc_i.head.index))
+  else $error("mrg_oid_commit: group accepted without a free record");
 
   // Commit strobes follow the issue
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid_i == ord_commit_valid_q)

@@ -37,6 +37,11 @@ module mrg_oid_pipe
     output logic      read_valid_o,
     output oid_view_t read_view_o,
 
+    // View stage, caught up with every commit before this cycle's order commit
+    output logic                    caught_valid_o,
+    output logic      [IdWidth-1:0] caught_id_o,
+    output oid_view_t               caught_view_o,
+
     // Last stage, the view still lacks the order commit of the cycle before
     output logic                    valid_o,
     output logic      [IdWidth-1:0] id_o,
@@ -122,6 +127,11 @@ module mrg_oid_pipe
       view_q[stage] <= view_next[stage];
     end
   end
+
+  // Hand the caught-up view stage to the leg table
+  assign caught_valid_o = valid_q[OidViewStage];
+  assign caught_id_o = id_q[OidViewStage];
+  assign caught_view_o = view_next[OidViewStage+1];
 
   // Hand the last stage to the commit
   assign valid_o = valid_q[OidLastStage];

@@ -97,10 +97,12 @@ package mrg_oid_pkg;
     oid_order_wr_t          wr;
   } oid_order_res_t;
 
-  // Report commit result
+  // Report commit result, with the leg record write and releases of a group
   typedef struct packed {
     oid_report_wr_t wr;
     oid_rpt_res_t   res;
+    leg_report_wr_t leg_wr;
+    grp_rpt_res_t   grp;
   } oid_report_res_t;
 
   // Report half of a cleared slot, closed under generation zero
@@ -262,10 +264,11 @@ package mrg_oid_pkg;
       input oid_view_t view, input oid_sets_t sets, input logic valid, input ord_kind_e kind,
       input logic sell, input logic [AcctWidth-1:0] account,
       input logic [InstrWidth-1:0] instrument, input logic [IdWidth-1:0] id, input terms_t terms,
-      input logic [TickWidth-1:0] tick);
+      input logic [TickWidth-1:0] tick, input logic group);
     oid_order_res_t res;
     oid_entry_t entry;
     logic mismatch;
+    logic generation;
 
     entry = oid_entry(view.order, view.request, view.report);
     mismatch = (view.order.sell != sell) || (view.order.account != account) ||
@@ -288,13 +291,19 @@ package mrg_oid_pkg;
         for (int slot = 0; slot < OidSlots; slot++) begin
           if (res.insert_slots[slot]) res.wr.slot = oid_slot_t'(slot);
         end
-        res.wr.order.id = id;
-        res.wr.order.sell = sell;
-        res.wr.order.account = account;
-        res.wr.order.instrument = instrument;
-        res.wr.order.tick = tick;
-        res.wr.order.generation = !view.generation[res.wr.slot];
-        res.wr.order.terms = terms;
+        generation = !view.generation[res.wr.slot];
+        if (group) begin
+          // The record reference is added at the commit from the head of the free list
+          res.wr.order = oid_group_order(id, account, generation, '0);
+        end else begin
+          res.wr.order.id = id;
+          res.wr.order.sell = sell;
+          res.wr.order.account = account;
+          res.wr.order.instrument = instrument;
+          res.wr.order.tick = tick;
+          res.wr.order.generation = generation;
+          res.wr.order.terms = terms;
+        end
         res.wr.request = '0;
       end
       KIND_CANCEL: begin
@@ -308,6 +317,8 @@ package mrg_oid_pkg;
       KIND_REPLACE: begin
         if (!view.hit) begin
           res.reason = RSN_UNKNOWN_ORDER;
+        end else if (oid_is_group(view.order)) begin
+          res.reason = RSN_GROUP_REPLACE;
         end else if (mismatch) begin
           res.reason = RSN_MISMATCH;
         end else if (entry.cancel_pending || entry.replace_pending) begin
@@ -399,6 +410,8 @@ package mrg_oid_pkg;
     endcase
 
     // Write the whole report half under the occupant's generation
+    res.leg_wr = '0;
+    res.grp = '0;
     res.wr.valid = valid && view.hit && expected;
     res.wr.slot = view.slot;
     res.wr.set = sets[oid_bank(view.slot)];
@@ -462,6 +475,142 @@ package mrg_oid_pkg;
     order.generation = generation;
     order.terms.unit_notional = UnitWidth'(record);
     return order;
+  endfunction
+
+  // Fills of a group that no report has touched yet
+  function automatic leg_fill_t [LegMax-1:0] oid_group_fresh(input leg_order_t order);
+    leg_fill_t [LegMax-1:0] fills;
+
+    for (int leg = 0; leg < LegMax; leg++) begin
+      fills[leg].done = 1'b0;
+      fills[leg].remaining = order.legs[leg].qty;
+    end
+    return fills;
+  endfunction
+
+  // Evaluate a report against a group entry and its leg record
+  function automatic oid_report_res_t oid_group_report_eval(
+      input oid_view_t view, input leg_rpt_rsp_t record, input oid_sets_t sets, input logic valid,
+      input rpt_type_e rtype, input ord_kind_e rej_kind, input logic [PriceWidth-1:0] price,
+      input logic [QtyWidth-1:0] qty, input logic [RptLegWidth-1:0] leg);
+    oid_report_res_t res;
+    oid_entry_t entry;
+    oid_entry_t after;
+    leg_fill_t [LegMax-1:0] fills;
+    logic [LegIndexWidth-1:0] filled;
+    logic leg_open;
+    logic all_done;
+    logic expected;
+    logic closes;
+    logic fill;
+    logic [QtyWidth-1:0] remaining_after;
+
+    entry = oid_entry(view.order, view.request, view.report);
+    after = entry;
+    fills = record.fills;
+    filled = leg[LegIndexWidth-1:0];
+    leg_open = record.leg_in_range && !record.fills[filled].done;
+    expected = 1'b0;
+    closes = 1'b0;
+    fill = 1'b0;
+
+    // Every leg but the filled one already done
+    all_done = 1'b1;
+    for (int other = 0; other < LegMax; other++) begin
+      if ((32'(other) < 32'(record.order.count)) && (LegIndexWidth'(other) != filled)) begin
+        all_done &= record.fills[other].done;
+      end
+    end
+
+    // Check the state against the report and apply its effect
+    case (rtype)
+      RPT_ACK: begin
+        expected = !entry.acked;
+        after.acked = 1'b1;
+      end
+      RPT_PARTIAL: begin
+        expected = leg_open;
+        fill = 1'b1;
+        after.acked = 1'b1;
+        fills[filled].remaining = oid_qty_sub(record.fills[filled].remaining, qty);
+      end
+      RPT_FILL: begin
+        expected = leg_open;
+        fill = 1'b1;
+        after.acked = 1'b1;
+        fills[filled].done = 1'b1;
+        fills[filled].remaining = '0;
+        closes = all_done;
+      end
+      RPT_CANCELLED: begin
+        expected = 1'b1;
+        closes   = 1'b1;
+      end
+      RPT_REJECTED: begin
+        case (rej_kind)
+          KIND_NEW: begin
+            expected = !entry.acked;
+            closes   = 1'b1;
+          end
+          KIND_CANCEL: begin
+            expected = entry.cancel_pending;
+            after.cancel_pending = 1'b0;
+          end
+          default: begin
+            expected = 1'b0;
+          end
+        endcase
+      end
+      default: begin
+        expected = 1'b0;
+      end
+    endcase
+
+    // Write the entry's report half as for a single order
+    res = '0;
+    res.wr.valid = valid && view.hit && expected;
+    res.wr.slot = view.slot;
+    res.wr.set = sets[oid_bank(view.slot)];
+    res.wr.report.generation = view.order.generation;
+    res.wr.report.closed = closes;
+    res.wr.report.acked = after.acked;
+    res.wr.report.cancel_resolved = view.request.cancel_toggle ^ after.cancel_pending;
+    res.wr.report.replace_resolved = view.request.replace_toggle ^ after.replace_pending;
+    res.wr.report.pend_toggle = view.request.replace_toggle;
+    res.wr.report.live = after.live;
+    res.wr.report.pend_qty = after.pend.qty;
+
+    // Write the record's report half, freeing the record when the group closes
+    res.leg_wr.valid = res.wr.valid;
+    res.leg_wr.free = closes;
+    res.leg_wr.index = oid_group_ref(view.order).index;
+    res.leg_wr.report.generation = record.order.generation;
+    res.leg_wr.report.legs = fills;
+
+    // Release what each leg held, all of it when the group closes
+    res.grp.group = view.hit;
+    for (int other = 0; other < LegMax; other++) begin
+      remaining_after = closes ? '0 : fills[other].remaining;
+      res.grp.legs[other].sell = record.order.legs[other].sell;
+      res.grp.legs[other].unit_notional = record.order.legs[other].unit_notional;
+      if (expected && (32'(other) < 32'(record.order.count))) begin
+        res.grp.legs[other].released_qty = record.fills[other].remaining - remaining_after;
+      end
+    end
+
+    // The single-order fields carry the filled leg and release nothing
+    res.res.fill_price = price;
+    res.res.fill_qty   = qty;
+    if (!view.hit) begin
+      res.res.outcome = RPT_OUT_UNKNOWN;
+    end else begin
+      res.res.outcome = expected ? RPT_OUT_APPLIED : RPT_OUT_UNEXPECTED;
+      res.res.account = view.order.account;
+      res.res.sell = record.order.legs[filled].sell;
+      res.res.tick = record.order.legs[filled].tick;
+      res.res.is_fill = expected && fill;
+    end
+    return res;
   endfunction
 
   // verilator lint_on UNUSEDSIGNAL

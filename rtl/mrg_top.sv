@@ -87,9 +87,11 @@ module mrg_top
   logic expo_init_done;
   logic thr_init_done;
   logic vol_init_done;
+  logic leg_init_done;
   logic init_done;
 
-  assign init_done = ref_init_done & oid_init_done & expo_init_done & thr_init_done & vol_init_done;
+  assign init_done = ref_init_done & oid_init_done & expo_init_done & thr_init_done & vol_init_done &
+      leg_init_done;
 
   // Configuration commits
   logic                                 ins_wr_valid;
@@ -252,6 +254,68 @@ module mrg_top
       .cnt_reason_o    (cnt_ev.ord_reason)
   );
 
+  // Group issue, bank read and report leg, held at no group until their units carry them
+  localparam grp_iss_t GrpIssNone = '0;
+  localparam leg_bank_rsp_t LegBankEmpty = '0;
+  localparam logic [RptLegWidth-1:0] RptLegNone = '0;
+
+  grp_iss_t                     grp_iss;
+  leg_bank_rsp_t                leg_bank_rsp;
+  logic [RptLegWidth-1:0]       rpt_leg;
+
+  assign grp_iss = GrpIssNone;
+  assign leg_bank_rsp = LegBankEmpty;
+  assign rpt_leg = RptLegNone;
+
+  // Leg table
+  // verilator lint_off UNUSEDSIGNAL
+  // The bank request, GROUP_FULL, LEG_FREE and the group releases wait for their units.
+  leg_bank_req_t                leg_bank_req;
+  logic [ReasonWidth-1:0]       leg_reason;
+  logic [LegRecordWidthMax:0]   leg_free;
+  grp_rpt_res_t                 grp_rpt_res;
+  // verilator lint_on UNUSEDSIGNAL
+  leg_alloc_t                   leg_alloc;
+  leg_order_wr_t                leg_order;
+  logic                         leg_req_valid;
+  leg_rpt_req_t                 leg_req;
+  leg_rpt_rsp_t                 leg_rsp;
+  leg_report_wr_t               leg_wr;
+
+  mrg_leg #(
+      .CFG        (CFG),
+      .iss_t      (ord_iss_t),
+      .grp_t      (grp_iss_t),
+      .lane_t     (lane_res_t),
+      .bank_req_t (leg_bank_req_t),
+      .bank_rsp_t (leg_bank_rsp_t),
+      .alloc_t    (leg_alloc_t),
+      .order_wr_t (leg_order_wr_t),
+      .rpt_req_t  (leg_rpt_req_t),
+      .rpt_rsp_t  (leg_rpt_rsp_t),
+      .report_wr_t(leg_report_wr_t)
+  ) u_leg (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .init_done_o    (leg_init_done),
+      .iss_valid_i    (iss_valid),
+      .iss_i          (iss),
+      .grp_iss_i      (grp_iss),
+      .iss_lane_i     (iss_lane),
+      .bank_req_o     (leg_bank_req),
+      .bank_rsp_i     (leg_bank_rsp),
+      .alloc_o        (leg_alloc),
+      .reason_o       (leg_reason),
+      .order_wr_o     (leg_order),
+      .commit_valid_i (commit_valid),
+      .commit_accept_i(commit_accept),
+      .rpt_req_valid_i(leg_req_valid),
+      .rpt_req_i      (leg_req),
+      .rpt_rsp_o      (leg_rsp),
+      .report_wr_i    (leg_wr),
+      .free_count_o   (leg_free)
+  );
+
   // Open-order table
   logic         look_valid;
   oid_look_t    look;
@@ -266,7 +330,14 @@ module mrg_top
       .lane_t   (lane_res_t),
       .look_t   (oid_look_t),
       .rpt_t    (rpt_iss_t),
-      .rpt_res_t(oid_rpt_res_t)
+      .rpt_res_t(oid_rpt_res_t),
+      .grp_t    (grp_iss_t),
+      .alloc_t  (leg_alloc_t),
+      .order_rec_t(leg_order_wr_t),
+      .rec_req_t(leg_rpt_req_t),
+      .rec_rsp_t(leg_rpt_rsp_t),
+      .rec_wr_t (leg_report_wr_t),
+      .grp_res_t(grp_rpt_res_t)
   ) u_oid (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -280,10 +351,19 @@ module mrg_top
       .reason_o        (oid_reason),
       .commit_valid_i  (commit_valid),
       .commit_accept_i (commit_accept),
+      .grp_iss_i       (grp_iss),
+      .leg_alloc_i     (leg_alloc),
+      .leg_order_i     (leg_order),
       .rpt_valid_i     (rpt_valid),
       .rpt_i           (rpt),
       .rpt_res_valid_o (rpt_res_valid),
-      .rpt_res_o       (rpt_res)
+      .rpt_res_o       (rpt_res),
+      .rpt_leg_i       (rpt_leg),
+      .leg_req_valid_o (leg_req_valid),
+      .leg_req_o       (leg_req),
+      .leg_rsp_i       (leg_rsp),
+      .leg_wr_o        (leg_wr),
+      .grp_res_o       (grp_rpt_res)
   );
 
   // Execution reports

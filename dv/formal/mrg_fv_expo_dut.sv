@@ -73,6 +73,20 @@ module mrg_fv_expo_dut
   logic         amt_valid;
   rpt_amt_t     amt;
 
+  // The open-order table without groups
+  localparam grp_iss_t GrpIssNone = '0;
+  localparam leg_alloc_t LegAllocNone = '0;
+  localparam leg_order_wr_t LegOrderNone = '0;
+  localparam logic [RptLegWidth-1:0] RptLegNone = '0;
+  localparam leg_rpt_rsp_t LegRecordNone = '0;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic           leg_req_valid;
+  leg_rpt_req_t   leg_req;
+  leg_report_wr_t leg_wr;
+  grp_rpt_res_t   grp_res;
+  // verilator lint_on UNUSEDSIGNAL
+
   mrg_oid #(
       .CFG      (CFG),
       .iss_t    (ord_iss_t),
@@ -96,7 +110,16 @@ module mrg_fv_expo_dut
       .rpt_valid_i     (rpt_valid_i),
       .rpt_i           (rpt_i),
       .rpt_res_valid_o (rpt_res_valid),
-      .rpt_res_o       (rpt_res)
+      .rpt_res_o       (rpt_res),
+      .grp_iss_i       (GrpIssNone),
+      .leg_alloc_i     (LegAllocNone),
+      .leg_order_i     (LegOrderNone),
+      .rpt_leg_i       (RptLegNone),
+      .leg_req_valid_o (leg_req_valid),
+      .leg_req_o       (leg_req),
+      .leg_rsp_i       (LegRecordNone),
+      .leg_wr_o        (leg_wr),
+      .grp_res_o       (grp_res)
   );
 
   // Report amounts, behind the lane receivers and merge of the report path

@@ -36,22 +36,41 @@ module tb_mrg_oid
     int        directed;
   } order_t;
 
-  logic                           clk;
-  logic                           rst_n;
-  logic                           init_done;
-  logic                           iss_valid;
-  ord_iss_t                       iss;
-  logic                           iss_lane_valid;
-  lane_res_t                      iss_lane;
-  logic                           look_valid;
-  oid_look_t                      look;
-  logic         [ReasonWidth-1:0] reason;
-  logic                           commit_valid;
-  logic                           commit_accept;
-  logic                           rpt_valid;
-  rpt_iss_t                       rpt;
-  logic                           rpt_res_valid;
-  oid_rpt_res_t                   rpt_res;
+  logic                             clk;
+  logic                             rst_n;
+  logic                             init_done;
+  logic                             iss_valid;
+  ord_iss_t                         iss;
+  logic                             iss_lane_valid;
+  lane_res_t                        iss_lane;
+  logic                             look_valid;
+  oid_look_t                        look;
+  logic           [ReasonWidth-1:0] reason;
+  logic                             commit_valid;
+  logic                             commit_accept;
+  logic                             rpt_valid;
+  rpt_iss_t                         rpt;
+  logic                             rpt_res_valid;
+  oid_rpt_res_t                     rpt_res;
+
+  // Group ports, held at no group here
+  grp_iss_t                         grp_iss;
+  leg_alloc_t                       leg_alloc;
+  leg_order_wr_t                    leg_order;
+  logic           [RptLegWidth-1:0] rpt_leg;
+  leg_rpt_rsp_t                     leg_rsp;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                             leg_req_valid;
+  leg_rpt_req_t                     leg_req;
+  leg_report_wr_t                   leg_wr;
+  // verilator lint_on UNUSEDSIGNAL
+  grp_rpt_res_t                     grp_res;
+
+  assign grp_iss   = '0;
+  assign leg_alloc = '0;
+  assign leg_order = '0;
+  assign rpt_leg   = '0;
+  assign leg_rsp   = '0;
 
   mrg_oid #(
       .CFG      (CFG),
@@ -76,7 +95,16 @@ module tb_mrg_oid
       .rpt_valid_i     (rpt_valid),
       .rpt_i           (rpt),
       .rpt_res_valid_o (rpt_res_valid),
-      .rpt_res_o       (rpt_res)
+      .rpt_res_o       (rpt_res),
+      .grp_iss_i       (grp_iss),
+      .leg_alloc_i     (leg_alloc),
+      .leg_order_i     (leg_order),
+      .rpt_leg_i       (rpt_leg),
+      .leg_req_valid_o (leg_req_valid),
+      .leg_req_o       (leg_req),
+      .leg_rsp_i       (leg_rsp),
+      .leg_wr_o        (leg_wr),
+      .grp_res_o       (grp_res)
   );
 
   // Clock, 2.56 ns
@@ -236,6 +264,7 @@ module tb_mrg_oid
              e
              ));
       end
+      if (grp_res.group) fail($sformatf("report of ID %h: group result for a single order", r.id));
       rpt_expected.delete(t - MergeToResult);
       reports.delete(t - MergeToResult);
     end else if (rpt_res_valid) begin
