@@ -41,6 +41,21 @@ tb_mrg_oid_LISTS := dv/unit/tb_mrg_oid.f
 tb_mrg_oid_SEED := 1
 tb_mrg_oid_OPTIONS := +SEED=$(tb_mrg_oid_SEED)
 
+TESTS += tb_mrg_leg
+
+tb_mrg_leg_TOP := tb_mrg_leg
+tb_mrg_leg_LISTS := dv/unit/tb_mrg_leg.f
+tb_mrg_leg_SEED := 1
+tb_mrg_leg_OPTIONS := +SEED=$(tb_mrg_leg_SEED)
+
+TESTS += tb_mrg_leg_large
+
+tb_mrg_leg_large_TOP := tb_mrg_leg
+tb_mrg_leg_large_LISTS := $(tb_mrg_leg_LISTS)
+tb_mrg_leg_large_SEED := 2
+tb_mrg_leg_large_DEFINES := MRG_TB_LARGE
+tb_mrg_leg_large_OPTIONS := +SEED=$(tb_mrg_leg_large_SEED)
+
 # Run the reference model's own directed test
 CHECKS += model
 
