@@ -231,19 +231,35 @@ Interfaces
    * - ``grp_iss``
      - ``mrg_dec`` to ``mrg_oid``, ``mrg_thr``, ``mrg_expo``, ``mrg_leg``
      - ``I``
-     - ``grp_iss_t``: group flag and tokens (``n``, or 1 for a single order)
+     - ``grp_iss_t``: group flag, tokens (``n``, or 1 for a single order) and the bank of the held legs
+   * - ``leg_bank_req``
+     - ``mrg_leg`` shared part to lane part
+     - ``C - 1``
+     - ``leg_bank_req_t``: issuing lane and bank of the group that commits next
+   * - ``leg_bank_rsp``
+     - lane part to ``mrg_leg`` shared part
+     - ``C``, registered
+     - ``leg_bank_rsp_t``: terms of legs 0 to ``n - 2``
    * - ``leg_alloc``, ``leg_reason``
      - ``mrg_leg`` to ``mrg_oid``, ``mrg_dec``
      - ``C``
      - Head of the free list (a register) and ``GROUP_FULL``
+   * - ``leg_order``
+     - ``mrg_leg`` to ``mrg_oid``
+     - ``C``
+     - ``leg_order_wr_t``: order half of the group in its commit, before the accept
+   * - ``rpt_leg``
+     - ``mrg_exec`` to ``mrg_oid``
+     - ``R``
+     - Leg index of the report, beside ``rpt``
    * - ``leg_rpt_req``
      - ``mrg_oid`` to ``mrg_leg``
      - ``R + 3``
-     - ``leg_rpt_req_t``: group hit, record index, filled leg
+     - ``leg_rpt_req_t``: group hit, record index, filled leg and the report's ID
    * - ``leg_rpt_rsp``
      - ``mrg_leg`` to ``mrg_oid``
-     - ``R + 9``
-     - ``leg_rpt_rsp_t``: both halves of the record, forwarded
+     - ``R + 8``
+     - ``leg_rpt_rsp_t``: both halves of the record, forwarded up to the commits of ``R + 7``
    * - ``leg_report_wr``
      - ``mrg_oid`` to ``mrg_leg``
      - ``R + 9``
@@ -293,16 +309,18 @@ A group entry uses the order half of a single order with fields that a group lea
 
 On the order port a group is a new order for ``DUPLICATE``, ``TABLE_FULL`` and the choice of slot. Its order-half write takes the record reference from ``leg_alloc``, which is a register, so the write data is ready before ``C`` and nothing is added to the loop. A replace that finds a group entry returns ``GROUP_REPLACE`` in place of ``MISMATCH``, ``PENDING`` and ``BUSY``. A cancel of a group toggles its cancel request as for a single order.
 
-On the report port the stage-3 view gives the entry and, for a group, ``leg_rpt_req`` to ``mrg_leg``. The record is read in ``R + 3`` with data in ``R + 4``, and ``mrg_leg`` forwards into it every report-half write of ``R + 4`` to ``R + 8`` and every order-half write of a group committed in ``R + 3`` to ``R + 8``. A group that commits inside the window reaches the report through both forwards, the open-order view and the order half, matched by record index. In ``R + 9`` ``oid_report_eval`` takes ``leg_rpt_rsp`` for a group entry: a fill is expected when the leg index is below ``n`` and the leg is not done, its remaining quantity falls by ``min(q, Qj)`` or to zero, and the group closes on a cancelled report, a rejected new request or a full fill that leaves every leg done. The record's report half is a read-modify-write loop of one cycle beside the entry's own, with the same saturating subtract.
+On the report port the stage-3 view, brought up to date with the order commits of ``R + 1`` and ``R + 2`` and the report commits up to ``R + 3``, gives the entry and, for a group, ``leg_rpt_req`` to ``mrg_leg``. The record is read in ``R + 3`` with data in ``R + 4``. ``mrg_leg`` forwards into it every report-half write of ``R + 3`` to ``R + 7``, matched by record index, and every order-half write of a group accepted in ``R + 3`` to ``R + 7``, matched by the report's ID. The ID is used because a group accepted after the lookup is not in the request, and its record index is only known from its own commit. Such a group replaces the record and marks the report half as a previous occupant's, as the open-order view does for the entry.
+
+The commit stage evaluates the report in ``R + 8`` for both outcomes of that cycle's order commit and selects in ``R + 9``, as for a single order, so ``leg_rpt_rsp`` is presented in ``R + 8``. The two writes of ``R + 8`` are forwarded inside ``mrg_oid_commit``: the record's report-half write of the report that commits in ``R + 8``, matched by the entry's record index, and, for the accepted outcome, a group accepted in ``R + 8`` under the report's ID, whose record comes from ``leg_order`` with every leg untouched. The evaluation of a group entry (``oid_group_report_eval``) takes the record: a fill is expected when the leg index is below ``n`` and the leg is not done, its remaining quantity falls by ``min(q, Qj)`` or to zero, and the group closes on a cancelled report, a rejected new request or a full fill that leaves every leg done. The record's report half is a read-modify-write loop of one cycle beside the entry's own, with the same saturating subtract.
 
 Shared part of mrg_leg
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The leg table is split by writer. The order half (``leg_order_t``, 392 bits) is written only at a group commit and read only by the report stream, so it needs one copy. The report half (``leg_report_t``, 133 bits) is written only at a report commit. Both use the RAM wrapper, with 1,024 entries in the small build and 8,192 in the large. A new occupant carries the other generation, so the report half of the previous group is ignored until the first report of the new one.
 
-At a group commit the order half is written from the lane's bank (legs 0 to ``n - 2``, read in ``C`` from the issuing lane) and from the last leg's side and quantity (from ``iss``) and tick size and unit notional (from ``iss_lane``), piped to ``C``.
+At a group commit the order half is written from the lane's bank (legs 0 to ``n - 2``) and from the last leg's side and quantity (from ``iss``) and tick size and unit notional (from ``iss_lane``), piped to ``C``. The bank is requested in ``C - 1`` with the issuing lane and the bank carried by ``grp_iss``, and the lane part returns its legs from a register in ``C``. The bank is complete by ``A + 7`` and not rewritten before the commit, so the request can be made at any time in between.
 
-The free list is a FIFO of ``leg_ref_t`` in a RAM with a read-ahead queue of two registers (head and next). A read is issued in every cycle in which the RAM is not empty and the queue, counting the read in flight and the pop of this cycle, has fewer than two entries. This keeps the head valid for one commit per cycle. The commit tests the head's valid bit, and ``GROUP_FULL`` is that bit inverted. A record freed by the report commit in ``R + 9`` is written to the RAM in that cycle, read in ``R + 10`` and registered in ``R + 11``, so a group can take it from ``R + 12``, which is the visibility rule of the specification. The record must not be bypassed into the queue earlier, or a group would pass where the model expects ``GROUP_FULL``. The initialization sweep writes every index into the RAM with generation 1 and primes the queue, and the leg count (``LEG_RECORDS``) never exceeds the instrument count, so the sweep bound is unchanged. ``LEG_FREE`` is a counter that falls at an accepted group commit and rises in ``R + 12`` of a freeing report.
+The free list is a FIFO of ``leg_ref_t`` in a RAM with a read-ahead queue of two registers (head and next). A read is issued in every cycle in which the RAM is not empty and the queue, counting the read in flight and the pop of this cycle, has fewer than two entries. This keeps the head valid for one commit per cycle. The commit tests the head's valid bit, and ``GROUP_FULL`` is that bit inverted. A record freed by the report commit in ``R + 9`` is written to the RAM in that cycle, read in ``R + 10`` and registered in ``R + 11``, so a group can take it from ``R + 12``, which is the visibility rule of the specification. The record must not be bypassed into the queue earlier, or a group would pass where the model expects ``GROUP_FULL``. The initialization sweep writes every index into the RAM with generation 1 and primes the queue, and the leg count (``LEG_RECORDS``) never exceeds the instrument count, so the sweep bound is unchanged. ``LEG_FREE`` is a counter that falls at an accepted group commit and rises in ``R + 12`` of a freeing report. The same sweep writes every report half with generation 0, so the first occupant of a record never claims it. The head is valid exactly when ``LEG_FREE`` is not zero, and ``mrg_leg`` asserts this in every cycle after the initialization. Because the pop is the accepted commit, the list's read enable follows ``commit_accept``, which settles late in ``C``.
 
 Throttles and exposure
 ~~~~~~~~~~~~~~~~~~~~~~
