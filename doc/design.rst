@@ -318,7 +318,7 @@ Shared part of mrg_leg
 
 The leg table is split by writer. The order half (``leg_order_t``, 392 bits) is written only at a group commit and read only by the report stream, so it needs one copy. The report half (``leg_report_t``, 133 bits) is written only at a report commit. Both use the RAM wrapper, with 1,024 entries in the small build and 8,192 in the large. A new occupant carries the other generation, so the report half of the previous group is ignored until the first report of the new one.
 
-At a group commit the order half is written from the lane's bank (legs 0 to ``n - 2``) and from the last leg's side and quantity (from ``iss``) and tick size and unit notional (from ``iss_lane``), piped to ``C``. The bank is requested in ``C - 1`` with the issuing lane and the bank carried by ``grp_iss``, and the lane part returns its legs from a register in ``C``. The bank is complete by ``A + 7`` and not rewritten before the commit, so the request can be made at any time in between.
+At a group commit the order half is written from the lane's bank (legs 0 to ``n - 2``) and from the last leg's side and quantity (from ``iss``) and tick size and unit notional (from ``iss_lane``), piped to ``C``. The bank is requested in ``C - 1`` with the issuing lane and the bank carried by ``grp_iss``, which the serializer takes from the lane part's ``unit``, and the lane part returns its legs from a register in ``C``. The bank is complete by ``A + 7`` and not rewritten before the commit, so the request can be made at any time in between.
 
 The free list is a FIFO of ``leg_ref_t`` in a RAM with a read-ahead queue of two registers (head and next). A read is issued in every cycle in which the RAM is not empty and the queue, counting the read in flight and the pop of this cycle, has fewer than two entries. This keeps the head valid for one commit per cycle. The commit tests the head's valid bit, and ``GROUP_FULL`` is that bit inverted. A record freed by the report commit in ``R + 9`` is written to the RAM in that cycle, read in ``R + 10`` and registered in ``R + 11``, so a group can take it from ``R + 12``, which is the visibility rule of the specification. The record must not be bypassed into the queue earlier, or a group would pass where the model expects ``GROUP_FULL``. The initialization sweep writes every index into the RAM with generation 1 and primes the queue, and the leg count (``LEG_RECORDS``) never exceeds the instrument count, so the sweep bound is unchanged. ``LEG_FREE`` is a counter that falls at an accepted group commit and rises in ``R + 12`` of a freeing report. The same sweep writes every report half with generation 0, so the first occupant of a record never claims it. The head is valid exactly when ``LEG_FREE`` is not zero, and ``mrg_leg`` asserts this in every cycle after the initialization. Because the pop is the accepted commit, the list's read enable follows ``commit_accept``, which settles late in ``C``.
 

@@ -27,12 +27,10 @@ module mrg_leg
     // Order stream
     input  logic                        iss_valid_i,
     // verilator lint_off UNUSEDSIGNAL
-    // A group record takes only the last leg's lane, side, quantity and ID.
+    // A group record takes only the last leg's lane, side, quantity, ID, tick size and unit
+    // notional. The other fields belong to the other units of the commit.
     input  iss_t                        iss_i,
     input  grp_t                        grp_iss_i,
-    // verilator lint_on UNUSEDSIGNAL
-    // verilator lint_off UNUSEDSIGNAL
-    // The reason and notional of the last leg belong to the decision and exposure units.
     input  lane_t                       iss_lane_i,
     // verilator lint_on UNUSEDSIGNAL
     output bank_req_t                   bank_req_o,
@@ -70,7 +68,6 @@ module mrg_leg
 
   // Record of a group as it moves to its commit
   typedef struct packed {
-    logic                     group;
     logic [LegCountWidth-1:0] count;
     logic                     bank;
     logic [LaneWidth-1:0]     lane;
@@ -121,7 +118,6 @@ module mrg_leg
   grp_stage_t                 stage_in;
 
   always_comb begin
-    stage_in.group = grp_iss_i.group;
     stage_in.count = grp_iss_i.tokens;
     stage_in.bank  = grp_iss_i.bank;
     stage_in.lane  = iss_i.lane;
@@ -511,6 +507,22 @@ module mrg_leg
   end
 
 `ifndef SYNTHESIS
+  // Track which records are free, to catch a record handed out twice or freed twice
+  logic record_free[Records];
+
+  always_ff @(posedge clk) begin
+    if (list_push) record_free[list_push_ref.index[IndexWidth-1:0]] <= 1'b1;
+    if (group_accept) record_free[head_q.index[IndexWidth-1:0]] <= 1'b0;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done_q && list_push |-> !record_free[list_push_ref.index[IndexWidth-1:0]])
+  else $error("mrg_leg: record freed while free");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_accept |-> record_free[head_q.index[IndexWidth-1:0]])
+  else $error("mrg_leg: record taken while in use");
+
   // A group commit takes a valid head
   assert property (@(posedge clk) disable iff (!rst_n) group_accept |-> head_valid_q)
   else $error("mrg_leg: group accepted with no free record");
