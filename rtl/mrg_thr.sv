@@ -5,6 +5,7 @@ module mrg_thr
 #(
     parameter mrg_cfg_t CFG = CFG_SMALL,
     parameter type iss_t = ord_iss_t,
+    parameter type grp_iss_t = mrg_pkg::grp_iss_t,
     parameter type acct_wr_t = mrg_pkg::acct_wr_t,
     parameter type sess_wr_t = mrg_pkg::sess_wr_t
 ) (
@@ -18,8 +19,9 @@ module mrg_thr
     input logic     sess_wr_valid_i,
     input sess_wr_t sess_wr_i,
 
-    input logic iss_valid_i,
-    input iss_t iss_i,
+    input logic     iss_valid_i,
+    input iss_t     iss_i,
+    input grp_iss_t grp_iss_i,
 
     output logic [ReasonWidth-1:0] reason_o,
 
@@ -48,6 +50,7 @@ module mrg_thr
     logic [SessionIndexWidth-1:0] session;
     logic [AccountIndexWidth-1:0] account;
     logic [TimeWidth-1:0]         time_ns;
+    logic [LegCountWidth-1:0]     tokens;
     thr_par_t                     session_par;
     thr_par_t                     account_par;
   } stage_t;
@@ -179,6 +182,7 @@ module mrg_thr
     stage_q[ParStage].session       <= iss_i.session[SessionIndexWidth-1:0];
     stage_q[ParStage].account       <= iss_i.account[AccountIndexWidth-1:0];
     stage_q[ParStage].time_ns       <= iss_i.time_ns;
+    stage_q[ParStage].tokens        <= grp_iss_i.tokens;
     stage_q[ParStage].session_par   <= session_par_q[iss_i.session[SessionIndexWidth-1:0]];
     stage_q[ParStage].account_par   <= '0;
 
@@ -225,6 +229,7 @@ module mrg_thr
       .time_i    (stage_q[BucketStage].time_ns),
       .interval_i(stage_q[BucketStage].session_par.interval),
       .burst_i   (stage_q[BucketStage].session_par.burst),
+      .tokens_i  (stage_q[BucketStage].tokens),
       .tat_i     (session_tat_rd_q),
       .accept_i  (accept),
       .conform_o (session_conform),
@@ -243,6 +248,7 @@ module mrg_thr
       .time_i    (stage_q[BucketStage].time_ns),
       .interval_i(stage_q[BucketStage].account_par.interval),
       .burst_i   (stage_q[BucketStage].account_par.burst),
+      .tokens_i  (stage_q[BucketStage].tokens),
       .tat_i     (account_tat_rd),
       .accept_i  (accept),
       .conform_o (account_conform),
@@ -288,7 +294,7 @@ module mrg_thr
 
   // Limits and the order's other fields belong to other units
   logic unused_fields;
-  assign unused_fields = ^{acct_wr_i, iss_i};
+  assign unused_fields = ^{acct_wr_i, iss_i, grp_iss_i.group};
 
 `ifndef SYNTHESIS
   // Check commit alignment with the issue pipeline

@@ -13,6 +13,7 @@ module mrg_thr_bucket
     input logic [    TimeWidth-1:0] time_i,
     input logic [IntervalWidth-1:0] interval_i,
     input logic [IntervalWidth-1:0] burst_i,
+    input logic [LegCountWidth-1:0] tokens_i,
     input logic [    TimeWidth-1:0] tat_i,
 
     input logic accept_i,
@@ -24,50 +25,74 @@ module mrg_thr_bucket
     output logic [  TimeWidth-1:0] wr_tat_o
 );
 
-  localparam int unsigned LimitWidth = TimeWidth + 1;
+  // The limit t + B - (m - 1) * T can be negative, so it is kept signed with room for
+  // the carry of t + B
+  localparam int unsigned LimitWidth = TimeWidth + 2;
+  localparam int unsigned ScaledWidth = IntervalWidth + LegCountWidth;
+
+  typedef logic signed [LimitWidth-1:0] limit_t;
+  typedef logic [ScaledWidth-1:0] scaled_t;
 
   // Read stage, settle stage, both-outcome stage and commit stage
-  logic                     valid7_q;
-  logic                     valid8_q;
-  logic                     valid9_q;
-  logic [  INDEX_WIDTH-1:0] index7_q;
-  logic [  INDEX_WIDTH-1:0] index8_q;
-  logic [  INDEX_WIDTH-1:0] index9_q;
-  logic                     match79_q;
-  logic                     match89_q;
-  logic [    TimeWidth-1:0] time7_q;
-  logic [    TimeWidth-1:0] time8_q;
-  logic [IntervalWidth-1:0] interval7_q;
-  logic [IntervalWidth-1:0] interval8_q;
-  logic [IntervalWidth-1:0] burst7_q;
-  logic                     active8_q;
-  logic                     active9_q;
-  logic [   LimitWidth-1:0] limit8_q;
-  logic [    TimeWidth-1:0] restart8_q;
-  logic [    TimeWidth-1:0] tat7_q;
-  logic [    TimeWidth-1:0] tat8_q;
-  logic [    TimeWidth-1:0] next9_q;
-  logic                     conform9_q;
+  logic                        valid7_q;
+  logic                        valid8_q;
+  logic                        valid9_q;
+  logic    [  INDEX_WIDTH-1:0] index7_q;
+  logic    [  INDEX_WIDTH-1:0] index8_q;
+  logic    [  INDEX_WIDTH-1:0] index9_q;
+  logic                        match79_q;
+  logic                        match89_q;
+  logic    [    TimeWidth-1:0] time7_q;
+  logic    [    TimeWidth-1:0] time8_q;
+  logic    [IntervalWidth-1:0] interval7_q;
+  scaled_t                     spacing7_q;
+  scaled_t                     ahead7_q;
+  scaled_t                     spacing8_q;
+  logic    [IntervalWidth-1:0] burst7_q;
+  logic                        active8_q;
+  logic                        active9_q;
+  limit_t                      limit8_q;
+  logic    [    TimeWidth-1:0] restart8_q;
+  logic    [    TimeWidth-1:0] tat7_q;
+  logic    [    TimeWidth-1:0] tat8_q;
+  logic    [    TimeWidth-1:0] next9_q;
+  logic                        conform9_q;
 
   // Committed updates still on their way to the table
-  logic                     wr_valid2_q;
-  logic [  INDEX_WIDTH-1:0] wr_index2_q;
-  logic [    TimeWidth-1:0] wr_tat2_q;
+  logic                        wr_valid2_q;
+  logic    [  INDEX_WIDTH-1:0] wr_index2_q;
+  logic    [    TimeWidth-1:0] wr_tat2_q;
 
-  logic                     commit_update;
-  logic [    TimeWidth-1:0] tat_read;
-  logic                     hit8;
-  logic [    TimeWidth-1:0] tat_if_accept;
-  logic                     conform_if_accept;
-  logic                     conform_if_reject;
-  logic [    TimeWidth-1:0] next_if_accept;
-  logic [    TimeWidth-1:0] next_if_reject;
+  logic                        commit_update;
+  logic    [    TimeWidth-1:0] tat_read;
+  logic                        hit8;
+  logic    [    TimeWidth-1:0] tat_if_accept;
+  logic                        conform_if_accept;
+  logic                        conform_if_reject;
+  logic    [    TimeWidth-1:0] next_if_accept;
+  logic    [    TimeWidth-1:0] next_if_reject;
 
   // Take the time or the bucket's own arrival time, whichever is later
   function automatic logic [TimeWidth-1:0] next_tat(
-      input logic [TimeWidth-1:0] tat, input logic [TimeWidth-1:0] now,
-      input logic [IntervalWidth-1:0] interval, input logic [TimeWidth-1:0] restart);
-    return (tat >= now) ? tat + TimeWidth'(interval) : restart;
+      input logic [TimeWidth-1:0] tat, input logic [TimeWidth-1:0] now, input scaled_t spacing,
+      input logic [TimeWidth-1:0] restart);
+    return (tat >= now) ? tat + TimeWidth'(spacing) : restart;
+  endfunction
+
+  // Multiply the interval by a token count with shifts and adds
+  function automatic scaled_t scale(input logic [IntervalWidth-1:0] interval,
+                                    input logic [LegCountWidth-1:0] count);
+    scaled_t sum;
+    sum = '0;
+    for (int bit_index = 0; bit_index < LegCountWidth; bit_index++) begin
+      if (count[bit_index]) sum = sum + (scaled_t'(interval) << bit_index);
+    end
+    return sum;
+  endfunction
+
+  // The arrival time is within the limit
+  function automatic logic in_limit(input limit_t limit, input logic [TimeWidth-1:0] tat);
+    return limit >= limit_t'({2'b00, tat});
   endfunction
 
   // Flag a commit that updates this bucket
@@ -85,10 +110,10 @@ module mrg_thr_bucket
   // so it only selects between the two results at the register inputs.
   assign hit8 = valid9_q && active9_q && match89_q;
   assign tat_if_accept = hit8 ? next9_q : tat8_q;
-  assign conform_if_accept = !active8_q || (limit8_q >= LimitWidth'(tat_if_accept));
-  assign conform_if_reject = !active8_q || (limit8_q >= LimitWidth'(tat8_q));
-  assign next_if_accept = next_tat(tat_if_accept, time8_q, interval8_q, restart8_q);
-  assign next_if_reject = next_tat(tat8_q, time8_q, interval8_q, restart8_q);
+  assign conform_if_accept = !active8_q || in_limit(limit8_q, tat_if_accept);
+  assign conform_if_reject = !active8_q || in_limit(limit8_q, tat8_q);
+  assign next_if_accept = next_tat(tat_if_accept, time8_q, spacing8_q, restart8_q);
+  assign next_if_reject = next_tat(tat8_q, time8_q, spacing8_q, restart8_q);
 
   // Advance valid bits
   always_ff @(posedge clk or negedge rst_n) begin
@@ -112,16 +137,18 @@ module mrg_thr_bucket
     index7_q    <= index_i;
     time7_q     <= time_i;
     interval7_q <= interval_i;
+    spacing7_q  <= scale(interval_i, tokens_i);
+    ahead7_q    <= scale(interval_i, tokens_i - LegCountWidth'(1));
     burst7_q    <= burst_i;
     tat7_q      <= tat_read;
     match79_q   <= index_i == index8_q;
 
     index8_q    <= index7_q;
     time8_q     <= time7_q;
-    interval8_q <= interval7_q;
+    spacing8_q  <= spacing7_q;
     active8_q   <= interval7_q != '0;
-    limit8_q    <= LimitWidth'(time7_q) + LimitWidth'(burst7_q);
-    restart8_q  <= time7_q + TimeWidth'(interval7_q);
+    limit8_q    <= limit_t'(time7_q) + limit_t'(burst7_q) - limit_t'(ahead7_q);
+    restart8_q  <= time7_q + TimeWidth'(spacing7_q);
     tat8_q      <= (commit_update && match79_q) ? next9_q : tat7_q;
     match89_q   <= index7_q == index8_q;
 
@@ -143,15 +170,19 @@ module mrg_thr_bucket
   logic no_wrap_reject;
 
   // Find updates that stay below 2^64
-  function automatic logic no_carry(input logic [TimeWidth-1:0] base,
-                                    input logic [IntervalWidth-1:0] interval);
-    logic [LimitWidth-1:0] sum;
-    sum = LimitWidth'(base) + LimitWidth'(interval);
+  function automatic logic no_carry(input logic [TimeWidth-1:0] base, input scaled_t spacing);
+    logic [TimeWidth:0] sum;
+    sum = (TimeWidth + 1)'(base) + (TimeWidth + 1)'(spacing);
     return !sum[TimeWidth];
   endfunction
 
-  assign no_wrap_accept = no_carry(tat_if_accept, interval8_q) && no_carry(time8_q, interval8_q);
-  assign no_wrap_reject = no_carry(tat8_q, interval8_q) && no_carry(time8_q, interval8_q);
+  assign no_wrap_accept = no_carry(tat_if_accept, spacing8_q) && no_carry(time8_q, spacing8_q);
+  assign no_wrap_reject = no_carry(tat8_q, spacing8_q) && no_carry(time8_q, spacing8_q);
+
+  // Token counts of one to four
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_i |-> tokens_i >= LegCountWidth'(1) && tokens_i <= LegCountWidth'(LegMax))
+  else $error("bucket token count out of range");
 
   // Check that arrival times never move back
   assert property (@(posedge clk) disable iff (!rst_n)

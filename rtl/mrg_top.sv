@@ -216,6 +216,13 @@ module mrg_top
   logic                   commit_valid;
   logic                   commit_accept;
 
+  // Group fields of the issue, held at a single order until the serializer drives them
+  localparam grp_iss_t GrpIssSingle = '{group: 1'b0, tokens: LegCountWidth'(1)};
+
+  grp_iss_t               grp_iss;
+
+  assign grp_iss = GrpIssSingle;
+
   mrg_dec #(
       .CFG  (CFG),
       .msg_t(ord_msg_t),
@@ -323,6 +330,7 @@ module mrg_top
   mrg_thr #(
       .CFG      (CFG),
       .iss_t    (ord_iss_t),
+      .grp_iss_t(grp_iss_t),
       .acct_wr_t(acct_wr_t),
       .sess_wr_t(sess_wr_t)
   ) u_thr (
@@ -335,6 +343,7 @@ module mrg_top
       .sess_wr_i      (sess_wr),
       .iss_valid_i    (iss_valid),
       .iss_i          (iss),
+      .grp_iss_i      (grp_iss),
       .reason_o       (thr_reason),
       .commit_valid_i (commit_valid),
       .commit_accept_i(commit_accept)
