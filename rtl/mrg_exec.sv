@@ -6,7 +6,9 @@ module mrg_exec
     parameter mrg_cfg_t CFG = CFG_SMALL,
     parameter type rpt_t = rpt_iss_t,
     parameter type rpt_res_t = oid_rpt_res_t,
+    parameter type grp_res_t = grp_rpt_res_t,
     parameter type amt_t = rpt_amt_t,
+    parameter type grp_amt_t = mrg_pkg::grp_amt_t,
     localparam int unsigned P = CFG.rpt_lanes,
     localparam int unsigned KeepWidth = BeatWidth / 8
 ) (
@@ -26,9 +28,12 @@ module mrg_exec
 
     input logic     rpt_res_valid_i,
     input rpt_res_t rpt_res_i,
+    input grp_res_t grp_rpt_res_i,
 
-    output logic amt_valid_o,
-    output amt_t amt_o,
+    output logic     amt_valid_o,
+    output amt_t     amt_o,
+    output logic     grp_amt_valid_o,
+    output grp_amt_t grp_amt_o,
 
     output logic                 cnt_valid_o,
     output rpt_outcome_e         cnt_outcome_o,
@@ -77,14 +82,19 @@ module mrg_exec
   // Compute release and position amounts
   mrg_exec_amt #(
       .rpt_res_t(rpt_res_t),
-      .amt_t    (amt_t)
+      .grp_res_t(grp_res_t),
+      .amt_t    (amt_t),
+      .grp_amt_t(grp_amt_t)
   ) u_amt (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .res_valid_i(rpt_res_valid_i),
-      .res_i      (rpt_res_i),
-      .amt_valid_o(amt_valid_o),
-      .amt_o      (amt_o)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .res_valid_i    (rpt_res_valid_i),
+      .res_i          (rpt_res_i),
+      .grp_res_i      (grp_rpt_res_i),
+      .amt_valid_o    (amt_valid_o),
+      .amt_o          (amt_o),
+      .grp_amt_valid_o(grp_amt_valid_o),
+      .grp_amt_o      (grp_amt_o)
   );
 
 `ifndef SYNTHESIS
@@ -108,7 +118,8 @@ module mrg_exec
   else $error("report lanes applied backpressure");
 
   // Check the amount delay
-  assert property (@(posedge clk) disable iff (!rst_n) amt_valid_o == applied_q[AmountDelay-1])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (amt_valid_o || grp_amt_valid_o) == applied_q[AmountDelay-1])
   else $error("amounts not %0d cycles after an applied report", AmountDelay);
 `endif
 

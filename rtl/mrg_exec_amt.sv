@@ -4,16 +4,21 @@ module mrg_exec_amt
   import mrg_pkg::*;
 #(
     parameter type rpt_res_t = oid_rpt_res_t,
-    parameter type amt_t = rpt_amt_t
+    parameter type grp_res_t = grp_rpt_res_t,
+    parameter type amt_t = rpt_amt_t,
+    parameter type grp_amt_t = mrg_pkg::grp_amt_t
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic     res_valid_i,
     input rpt_res_t res_i,
+    input grp_res_t grp_res_i,
 
-    output logic amt_valid_o,
-    output amt_t amt_o
+    output logic     amt_valid_o,
+    output amt_t     amt_o,
+    output logic     grp_amt_valid_o,
+    output grp_amt_t grp_amt_o
 );
 
   localparam int unsigned PartWidth = 16;
@@ -26,6 +31,7 @@ module mrg_exec_amt
   localparam int unsigned ProductWidth = QtyWidth + UnitWidth;
   localparam int unsigned Stages = RptAmountOffset - RptResultOffset;
   localparam logic [AmountWidth-1:0] AmountMax = '1;
+  localparam int unsigned SideSumWidth = AmountWidth + $clog2(LegMax);
 
   typedef logic [PartProductWidth-1:0] part_product_t;
   typedef logic [ProductWidth-1:0] product_t;
@@ -40,43 +46,55 @@ module mrg_exec_amt
   endfunction
 
   // Stage valid and side fields
-  logic          [     Stages-1:0] valid_q;
-  logic          [  AcctWidth-1:0] account_q      [ Stages-1];
-  logic                            sell_q         [ Stages-1];
-  logic                            fill_q         [ Stages-1];
+  logic          [      Stages-1:0] valid_q;
+  logic          [   AcctWidth-1:0] account_q      [ Stages-1];
+  logic                             sell_q         [ Stages-1];
+  logic                             fill_q         [ Stages-1];
+  logic          [      Stages-1:0] group_q;
 
   // Stage 1, operands and quantity times price parts
-  logic          [   QtyWidth-1:0] before_qty;
-  logic          [  UnitWidth-1:0] before_unit;
-  logic          [   QtyWidth-1:0] after_qty;
-  logic          [  UnitWidth-1:0] after_unit;
-  logic          [   QtyWidth-1:0] before_qty_q;
-  logic          [  UnitWidth-1:0] before_unit_q;
-  logic          [   QtyWidth-1:0] after_qty_q;
-  logic          [  UnitWidth-1:0] after_unit_q;
-  part_product_t                   fill_part_q    [ QtyParts] [PriceParts];
-  logic          [  TickWidth-1:0] tick_q1;
+  logic          [    QtyWidth-1:0] before_qty;
+  logic          [   UnitWidth-1:0] before_unit;
+  logic          [    QtyWidth-1:0] after_qty;
+  logic          [   UnitWidth-1:0] after_unit;
+  logic          [    QtyWidth-1:0] before_qty_q;
+  logic          [   UnitWidth-1:0] before_unit_q;
+  logic          [    QtyWidth-1:0] after_qty_q;
+  logic          [   UnitWidth-1:0] after_unit_q;
+  part_product_t                    fill_part_q    [ QtyParts] [PriceParts];
+  logic          [   TickWidth-1:0] tick_q1;
 
   // Stage 2, reservation parts and quantity times price
-  part_product_t                   before_part_q  [ QtyParts] [ UnitParts];
-  part_product_t                   after_part_q   [ QtyParts] [ UnitParts];
-  product_t                        fill_row       [        3];
-  product_t                        fill_sum;
-  product_t                        fill_carry;
-  logic          [  FillWidth-1:0] fill_value_q;
-  logic          [  TickWidth-1:0] tick_q2;
+  part_product_t                    before_part_q  [ QtyParts] [ UnitParts];
+  part_product_t                    after_part_q   [ QtyParts] [ UnitParts];
+  product_t                         fill_row       [        3];
+  product_t                         fill_sum;
+  product_t                         fill_carry;
+  logic          [   FillWidth-1:0] fill_value_q;
+  logic          [   TickWidth-1:0] tick_q2;
 
   // Stage 3, saturated reservations and position parts
-  logic          [AmountWidth-1:0] before_value_q;
-  logic                            before_over_q;
-  logic          [AmountWidth-1:0] after_value_q;
-  logic                            after_over_q;
-  part_product_t                   position_part_q[FillParts];
+  logic          [ AmountWidth-1:0] before_value_q;
+  logic                             before_over_q;
+  logic          [ AmountWidth-1:0] after_value_q;
+  logic                             after_over_q;
+  part_product_t                    position_part_q[FillParts];
+
+  // Leg releases, one multiplier per leg in the stages of the reservations
+  logic          [    QtyWidth-1:0] leg_qty_q      [   LegMax];
+  logic          [   UnitWidth-1:0] leg_unit_q     [   LegMax];
+  logic                             leg_sell_q     [   LegMax] [  Stages-1];
+  part_product_t                    leg_part_q     [   LegMax] [  QtyParts] [UnitParts];
+  logic          [ AmountWidth-1:0] leg_value_q    [   LegMax];
+  logic                             leg_over_q     [   LegMax];
+  logic          [ AmountWidth-1:0] leg_amount     [   LegMax];
+  logic          [SideSumWidth-1:0] buy_sum;
+  logic          [SideSumWidth-1:0] sell_sum;
 
   // Stage 4, release and position
-  logic          [AmountWidth-1:0] before_amount;
-  logic          [AmountWidth-1:0] after_amount;
-  product_t                        position_value;
+  logic          [ AmountWidth-1:0] before_amount;
+  logic          [ AmountWidth-1:0] after_amount;
+  product_t                         position_value;
 
   // Unsigned 16 by 16 multiply
   function automatic part_product_t part_product(input logic [PartWidth-1:0] a,
@@ -143,16 +161,33 @@ module mrg_exec_amt
   assign position_value = product_t'({position_part_q[2], position_part_q[0]}) +
       (product_t'({position_part_q[3], position_part_q[1]}) << PartWidth);
 
+  // Saturate each leg release and sum each side
+  always_comb begin
+    buy_sum  = '0;
+    sell_sum = '0;
+    for (int leg = 0; leg < LegMax; leg++) begin
+      leg_amount[leg] = leg_over_q[leg] ? AmountMax : leg_value_q[leg];
+      if (leg_sell_q[leg][Stages-2]) begin
+        sell_sum = sell_sum + SideSumWidth'(leg_amount[leg]);
+      end else begin
+        buy_sum = buy_sum + SideSumWidth'(leg_amount[leg]);
+      end
+    end
+  end
+
   // Advance the valid pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
+      group_q <= '0;
     end else begin
       valid_q <= {valid_q[Stages-2:0], res_valid_i && (res_i.outcome == RPT_OUT_APPLIED)};
+      group_q <= {group_q[Stages-2:0], grp_res_i.group};
     end
   end
 
-  assign amt_valid_o = valid_q[Stages-1];
+  assign amt_valid_o = valid_q[Stages-1] && !group_q[Stages-1];
+  assign grp_amt_valid_o = valid_q[Stages-1] && group_q[Stages-1];
 
   // Advance the data pipeline
   always_ff @(posedge clk) begin
@@ -208,11 +243,49 @@ module mrg_exec_amt
         position_value[AmountWidth-1:0];
   end
 
+  // Multiply each leg's released quantity by its unit notional
+  always_ff @(posedge clk) begin
+    for (int leg = 0; leg < LegMax; leg++) begin
+      leg_qty_q[leg]     <= grp_res_i.legs[leg].released_qty;
+      leg_unit_q[leg]    <= grp_res_i.legs[leg].unit_notional;
+      leg_sell_q[leg][0] <= grp_res_i.legs[leg].sell;
+      for (int stage = 1; stage < Stages - 1; stage++) begin
+        leg_sell_q[leg][stage] <= leg_sell_q[leg][stage-1];
+      end
+      for (int q = 0; q < QtyParts; q++) begin
+        for (int u = 0; u < UnitParts; u++) begin
+          leg_part_q[leg][q][u] <= part_product(leg_qty_q[leg][q*PartWidth+:PartWidth],
+                                                leg_unit_q[leg][u*PartWidth+:PartWidth]);
+        end
+      end
+      {leg_over_q[leg], leg_value_q[leg]} <= split_amount(reservation(leg_part_q[leg]));
+    end
+
+    grp_amt_o.account <= account_q[Stages-2];
+    grp_amt_o.buy_released <= (|buy_sum[SideSumWidth-1:AmountWidth]) ? AmountMax :
+        buy_sum[AmountWidth-1:0];
+    grp_amt_o.sell_released <= (|sell_sum[SideSumWidth-1:AmountWidth]) ? AmountMax :
+        sell_sum[AmountWidth-1:0];
+    grp_amt_o.pos_valid <= fill_q[Stages-2];
+    grp_amt_o.pos_delta <= (|position_value[ProductWidth-1:AmountWidth]) ? AmountMax :
+        position_value[AmountWidth-1:0];
+    grp_amt_o.pos_sell <= sell_q[Stages-2];
+  end
+
 `ifndef SYNTHESIS
-  // Check that a report never raises its reservation
+  // Check that a single report never raises its reservation
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_q[Stages-2] |-> after_amount <= before_amount)
+      valid_q[Stages-2] && !group_q[Stages-2] |-> after_amount <= before_amount)
   else $error("report reservation grew");
+
+  // A group releases less than 2^63 on each side, as its totals were when it was accepted
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q[Stages-2] && group_q[Stages-2] |->
+      buy_sum[SideSumWidth-1:AmountWidth] == '0 && sell_sum[SideSumWidth-1:AmountWidth] == '0)
+  else $error("group release at or above 2^63");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(amt_valid_o && grp_amt_valid_o))
+  else $error("single and group amounts in one cycle");
 `endif
 
 endmodule

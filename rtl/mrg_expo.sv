@@ -5,9 +5,12 @@ module mrg_expo
 #(
     parameter mrg_cfg_t CFG = CFG_SMALL,
     parameter type iss_t = ord_iss_t,
+    parameter type grp_iss_t = mrg_pkg::grp_iss_t,
     parameter type lane_t = lane_res_t,
+    parameter type grp_lane_t = mrg_pkg::grp_lane_t,
     parameter type look_t = oid_look_t,
     parameter type amt_t = rpt_amt_t,
+    parameter type grp_amt_t = mrg_pkg::grp_amt_t,
     parameter type acct_wr_t = mrg_pkg::acct_wr_t,
     parameter type limit_t = acct_lim_t
 ) (
@@ -26,19 +29,23 @@ module mrg_expo
     // verilator lint_on UNUSEDSIGNAL
 
     // Order stream
-    input  logic                    iss_valid_i,
-    input  iss_t                    iss_i,
-    input  logic                    iss_lane_valid_i,
-    input  lane_t                   iss_lane_i,
-    input  logic                    look_valid_i,
-    input  look_t                   look_i,
-    output logic  [ReasonWidth-1:0] reason_o,
-    input  logic                    commit_valid_i,
-    input  logic                    commit_accept_i,
+    input  logic                        iss_valid_i,
+    input  iss_t                        iss_i,
+    input  grp_iss_t                    grp_iss_i,
+    input  logic                        iss_lane_valid_i,
+    input  lane_t                       iss_lane_i,
+    input  grp_lane_t                   grp_lane_i,
+    input  logic                        look_valid_i,
+    input  look_t                       look_i,
+    output logic      [ReasonWidth-1:0] reason_o,
+    input  logic                        commit_valid_i,
+    input  logic                        commit_accept_i,
 
     // Report stream
-    input logic amt_valid_i,
-    input amt_t amt_i
+    input logic     amt_valid_i,
+    input amt_t     amt_i,
+    input logic     grp_amt_valid_i,
+    input grp_amt_t grp_amt_i
 );
 
   localparam int unsigned AddrWidth = (CFG.accounts > 1) ? $clog2(CFG.accounts) : 1;
@@ -99,11 +106,13 @@ module mrg_expo
 
   // Order stream
   mrg_expo_ord #(
-      .CFG   (CFG),
-      .iss_t (iss_t),
-      .lane_t(lane_t),
-      .look_t(look_t),
-      .limit_t (limit_t)
+      .CFG       (CFG),
+      .iss_t     (iss_t),
+      .grp_iss_t (grp_iss_t),
+      .lane_t    (lane_t),
+      .grp_lane_t(grp_lane_t),
+      .look_t    (look_t),
+      .limit_t   (limit_t)
   ) u_ord (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -114,8 +123,10 @@ module mrg_expo
       .limit_wr_i        (limit_q[LimitDelay]),
       .iss_valid_i       (iss_valid_i),
       .iss_i             (iss_i),
+      .grp_iss_i         (grp_iss_i),
       .iss_lane_valid_i  (iss_lane_valid_i),
       .iss_lane_i        (iss_lane_i),
+      .grp_lane_i        (grp_lane_i),
       .look_valid_i      (look_valid_i),
       .look_i            (look_i),
       .reason_o          (reason_o),
@@ -130,8 +141,9 @@ module mrg_expo
 
   // Report stream
   mrg_expo_rpt #(
-      .CFG  (CFG),
-      .amt_t(amt_t)
+      .CFG      (CFG),
+      .amt_t    (amt_t),
+      .grp_amt_t(grp_amt_t)
   ) u_rpt (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -139,6 +151,8 @@ module mrg_expo
       .init_addr_i        (init_addr_q),
       .amt_valid_i        (amt_valid_i),
       .amt_i              (amt_i),
+      .grp_amt_valid_i    (grp_amt_valid_i),
+      .grp_amt_i          (grp_amt_i),
       .ord_rd_en_i        (released_rd_en),
       .ord_rd_addr_i      (released_rd_addr),
       .ord_released_buy_o (released_buy),
@@ -148,7 +162,8 @@ module mrg_expo
 
   // No traffic before the tables are clear
   assert property (@(posedge clk) disable iff (!rst_n)
-      !init_done_o |-> !iss_valid_i && !amt_valid_i && !acct_wr_valid_i && !commit_valid_i)
+      !init_done_o |-> !iss_valid_i && !amt_valid_i && !grp_amt_valid_i && !acct_wr_valid_i &&
+      !commit_valid_i)
   else $error("mrg_expo: traffic during initialization");
 
   assert property (@(posedge clk) disable iff (!rst_n) init_done_o |-> !init_busy_q)

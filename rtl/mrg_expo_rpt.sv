@@ -5,6 +5,7 @@ module mrg_expo_rpt
 #(
     parameter mrg_cfg_t CFG = CFG_SMALL,
     parameter type amt_t = rpt_amt_t,
+    parameter type grp_amt_t = mrg_pkg::grp_amt_t,
     localparam int unsigned AddrWidth = (CFG.accounts > 1) ? $clog2(CFG.accounts) : 1
 ) (
     input logic clk,
@@ -18,8 +19,10 @@ module mrg_expo_rpt
     input logic [AddrWidth-1:0] init_addr_i,
 
     // Report amounts
-    input logic amt_valid_i,
-    input amt_t amt_i,
+    input logic     amt_valid_i,
+    input amt_t     amt_i,
+    input logic     grp_amt_valid_i,
+    input grp_amt_t grp_amt_i,
 
     // Order copy read port
     input  logic                  ord_rd_en_i,
@@ -41,7 +44,10 @@ module mrg_expo_rpt
   localparam position_sum_t PositionMax = (position_sum_t'(1) <<< AmountWidth) - position_sum_t'(1);
   localparam position_sum_t PositionMin = -PositionMax;
 
+  logic any_valid;
   logic [AddrWidth-1:0] amt_acct;
+  logic [AmountWidth-1:0] amt_buy;
+  logic [AmountWidth-1:0] amt_sell;
   logic [TotalWidth-1:0] amt_delta;
   logic [RowWidth-1:0] own_rd_data;
   logic [RowWidth-1:0] ord_rd_data;
@@ -50,8 +56,8 @@ module mrg_expo_rpt
   // Report in its add cycle
   logic valid_q;
   logic [AddrWidth-1:0] acct_q;
-  logic sell_q;
-  logic [AmountWidth-1:0] released_q;
+  logic [AmountWidth-1:0] released_buy_q;
+  logic [AmountWidth-1:0] released_sell_q;
   logic [TotalWidth-1:0] delta_q;
   logic match_new_q;
   logic match_old_q;
@@ -68,10 +74,24 @@ module mrg_expo_rpt
   row_t next;
   position_sum_t position_sum;
 
-  // Signed position change
-  assign amt_acct = AddrWidth'(amt_i.account);
-  assign amt_delta = !amt_i.pos_valid ? '0 :
-      amt_i.sell ? -TotalWidth'(amt_i.pos_delta) : TotalWidth'(amt_i.pos_delta);
+  // Releases on both sides and the signed position change, from a single or a group report
+  assign any_valid = amt_valid_i || grp_amt_valid_i;
+
+  always_comb begin
+    if (grp_amt_valid_i) begin
+      amt_acct = AddrWidth'(grp_amt_i.account);
+      amt_buy = grp_amt_i.buy_released;
+      amt_sell = grp_amt_i.sell_released;
+      amt_delta = !grp_amt_i.pos_valid ? '0 :
+          grp_amt_i.pos_sell ? -TotalWidth'(grp_amt_i.pos_delta) : TotalWidth'(grp_amt_i.pos_delta);
+    end else begin
+      amt_acct = AddrWidth'(amt_i.account);
+      amt_buy = amt_i.sell ? '0 : amt_i.released;
+      amt_sell = amt_i.sell ? amt_i.released : '0;
+      amt_delta = !amt_i.pos_valid ? '0 :
+          amt_i.sell ? -TotalWidth'(amt_i.pos_delta) : TotalWidth'(amt_i.pos_delta);
+    end
+  end
 
   // Both copies take every write, and only the report stream reads its own
   mrg_ram_1r1w #(
@@ -80,7 +100,7 @@ module mrg_expo_rpt
   ) u_own (
       .clk    (clk),
       .rst_n  (rst_n),
-      .rd_en  (amt_valid_i),
+      .rd_en  (any_valid),
       .rd_addr(amt_acct),
       .rd_data(own_rd_data),
       .wr_en  (init_valid_i || wr_valid_q),
@@ -114,16 +134,16 @@ module mrg_expo_rpt
       match_new_q <= 1'b0;
       match_old_q <= 1'b0;
     end else begin
-      valid_q <= amt_valid_i;
-      match_new_q <= amt_valid_i && valid_q && acct_q == amt_acct;
-      match_old_q <= amt_valid_i && wr_valid_q && wr_acct_q == amt_acct;
+      valid_q <= any_valid;
+      match_new_q <= any_valid && valid_q && acct_q == amt_acct;
+      match_old_q <= any_valid && wr_valid_q && wr_acct_q == amt_acct;
     end
   end
 
   always_ff @(posedge clk) begin
     acct_q <= amt_acct;
-    sell_q <= amt_i.sell;
-    released_q <= amt_i.released;
+    released_buy_q <= amt_buy;
+    released_sell_q <= amt_sell;
     delta_q <= amt_delta;
   end
 
@@ -135,11 +155,8 @@ module mrg_expo_rpt
 
   always_comb begin
     next = base;
-    if (sell_q) begin
-      next.released_sell = base.released_sell + TotalWidth'(released_q);
-    end else begin
-      next.released_buy = base.released_buy + TotalWidth'(released_q);
-    end
+    next.released_buy = base.released_buy + TotalWidth'(released_buy_q);
+    next.released_sell = base.released_sell + TotalWidth'(released_sell_q);
     if (position_sum > PositionMax) begin
       next.position = TotalWidth'(PositionMax);
     end else if (position_sum < PositionMin) begin
@@ -209,8 +226,12 @@ module mrg_expo_rpt
 
   // No report during the table clear
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_valid_i |-> !amt_valid_i && !valid_q && !wr_valid_q)
+      init_valid_i |-> !any_valid && !valid_q && !wr_valid_q)
   else $error("mrg_expo_rpt: report during table clear");
+
+  // One report per cycle
+  assert property (@(posedge clk) disable iff (!rst_n) !(amt_valid_i && grp_amt_valid_i))
+  else $error("mrg_expo_rpt: single and group amounts in one cycle");
 `endif
 
 endmodule

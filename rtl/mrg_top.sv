@@ -216,12 +216,16 @@ module mrg_top
   logic                   commit_valid;
   logic                   commit_accept;
 
-  // Group fields of the issue, held at a single order until the serializer drives them
+  // Group fields of the issue and lane result, held at a single order until the
+  // serializer drives them
   localparam grp_iss_t GrpIssSingle = '{group: 1'b0, tokens: LegCountWidth'(1)};
+  localparam grp_lane_t GrpLaneNone = '0;
 
   grp_iss_t               grp_iss;
+  grp_lane_t              grp_lane;
 
-  assign grp_iss = GrpIssSingle;
+  assign grp_iss  = GrpIssSingle;
+  assign grp_lane = GrpLaneNone;
 
   mrg_dec #(
       .CFG  (CFG),
@@ -266,6 +270,12 @@ module mrg_top
   rpt_iss_t     rpt;
   logic         rpt_res_valid;
   oid_rpt_res_t rpt_res;
+  grp_rpt_res_t grp_rpt_res;
+
+  // Per-leg report results, none until the open-order table gives them
+  localparam grp_rpt_res_t GrpRptResNone = '0;
+
+  assign grp_rpt_res = GrpRptResNone;
 
   mrg_oid #(
       .CFG      (CFG),
@@ -296,12 +306,16 @@ module mrg_top
   // Execution reports
   logic     amt_valid;
   rpt_amt_t amt;
+  logic     grp_amt_valid;
+  grp_amt_t grp_amt;
 
   mrg_exec #(
       .CFG      (CFG),
       .rpt_t    (rpt_iss_t),
       .rpt_res_t(oid_rpt_res_t),
-      .amt_t    (rpt_amt_t)
+      .grp_res_t(grp_rpt_res_t),
+      .amt_t    (rpt_amt_t),
+      .grp_amt_t(grp_amt_t)
   ) u_exec (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -315,8 +329,11 @@ module mrg_top
       .rpt_o          (rpt),
       .rpt_res_valid_i(rpt_res_valid),
       .rpt_res_i      (rpt_res),
+      .grp_rpt_res_i  (grp_rpt_res),
       .amt_valid_o    (amt_valid),
       .amt_o          (amt),
+      .grp_amt_valid_o(grp_amt_valid),
+      .grp_amt_o      (grp_amt),
       .cnt_valid_o    (cnt_ev.rpt_valid),
       .cnt_outcome_o  (cnt_ev.rpt_outcome),
       .cnt_malformed_o(cnt_ev.rpt_malformed[P-1:0])
@@ -352,11 +369,14 @@ module mrg_top
   // Exposure
   mrg_expo #(
       .CFG      (CFG),
-      .iss_t    (ord_iss_t),
-      .lane_t   (lane_res_t),
-      .look_t   (oid_look_t),
-      .amt_t    (rpt_amt_t),
-      .acct_wr_t(acct_wr_t)
+      .iss_t     (ord_iss_t),
+      .grp_iss_t (grp_iss_t),
+      .lane_t    (lane_res_t),
+      .grp_lane_t(grp_lane_t),
+      .look_t    (oid_look_t),
+      .amt_t     (rpt_amt_t),
+      .grp_amt_t (grp_amt_t),
+      .acct_wr_t (acct_wr_t)
   ) u_expo (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -365,15 +385,19 @@ module mrg_top
       .acct_wr_i       (acct_wr),
       .iss_valid_i     (iss_valid),
       .iss_i           (iss),
+      .grp_iss_i       (grp_iss),
       .iss_lane_valid_i(iss_lane_valid),
       .iss_lane_i      (iss_lane),
+      .grp_lane_i      (grp_lane),
       .look_valid_i    (look_valid),
       .look_i          (look),
       .reason_o        (expo_reason),
       .commit_valid_i  (commit_valid),
       .commit_accept_i (commit_accept),
       .amt_valid_i     (amt_valid),
-      .amt_i           (amt)
+      .amt_i           (amt),
+      .grp_amt_valid_i (grp_amt_valid),
+      .grp_amt_i       (grp_amt)
   );
 
   // Volatility and band

@@ -72,6 +72,13 @@ module mrg_fv_expo_dut
   oid_rpt_res_t rpt_res;
   logic         amt_valid;
   rpt_amt_t     amt;
+  logic         grp_amt_valid;
+  grp_amt_t     grp_amt;
+
+  // Single orders and reports only
+  localparam grp_iss_t GrpIssSingle = '{group: 1'b0, tokens: LegCountWidth'(1)};
+  localparam grp_lane_t GrpLaneNone = '0;
+  localparam grp_rpt_res_t GrpRptResNone = '0;
 
   mrg_oid #(
       .CFG      (CFG),
@@ -102,14 +109,19 @@ module mrg_fv_expo_dut
   // Report amounts, behind the lane receivers and merge of the report path
   mrg_exec_amt #(
       .rpt_res_t(oid_rpt_res_t),
-      .amt_t    (rpt_amt_t)
+      .grp_res_t(grp_rpt_res_t),
+      .amt_t    (rpt_amt_t),
+      .grp_amt_t(grp_amt_t)
   ) u_amt (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .res_valid_i(rpt_res_valid),
-      .res_i      (rpt_res),
-      .amt_valid_o(amt_valid),
-      .amt_o      (amt)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .res_valid_i    (rpt_res_valid),
+      .res_i          (rpt_res),
+      .grp_res_i      (GrpRptResNone),
+      .amt_valid_o    (amt_valid),
+      .amt_o          (amt),
+      .grp_amt_valid_o(grp_amt_valid),
+      .grp_amt_o      (grp_amt)
   );
 
   mrg_expo #(
@@ -127,15 +139,19 @@ module mrg_fv_expo_dut
       .acct_wr_i       (acct_wr_i),
       .iss_valid_i     (iss_valid_i),
       .iss_i           (iss_i),
+      .grp_iss_i       (GrpIssSingle),
       .iss_lane_valid_i(iss_lane_valid_i),
       .iss_lane_i      (iss_lane_i),
+      .grp_lane_i      (GrpLaneNone),
       .look_valid_i    (look_valid),
       .look_i          (look),
       .reason_o        (expo_reason_o),
       .commit_valid_i  (commit_valid_i),
       .commit_accept_i (commit_accept_i),
       .amt_valid_i     (amt_valid),
-      .amt_i           (amt)
+      .amt_i           (amt),
+      .grp_amt_valid_i (grp_amt_valid),
+      .grp_amt_i       (grp_amt)
   );
 
   assign rpt_applied_o = rpt_res_valid && rpt_res.outcome == RPT_OUT_APPLIED;
@@ -178,8 +194,8 @@ module mrg_fv_expo_dut
   assign reserve_commit_o = u_expo.u_ord.commit;
   assign reserve_account_o = u_expo.u_ord.acct_q[CommitOffset];
   assign reserve_sell_o = u_expo.u_ord.sell_q[CommitOffset];
-  assign reserve_data_o = u_expo.u_ord.reserved_wr_data;
-  assign reserve_amount_o = u_expo.u_ord.amount;
+  assign reserve_data_o = u_expo.u_ord.reserved_wr_data[reserve_sell_o];
+  assign reserve_amount_o = u_expo.u_ord.amount[reserve_sell_o];
 
 
 endmodule

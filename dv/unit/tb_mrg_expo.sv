@@ -27,12 +27,20 @@ module tb_mrg_expo;
   localparam int OpenSell = int'(RSN_OPEN_SELL);
   localparam int Long = int'(RSN_LONG);
   localparam int Short = int'(RSN_SHORT);
+  localparam int MaxNotional = int'(RSN_MAX_NOTIONAL);
+  localparam int unsigned GroupOrders = 2000;
+  localparam int unsigned AmountReports = 3000;
+  localparam int unsigned AmountStages = RptAmountOffset - RptResultOffset;
 
   typedef logic signed [127:0] big_t;
 
   localparam big_t AmountMax = (big_t'(1) <<< AmountWidth) - 1;
   localparam big_t Unit56 = big_t'(1) <<< 56;
   localparam big_t Quarter = big_t'(1) <<< 62;
+
+  // Group legs are given as signed notionals, negative for a sell. This one is a
+  // sell leg of notional zero, which a leg with a tick size of zero can have.
+  localparam big_t SellZero = -(big_t'(1) <<< AmountWidth + 1);
 
   // Scheduled stimulus
   typedef struct {
@@ -48,6 +56,10 @@ module tb_mrg_expo;
     logic [UnitWidth-1:0] live_unit;
     bit other_reject;
     int expected;
+    bit group;
+    int unsigned legs;
+    bit leg_sell[LegMax];
+    logic [AmountWidth-1:0] leg_notional[LegMax];
   } order_t;
 
   typedef struct {
@@ -58,6 +70,9 @@ module tb_mrg_expo;
     logic [AmountWidth-1:0] released;
     bit pos_valid;
     logic [AmountWidth-1:0] pos_delta;
+    bit group;
+    logic [AmountWidth-1:0] buy_released;
+    logic [AmountWidth-1:0] sell_released;
   } report_t;
 
   typedef struct {
@@ -82,14 +97,21 @@ module tb_mrg_expo;
   logic commit_accept;
   logic amt_valid;
   rpt_amt_t amt;
+  grp_iss_t grp_iss;
+  grp_lane_t grp_lane;
+  logic grp_amt_valid;
+  grp_amt_t grp_amt;
 
   mrg_expo #(
-      .CFG      (CFG),
-      .iss_t    (ord_iss_t),
-      .lane_t   (lane_res_t),
-      .look_t   (oid_look_t),
-      .amt_t    (rpt_amt_t),
-      .acct_wr_t(acct_wr_t)
+      .CFG       (CFG),
+      .iss_t     (ord_iss_t),
+      .grp_iss_t (grp_iss_t),
+      .lane_t    (lane_res_t),
+      .grp_lane_t(grp_lane_t),
+      .look_t    (oid_look_t),
+      .amt_t     (rpt_amt_t),
+      .grp_amt_t (grp_amt_t),
+      .acct_wr_t (acct_wr_t)
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -98,15 +120,45 @@ module tb_mrg_expo;
       .acct_wr_i       (acct_wr),
       .iss_valid_i     (iss_valid),
       .iss_i           (iss),
+      .grp_iss_i       (grp_iss),
       .iss_lane_valid_i(iss_lane_valid),
       .iss_lane_i      (iss_lane),
+      .grp_lane_i      (grp_lane),
       .look_valid_i    (look_valid),
       .look_i          (look),
       .reason_o        (reason),
       .commit_valid_i  (commit_valid),
       .commit_accept_i (commit_accept),
       .amt_valid_i     (amt_valid),
-      .amt_i           (amt)
+      .amt_i           (amt),
+      .grp_amt_valid_i (grp_amt_valid),
+      .grp_amt_i       (grp_amt)
+  );
+
+  // Report amounts, checked on their own with per-leg results
+  logic amt_res_valid;
+  oid_rpt_res_t amt_res;
+  grp_rpt_res_t amt_grp_res;
+  logic amt_out_valid;
+  rpt_amt_t amt_out;
+  logic amt_grp_out_valid;
+  grp_amt_t amt_grp_out;
+
+  mrg_exec_amt #(
+      .rpt_res_t(oid_rpt_res_t),
+      .grp_res_t(grp_rpt_res_t),
+      .amt_t    (rpt_amt_t),
+      .grp_amt_t(grp_amt_t)
+  ) amt_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .res_valid_i    (amt_res_valid),
+      .res_i          (amt_res),
+      .grp_res_i      (amt_grp_res),
+      .amt_valid_o    (amt_out_valid),
+      .amt_o          (amt_out),
+      .grp_amt_valid_o(amt_grp_out_valid),
+      .grp_amt_o      (amt_grp_out)
   );
 
   // Clock
@@ -121,6 +173,8 @@ module tb_mrg_expo;
   int unsigned errors;
   int unsigned reason_count[ReasonCount];
   int unsigned forwarded_commits;
+  int unsigned group_commits;
+  int unsigned group_forwarded;
 
   order_t orders[$];
   report_t reports[$];
@@ -142,6 +196,7 @@ module tb_mrg_expo;
   int unsigned last_merge;
   int unsigned last_write;
   bit commit_seen_last;
+  bit commit_group_last;
   int unsigned commit_key_last;
 
   // Random filler for fields and idle inputs
@@ -156,7 +211,7 @@ module tb_mrg_expo;
     big_t value;
     longint unsigned low;
     if (bound <= 0) return 0;
-    low = rng.next64();
+    low   = rng.next64();
     value = big_t'({rng.next32(), low}) & AmountMax;
     if (bound < AmountMax) value = value % (bound + 1);
     return value;
@@ -206,7 +261,12 @@ module tb_mrg_expo;
   function automatic void model_catch_up(input int unsigned issue);
     while (report_next < reports.size() && reports[report_next].merge + RptVisible <= issue) begin
       report_t r = reports[report_next];
-      model_released[r.account][r.sell] += big_t'(r.released);
+      if (r.group) begin
+        model_released[r.account][0] += big_t'(r.buy_released);
+        model_released[r.account][1] += big_t'(r.sell_released);
+      end else begin
+        model_released[r.account][r.sell] += big_t'(r.released);
+      end
       if (r.pos_valid) begin
         model_position[r.account] = saturate_position(
             model_position[r.account] + (r.sell ? -big_t'(r.pos_delta) : big_t'(r.pos_delta)));
@@ -217,6 +277,38 @@ module tb_mrg_expo;
       model_limits[limit_wrs[limit_next].account] = limit_wrs[limit_next].limits;
       limit_next++;
     end
+  endfunction
+
+  // Buy and sell totals of a group, and whether each side has a leg
+  function automatic void group_totals(input order_t o, output big_t total[2],
+                                       output bit present[2]);
+    total[0]   = 0;
+    total[1]   = 0;
+    present[0] = 1'b0;
+    present[1] = 1'b0;
+    for (int unsigned leg = 0; leg < o.legs; leg++) begin
+      total[o.leg_sell[leg]] += big_t'(o.leg_notional[leg]);
+      present[o.leg_sell[leg]] = 1'b1;
+    end
+  endfunction
+
+  // Expected reason of a group: both sides checked at once, lowest code first
+  function automatic int model_group_reason(input order_t o, output big_t total[2]);
+    bit present[2];
+    big_t open[2];
+    big_t position;
+    acct_lim_t limits;
+    group_totals(o, total, present);
+    if (total[0] > AmountMax || total[1] > AmountMax) return MaxNotional;
+    open[0]  = model_reserved[o.account][0] - model_released[o.account][0];
+    open[1]  = model_reserved[o.account][1] - model_released[o.account][1];
+    position = model_position[o.account];
+    limits   = model_limits[o.account];
+    if (present[0] && open[0] + total[0] > big_t'(limits.max_open_buy)) return OpenBuy;
+    if (present[1] && open[1] + total[1] > big_t'(limits.max_open_sell)) return OpenSell;
+    if (present[0] && position + open[0] + total[0] > big_t'(limits.max_long)) return Long;
+    if (present[1] && open[1] - position + total[1] > big_t'(limits.max_short)) return Short;
+    return Pass;
   endfunction
 
   // Expected reason, with the amount to reserve on accept
@@ -285,7 +377,37 @@ module tb_mrg_expo;
     o.live_unit = UnitWidth'(random_bits(rng));
     o.other_reject = 1'b0;
     o.expected = DontCare;
+    o.group = 1'b0;
+    o.legs = 1;
+    foreach (o.leg_sell[leg]) begin
+      o.leg_sell[leg] = rng.range(0, 1) != 0;
+      o.leg_notional[leg] = AmountWidth'(random_bits(rng));
+    end
     return o;
+  endfunction
+
+  // Group of legs given as signed notionals, negative for a sell. The last leg
+  // travels in the issue and lane result, the others in the held totals.
+  function automatic order_t group_order(input int unsigned issue, input int unsigned account,
+                                         input big_t legs[$]);
+    order_t o = blank_order(issue, account, 1'b0);
+    if (legs.size() < LegMin || legs.size() > LegMax) $fatal(1, "group of %0d legs", legs.size());
+    o.group = 1'b1;
+    o.legs  = legs.size();
+    foreach (legs[leg]) begin
+      o.leg_sell[leg] = legs[leg] < 0;
+      o.leg_notional[leg] = AmountWidth'((legs[leg] < 0) ? -legs[leg] : legs[leg]);
+    end
+    o.sell = o.leg_sell[o.legs-1];
+    o.notional = o.leg_notional[o.legs-1];
+    return o;
+  endfunction
+
+  function automatic void add_group(input int unsigned issue, input int unsigned account,
+                                    input big_t legs[$], input int expected);
+    order_t o = group_order(issue, account, legs);
+    o.expected = expected;
+    add_order(o);
   endfunction
 
   function automatic void add_new(input int unsigned issue, input int unsigned account,
@@ -352,10 +474,30 @@ module tb_mrg_expo;
     r.released = (released < 0) ? '0 : AmountWidth'(released);
     r.pos_valid = pos_valid;
     r.pos_delta = AmountWidth'(pos_delta);
+    r.group = 1'b0;
+    r.buy_released = '0;
+    r.sell_released = '0;
     reports.push_back(r);
     amt_at[merge+AmountOffset] = reports.size() - 1;
     last_merge = merge;
     note_event(merge + AmountOffset);
+  endfunction
+
+  // Report of a group: each leg's release as a signed amount, negative for a
+  // sell leg, summed per side as the report amounts deliver them. An empty list
+  // draws random releases on both sides when the report is driven.
+  function automatic void add_group_report(input int unsigned merge, input int unsigned account,
+                                           input big_t leg_released[$], input bit pos_valid,
+                                           input bit pos_sell, input big_t pos_delta);
+    big_t side_sum[2] = '{0, 0};
+    add_report(merge, account, pos_sell, (leg_released.size() == 0) ? -1 : 0, pos_valid, pos_delta);
+    foreach (leg_released[leg]) begin
+      if (leg_released[leg] < 0) side_sum[1] += -leg_released[leg];
+      else side_sum[0] += leg_released[leg];
+    end
+    reports[$].group = 1'b1;
+    reports[$].buy_released = AmountWidth'(side_sum[0]);
+    reports[$].sell_released = AmountWidth'(side_sum[1]);
   endfunction
 
   // Drive the inputs of the current cycle
@@ -368,6 +510,10 @@ module tb_mrg_expo;
     look = $bits(look)'(random_bits(filler));
     amt_valid = 1'b0;
     amt = $bits(amt)'(random_bits(filler));
+    grp_iss = $bits(grp_iss)'(random_bits(filler));
+    grp_lane = $bits(grp_lane)'(random_bits(filler));
+    grp_amt_valid = 1'b0;
+    grp_amt = $bits(grp_amt)'(random_bits(filler));
     acct_wr_valid = 1'b0;
     acct_wr = $bits(acct_wr)'(random_bits(filler));
     commit_valid = 1'b0;
@@ -380,6 +526,8 @@ module tb_mrg_expo;
       iss.sell = o.sell;
       iss.account = (o.kind == KIND_NONE) ? AcctWidth'(filler.next32()) : AcctWidth'(o.account);
       iss.qty = o.qty;
+      grp_iss.group = o.group;
+      grp_iss.tokens = LegCountWidth'(o.legs);
     end
 
     if (lane_at.exists(cycle)) begin
@@ -392,18 +540,51 @@ module tb_mrg_expo;
       look.hit = o.hit;
       look.live_qty = o.live_qty;
       look.live_unit = o.live_unit;
+      if (o.group) begin
+        grp_lane = '0;
+        for (int unsigned leg = 0; leg + 1 < o.legs; leg++) begin
+          if (o.leg_sell[leg]) begin
+            grp_lane.sell_legs = 1'b1;
+            grp_lane.sell_held += GroupTotalWidth'(o.leg_notional[leg]);
+          end else begin
+            grp_lane.buy_legs = 1'b1;
+            grp_lane.buy_held += GroupTotalWidth'(o.leg_notional[leg]);
+          end
+        end
+      end
     end
 
     if (amt_at.exists(cycle)) begin
       int index = amt_at[cycle];
       report_t r = reports[index];
-      if (r.auto_release) begin
+      if (r.group) begin
+        if (r.auto_release) begin
+          for (int side = 0; side < 2; side++) begin
+            big_t room = model_reserved[r.account][side] - driven_released[r.account][side];
+            big_t drawn = random_amount(saturate_amount(room));
+            if (side == 0) r.buy_released = AmountWidth'(drawn);
+            else r.sell_released = AmountWidth'(drawn);
+          end
+          reports[index] = r;
+        end
+        driven_released[r.account][0] += big_t'(r.buy_released);
+        driven_released[r.account][1] += big_t'(r.sell_released);
+        grp_amt_valid = 1'b1;
+        grp_amt.account = AcctWidth'(r.account);
+        grp_amt.buy_released = r.buy_released;
+        grp_amt.sell_released = r.sell_released;
+        grp_amt.pos_valid = r.pos_valid;
+        grp_amt.pos_delta = r.pos_delta;
+        grp_amt.pos_sell = r.sell;
+      end else if (r.auto_release) begin
         big_t room = model_reserved[r.account][r.sell] - driven_released[r.account][r.sell];
         r.released = AmountWidth'(random_amount(saturate_amount(room)));
         reports[index].released = r.released;
       end
-      driven_released[r.account][r.sell] += big_t'(r.released);
-      amt_valid = 1'b1;
+      if (!r.group) begin
+        driven_released[r.account][r.sell] += big_t'(r.released);
+        amt_valid = 1'b1;
+      end
       amt.account = AcctWidth'(r.account);
       amt.sell = r.sell;
       amt.released = r.released;
@@ -431,13 +612,19 @@ module tb_mrg_expo;
     bit accept;
     bit free;
     int unsigned key;
+    big_t total[2];
     if (!commit_at.exists(cycle)) begin
       commit_seen_last = 1'b0;
       return;
     end
     o = orders[commit_at[cycle]];
     model_catch_up(o.issue);
-    expected = model_reason(o, amount, update);
+    if (o.group) begin
+      expected = model_group_reason(o, total);
+      update   = 1'b1;
+    end else begin
+      expected = model_reason(o, amount, update);
+    end
     checks++;
     // Another unit rejects a replace without a target, so its reason here is free
     free = o.kind == KIND_REPLACE && !o.hit;
@@ -455,12 +642,21 @@ module tb_mrg_expo;
     accept = reason == RSN_NONE && !o.other_reject;
     commit_accept = accept;
     key = o.account * 2 + int'(o.sell);
-    if (accept && update) begin
+    if (accept && o.group) begin
+      group_commits++;
+      if (commit_seen_last && commit_key_last / 2 == o.account) group_forwarded++;
+      model_reserved[o.account][0] += total[0];
+      model_reserved[o.account][1] += total[1];
+    end else if (accept && update) begin
       if (commit_seen_last && commit_key_last == key) forwarded_commits++;
+      if (commit_seen_last && commit_key_last / 2 == o.account && commit_group_last) begin
+        group_forwarded++;
+      end
       model_reserved[o.account][o.sell] += amount;
     end
-    commit_seen_last = accept && update;
-    commit_key_last  = key;
+    commit_seen_last  = accept && update;
+    commit_group_last = o.group;
+    commit_key_last   = key;
   endtask
 
   initial begin : driver
@@ -761,6 +957,244 @@ module tb_mrg_expo;
     drain();
   endtask
 
+  // Groups checked on both sides in one commit, next to single orders
+  task automatic test_groups();
+    int unsigned base = cycle + 4;
+    int unsigned first = base + 12;
+    int unsigned second;
+    order_t o;
+    $display("[%0d] groups: both sides, a side with no leg, limits met and exceeded by one", cycle);
+    add_limits(base, 40, 1000, 1000, 1000, 1000);
+    add_limits(base + 1, 41, 10000, 10000, 500, 700);
+    add_limits(base + 2, 42, AmountMax, AmountMax, AmountMax, AmountMax);
+    add_report(base, 41, 0, 0, 1, 200);
+
+    // One account, commits in consecutive cycles
+    add_group(first, 40, '{300, -200, 100}, Pass);
+    add_new(first + 1, 40, 0, 600, Pass);
+    add_group(first + 2, 40, '{-300, -500}, Pass);
+    add_group(first + 3, 40, '{1, -1}, OpenBuy);
+    add_group(first + 4, 40, '{-1, 0}, OpenSell);
+    add_new(first + 5, 40, 1, 1, OpenSell);
+    add_new(first + 6, 40, 0, 1, OpenBuy);
+    add_group(first + 7, 40, '{0, SellZero, 0, SellZero}, Pass);
+
+    // Long and short against a position of 200
+    add_group(first + 8, 41, '{300, -100}, Pass);
+    add_group(first + 9, 41, '{1, -1000}, Long);
+    add_group(first + 10, 41, '{-800, SellZero}, Pass);
+    add_group(first + 11, 41, '{-1, SellZero}, Short);
+    add_new(first + 12, 41, 1, 1, Short);
+    add_new(first + 13, 41, 0, 1, Long);
+
+    // Totals at and past 2^63
+    add_group(first + 14, 42, '{Quarter * 2 - 1, 1}, MaxNotional);
+    add_group(first + 15, 42, '{AmountMax, -AmountMax, -AmountMax, -AmountMax}, MaxNotional);
+    add_group(first + 16, 42, '{Quarter, Quarter - 1, -Quarter}, Pass);
+    add_new(first + 17, 42, 0, 1, OpenBuy);
+    add_new(first + 18, 42, 1, Quarter - 1, Pass);
+    add_group(first + 19, 42, '{0, -1}, OpenSell);
+
+    // A rejected group reserves nothing, and a side with no leg passes over its limit
+    add_limits(first + 20, 40, 500, 1000, 1000, 1000);
+    o = group_order(first + 24, 40, '{-100, -100});
+    o.other_reject = 1'b1;
+    o.expected = OpenSell;
+    add_order(o);
+    add_group(first + 25, 40, '{SellZero, 0}, OpenBuy);
+    add_group(first + 26, 40, '{SellZero, SellZero}, Pass);
+
+    // Group reports release both sides, visible from issue R + 16
+    second = first + 30;
+    add_group_report(second, 40, '{3 * 100, -2 * 50, 1 * 100, -4 * 25}, 1, 1, 30);
+    add_group(second + 15, 40, '{-170, SellZero}, OpenSell);
+    add_group(second + 16, 40, '{-170, SellZero}, Pass);
+    add_new(second + 17, 40, 1, 1, Short);
+    add_limits(second + 17, 40, 1000, 1000, 1000, 1000);
+    add_new(second + 20, 40, 0, 400, Pass);
+    add_new(second + 21, 40, 0, 1, OpenBuy);
+    add_group_report(second + 22, 41, '{-800, 300}, 1, 0, 100);
+    add_group(second + 22 + RptVisible, 41, '{1, -1}, Pass);
+    add_group(second + 23 + RptVisible, 41, '{200, -799}, Long);
+    drain();
+  endtask
+
+  // Per-leg releases summed by side, and the position change of the filled leg
+  task automatic test_report_amounts(input int unsigned count);
+    typedef struct {
+      bit valid;
+      bit group;
+      int unsigned account;
+      big_t buy;
+      big_t sell;
+      big_t released;
+      bit pos_valid;
+      bit pos_sell;
+      big_t pos_delta;
+    } amt_expect_t;
+    amt_expect_t expect_q[$];
+    int unsigned group_count = 0;
+    $display("[%0d] report amounts: %0d results, one multiplier per leg", cycle, count);
+    for (int unsigned k = 0; k < count + AmountStages; k++) begin
+      amt_expect_t e;
+      @(posedge clk);
+      #0.2;
+      amt_res_valid = 1'b0;
+      amt_res = $bits(amt_res)'(random_bits(filler));
+      amt_grp_res = $bits(amt_grp_res)'(random_bits(filler));
+      e.valid = 1'b0;
+      if (k < count && rng.range(0, 9) < 8) begin
+        big_t live_before;
+        big_t live_after;
+        amt_res_valid = 1'b1;
+        amt_res.outcome = (rng.range(0, 9) < 8) ? RPT_OUT_APPLIED : RPT_OUT_UNKNOWN;
+        amt_res.account = AcctWidth'(rng.range(0, Accounts - 1));
+        amt_res.sell = rng.range(0, 1) != 0;
+        amt_res.is_fill = rng.range(0, 1) != 0;
+        amt_res.tick = TickWidth'(rng.next32());
+        amt_res.fill_price = (rng.range(0, 3) == 0) ? PriceWidth'(rng.next32()) :
+            PriceWidth'(rng.range(1, 1000));
+        amt_res.fill_qty = (rng.range(0, 3) == 0) ? QtyWidth'(rng.next32()) :
+            QtyWidth'(rng.range(1, 1000));
+        amt_res.pending_before = 1'b0;
+        amt_res.pending_after = 1'b0;
+        amt_res.live_before.qty = QtyWidth'(rng.range(0, 100000));
+        amt_res.live_before.unit_notional = UnitWidth'(rng.range(0, 100000));
+        amt_res.live_after.qty = QtyWidth'(rng.range(0, amt_res.live_before.qty));
+        amt_res.live_after.unit_notional = amt_res.live_before.unit_notional;
+        amt_grp_res.group = rng.range(0, 1) != 0;
+        e.valid = amt_res.outcome == RPT_OUT_APPLIED;
+        e.group = amt_grp_res.group;
+        e.account = amt_res.account;
+        e.buy = 0;
+        e.sell = 0;
+        for (int leg = 0; leg < LegMax; leg++) begin
+          big_t product;
+          amt_grp_res.legs[leg].sell = rng.range(0, 1) != 0;
+          // Products stay below 2^61, so four legs of a side sum below 2^63
+          if (rng.range(0, 1) != 0) begin
+            amt_grp_res.legs[leg].released_qty  = QtyWidth'(rng.next32() >> 1);
+            amt_grp_res.legs[leg].unit_notional = UnitWidth'(rng.next32() >> 2);
+          end else begin
+            amt_grp_res.legs[leg].released_qty  = QtyWidth'(rng.next32() >> 19);
+            amt_grp_res.legs[leg].unit_notional = UnitWidth'({rng.next32(), rng.next32()} >> 16);
+          end
+          if (rng.range(0, 2) == 0) amt_grp_res.legs[leg].released_qty = '0;
+          product = big_t'(amt_grp_res.legs[leg].released_qty) *
+              big_t'(amt_grp_res.legs[leg].unit_notional);
+          if (amt_grp_res.legs[leg].sell) e.sell += product;
+          else e.buy += product;
+        end
+        live_before = big_t'(amt_res.live_before.qty) * big_t'(amt_res.live_before.unit_notional);
+        live_after = big_t'(amt_res.live_after.qty) * big_t'(amt_res.live_after.unit_notional);
+        e.released = live_before - live_after;
+        e.pos_valid = amt_res.is_fill;
+        e.pos_sell = amt_res.sell;
+        e.pos_delta = saturate_amount(
+            big_t'(amt_res.fill_qty) * big_t'(amt_res.fill_price) * big_t'(amt_res.tick));
+      end
+      expect_q.push_back(e);
+      #0.4;
+      if (expect_q.size() > AmountStages) begin
+        e = expect_q.pop_front();
+        checks++;
+        if (amt_out_valid !== (e.valid && !e.group) || amt_grp_out_valid !== (e.valid && e.group))
+        begin
+          errors++;
+          $error("cycle %0d: amount strobes single %0b group %0b, expected %0b %0b", cycle,
+                 amt_out_valid, amt_grp_out_valid, e.valid && !e.group, e.valid && e.group);
+        end else if (e.valid && e.group) begin
+          group_count++;
+          if (int'(amt_grp_out.account) != e.account ||
+              big_t'(amt_grp_out.buy_released) != e.buy ||
+              big_t'(amt_grp_out.sell_released) != e.sell ||
+              amt_grp_out.pos_valid != e.pos_valid || amt_grp_out.pos_sell != e.pos_sell ||
+              (e.pos_valid && big_t'(amt_grp_out.pos_delta) != e.pos_delta)) begin
+            errors++;
+            $error("cycle %0d: group amounts buy %0d sell %0d position %0d, expected %0d %0d %0d",
+                   cycle, amt_grp_out.buy_released, amt_grp_out.sell_released,
+                   amt_grp_out.pos_delta, e.buy, e.sell, e.pos_delta);
+          end
+        end else if (e.valid) begin
+          if (int'(amt_out.account) != e.account || big_t'(amt_out.released) != e.released ||
+              amt_out.sell != e.pos_sell || amt_out.pos_valid != e.pos_valid ||
+              (e.pos_valid && big_t'(amt_out.pos_delta) != e.pos_delta)) begin
+            errors++;
+            $error("cycle %0d: single amounts released %0d position %0d, expected %0d %0d", cycle,
+                   amt_out.released, amt_out.pos_delta, e.released, e.pos_delta);
+          end
+        end
+      end
+    end
+    amt_res_valid = 1'b0;
+    $display("[%0d] report amounts: %0d group results checked", cycle, group_count);
+  endtask
+
+  // Groups and single orders at random on a few accounts
+  task automatic test_random_groups(input int unsigned count, input int unsigned first_account,
+                                    input int unsigned accounts, input int unsigned wide_percent);
+    int unsigned base = cycle + 4;
+    int unsigned issue;
+    int unsigned merge;
+    int unsigned write;
+    big_t scale;
+    $display("[%0d] random groups: %0d units on accounts %0d to %0d, %0d%% wide", cycle, count,
+             first_account, first_account + accounts - 1, wide_percent);
+    write = base;
+    for (int unsigned k = 0; k < accounts; k++) begin
+      scale = (rng.range(0, 99) < wide_percent) ? AmountMax : big_t'(1) <<< 20;
+      add_random_limits(write, first_account + k, scale);
+      write += 2;
+    end
+    issue = write + 2;
+    merge = base;
+    for (int unsigned k = 0; k < count; k++) begin
+      order_t o;
+      int unsigned account = first_account + rng.range(0, accounts - 1);
+      bit wide = rng.range(0, 99) < wide_percent;
+      issue += (rng.range(0, 9) < 7) ? 1 : rng.range(2, 6);
+      scale = wide ? AmountMax : big_t'(1) <<< 18;
+      if (rng.range(0, 99) < 60) begin
+        big_t legs[$];
+        int unsigned count_legs = rng.range(LegMin, LegMax);
+        for (int unsigned leg = 0; leg < count_legs; leg++) begin
+          big_t notional = random_amount(scale);
+          if (rng.range(0, 1) != 0) legs.push_back(notional);
+          else if (notional == 0) legs.push_back(SellZero);
+          else legs.push_back(-notional);
+        end
+        o = group_order(issue, account, legs);
+      end else begin
+        o = blank_order(issue, account, rng.range(0, 1) != 0);
+        o.notional = AmountWidth'(random_amount(scale));
+      end
+      if (rng.range(0, 9) == 0) o.other_reject = 1'b1;
+      add_order(o);
+
+      // Group and single reports
+      while (merge + AmountOffset < issue + 10) begin
+        merge += (rng.range(0, 9) < 6) ? 1 : rng.range(2, 5);
+        if (merge + AmountOffset > cycle && rng.range(0, 99) < 50) begin
+          int unsigned report_account = first_account + rng.range(0, accounts - 1);
+          big_t delta_scale = (rng.range(0, 99) < wide_percent) ? AmountMax : big_t'(1) <<< 16;
+          big_t none[$];
+          if (rng.range(0, 1) != 0) begin
+            add_group_report(merge, report_account, none, rng.range(0, 1) != 0, rng.range(0, 1
+                             ) != 0, random_amount(delta_scale));
+          end else begin
+            add_report(merge, report_account, rng.range(0, 1) != 0, -1, rng.range(0, 1) != 0,
+                       random_amount(delta_scale));
+          end
+        end
+      end
+
+      if (issue > cycle + 64) begin
+        while (issue > cycle + 32) @(posedge clk);
+      end
+    end
+    drain();
+  endtask
+
   // Random traffic on a few accounts
   task automatic test_random(input int unsigned count, input int unsigned first_account,
                              input int unsigned accounts, input int unsigned wide_percent,
@@ -820,8 +1254,8 @@ module tb_mrg_expo;
           big_t delta_scale = (rng.range(0, 99) < wide_percent) ? AmountMax : big_t'(1) <<< 16;
           bit report_sell = rng.range(0, 1) != 0;
           bit report_fill = rng.range(0, 1) != 0;
-          add_report(merge, report_account, report_sell, -1, report_fill,
-                     random_amount(delta_scale));
+          add_report(merge, report_account, report_sell, -1, report_fill, random_amount(delta_scale
+                     ));
         end
       end
 
@@ -861,9 +1295,12 @@ module tb_mrg_expo;
     checks = 0;
     errors = 0;
     forwarded_commits = 0;
+    group_commits = 0;
+    group_forwarded = 0;
     last_event = 0;
     for (int code = 0; code < ReasonCount; code++) reason_count[code] = 0;
     rst_n = 1'b0;
+    amt_res_valid = 1'b0;
     model_reset();
     drive_cycle();
     repeat (2) @(posedge clk);
@@ -878,10 +1315,14 @@ module tb_mrg_expo;
     test_wrap();
     test_saturation();
     test_extremes();
+    test_groups();
+    test_report_amounts(AmountReports);
     test_random(SmallOrders, 20, 4, 0, 1'b0);
     test_random(WideOrders, 24, 4, 30, 1'b0);
     test_random(SmallOrders, 28, 3, 10, 1'b1);
     test_random(AfterResetOrders, 28, 3, 10, 1'b0);
+    test_random_groups(GroupOrders, 34, 2, 0);
+    test_random_groups(GroupOrders, 36, 3, 30);
 
     $display(
         "tb_mrg_expo: reasons seen: none %0d, open buy %0d, open sell %0d, long %0d, short %0d",
@@ -889,6 +1330,8 @@ module tb_mrg_expo;
         reason_count[Short]);
     $display("tb_mrg_expo: %0d accepted commits followed a commit of the same key",
              forwarded_commits);
+    $display("tb_mrg_expo: %0d groups accepted, %0d commits next to a group on one account",
+             group_commits, group_forwarded);
     $display("tb_mrg_expo: %0d checks, %0d errors", checks, errors);
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors == 0) $display("TEST PASSED");
