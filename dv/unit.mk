@@ -7,6 +7,13 @@ tb_mrg_expo_LISTS := dv/unit/tb_mrg_expo.f
 tb_mrg_expo_SEED := 1
 tb_mrg_expo_OPTIONS := +SEED=$(tb_mrg_expo_SEED)
 
+TESTS += tb_mrg_thr
+
+tb_mrg_thr_TOP := tb_mrg_thr
+tb_mrg_thr_LISTS := dv/unit/tb_mrg_thr.f
+tb_mrg_thr_SEED := 1
+tb_mrg_thr_OPTIONS := +SEED=$(tb_mrg_thr_SEED)
+
 TESTS += tb_mrg_band_sqrt tb_mrg_vol_band
 
 tb_mrg_band_sqrt_TOP := tb_mrg_band_sqrt
