@@ -8,7 +8,8 @@ module mrg_cfg
     parameter type acct_wr_t = mrg_pkg::acct_wr_t,
     parameter type sess_wr_t = mrg_pkg::sess_wr_t,
     parameter type class_t = class_rec_t,
-    parameter type cnt_ev_t = mrg_pkg::cnt_ev_t
+    parameter type cnt_ev_t = mrg_pkg::cnt_ev_t,
+    parameter type cnt_grp_ev_t = mrg_pkg::cnt_grp_ev_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,6 +38,9 @@ module mrg_cfg
     input logic    kill_state_i,
     input logic    sweep_busy_i,
     input cnt_ev_t cnt_ev_i,
+    input cnt_grp_ev_t cnt_grp_ev_i,
+    input logic group_open_i,
+    input logic [LegRecordWidthMax:0] leg_free_i,
 
     output logic                         ins_wr_valid_o,
     output ins_wr_t                      ins_wr_o,
@@ -58,6 +62,7 @@ module mrg_cfg
   localparam logic [15:0] AddrSessions = 16'h0014;
   localparam logic [15:0] AddrCtrl = 16'h0020;
   localparam logic [15:0] AddrStatus = 16'h0024;
+  localparam logic [15:0] AddrLegFree = 16'h002C;
   localparam logic [15:0] AddrInsIndex = 16'h0100;
   localparam logic [15:0] AddrInsFlags = 16'h0104;
   localparam logic [15:0] AddrInsTick = 16'h0108;
@@ -105,8 +110,12 @@ module mrg_cfg
   localparam int unsigned CntRptUnexpected = 5;
   localparam int unsigned CntMdApplied = 6;
   localparam int unsigned CntMdMalformed = 7;
+  localparam int unsigned CntGrpAccepted = 8;
+  localparam int unsigned CntGrpRejected = 9;
+  localparam int unsigned CntGrpBroken = 10;
+  localparam int unsigned CntGrpTimeout = 11;
   localparam int unsigned CntRejectBase = 32;
-  localparam int unsigned CounterCount = CntRejectBase + ReasonCount;
+  localparam int unsigned CounterCount = CntRejectBase + GroupReasonCount;
   localparam int unsigned CounterIndexWidth = 7;
   localparam int unsigned CounterSlots = 1 << $clog2(CounterCount);
 
@@ -235,7 +244,8 @@ module mrg_cfg
     wr_is_commit   = 1'b0;
     wr_commit_kind = COMMIT_INS;
     unique case (wr_addr)
-      AddrId, AddrVersion, AddrBuild, AddrInstruments, AddrAccounts, AddrSessions, AddrStatus: begin
+      AddrId, AddrVersion, AddrBuild, AddrInstruments, AddrAccounts, AddrSessions, AddrStatus,
+          AddrLegFree: begin
         wr_read_only = 1'b1;
       end
       AddrCtrl, AddrInsIndex, AddrInsFlags, AddrInsTick, AddrInsMaxQty, AddrInsMaxNotionalLo,
@@ -433,14 +443,21 @@ module mrg_cfg
 
   // Register the events because the order reason arrives late in its cycle
   cnt_ev_t cnt_ev_q;
+  cnt_grp_ev_t cnt_grp_ev_q;
+  logic [63:0] outcomes;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_ev_q <= '0;
+      cnt_grp_ev_q <= '0;
     end else begin
       cnt_ev_q <= cnt_ev_i;
+      cnt_grp_ev_q <= cnt_grp_ev_i;
     end
   end
+
+  // Every outcome of a unit counts at its commit
+  assign outcomes = 64'(cnt_grp_ev_q.outcomes);
 
   // Count events
   always_ff @(posedge clk or negedge rst_n) begin
@@ -451,16 +468,29 @@ module mrg_cfg
     end else begin
       if (cnt_ev_q.ord_valid) begin
         if (cnt_ev_q.ord_reason == RSN_NONE) begin
-          counter[CntOrdAccepted] <= counter[CntOrdAccepted] + 64'd1;
+          counter[CntOrdAccepted] <= counter[CntOrdAccepted] + outcomes;
         end else begin
-          counter[CntOrdRejected] <= counter[CntOrdRejected] + 64'd1;
+          counter[CntOrdRejected] <= counter[CntOrdRejected] + outcomes;
         end
       end
 
-      for (int rsn = 1; rsn < ReasonCount; rsn++) begin
+      for (int rsn = 1; rsn < GroupReasonCount; rsn++) begin
         if (cnt_ev_q.ord_valid && cnt_ev_q.ord_reason == ReasonWidth'(rsn)) begin
-          counter[CntRejectBase+rsn] <= counter[CntRejectBase+rsn] + 64'd1;
+          counter[CntRejectBase+rsn] <= counter[CntRejectBase+rsn] + outcomes;
         end
+      end
+
+      if (cnt_ev_q.ord_valid && cnt_grp_ev_q.grp_accepted) begin
+        counter[CntGrpAccepted] <= counter[CntGrpAccepted] + 64'd1;
+      end
+      if (cnt_ev_q.ord_valid && cnt_grp_ev_q.grp_rejected) begin
+        counter[CntGrpRejected] <= counter[CntGrpRejected] + 64'd1;
+      end
+      if (cnt_ev_q.ord_valid && (cnt_grp_ev_q.grp_broken || cnt_grp_ev_q.grp_timeout)) begin
+        counter[CntGrpBroken] <= counter[CntGrpBroken] + 64'd1;
+      end
+      if (cnt_ev_q.ord_valid && cnt_grp_ev_q.grp_timeout) begin
+        counter[CntGrpTimeout] <= counter[CntGrpTimeout] + 64'd1;
       end
 
       if (cnt_ev_q.rpt_valid) begin
@@ -505,7 +535,8 @@ module mrg_cfg
       AddrAccounts:         rd_value = CFG.accounts;
       AddrSessions:         rd_value = CFG.sessions;
       AddrCtrl:             rd_value = {31'd0, ctrl_kill};
-      AddrStatus:           rd_value = {29'd0, sweep_busy_i, kill_state_i, init_done_i};
+      AddrStatus:           rd_value = {28'd0, group_open_i, sweep_busy_i, kill_state_i, init_done_i};
+      AddrLegFree:          rd_value = 32'(leg_free_i);
       AddrInsIndex:         rd_value = 32'(ins_index);
       AddrInsFlags:         rd_value = {24'd0, ins_class, 2'd0, ins_restricted, ins_valid};
       AddrInsTick:          rd_value = 32'(ins_tick);
@@ -651,6 +682,20 @@ module mrg_cfg
   assert property (@(posedge clk) disable iff (!rst_n)
       $onehot0({ins_wr_valid_o, acct_wr_valid_o, sess_wr_valid_o}))
   else $error("two commits in one cycle");
+
+  // A unit has one to four outcomes and at most one group event
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_ev_q.ord_valid |-> cnt_grp_ev_q.outcomes >= LegCountWidth'(1) &&
+      cnt_grp_ev_q.outcomes <= LegCountWidth'(LegMax))
+  else $error("unit counted with %0d outcomes", cnt_grp_ev_q.outcomes);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_ev_q.ord_valid |-> !(cnt_grp_ev_q.grp_accepted && cnt_grp_ev_q.grp_rejected))
+  else $error("unit counted with conflicting group events");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_ev_q.ord_valid && cnt_grp_ev_q.grp_accepted |-> cnt_ev_q.ord_reason == RSN_NONE)
+  else $error("group counted as accepted with a reject reason");
 `endif
 
 endmodule

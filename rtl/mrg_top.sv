@@ -87,9 +87,11 @@ module mrg_top
   logic expo_init_done;
   logic thr_init_done;
   logic vol_init_done;
+  logic leg_init_done;
   logic init_done;
 
-  assign init_done = ref_init_done & oid_init_done & expo_init_done & thr_init_done & vol_init_done;
+  assign init_done = ref_init_done & oid_init_done & expo_init_done & thr_init_done &
+      vol_init_done & leg_init_done;
 
   // Configuration commits
   logic                                 ins_wr_valid;
@@ -106,6 +108,18 @@ module mrg_top
   logic                                 kill_reg_q2;
   logic                                 kill_state;
   cnt_ev_t                              cnt_ev;
+  cnt_grp_ev_t                          cnt_grp_ev;
+  logic                                 group_open;
+  logic [LegRecordWidthMax:0]           leg_free;
+
+  // Leg table state, held at its idle values until the leg table drives it
+  localparam cnt_grp_ev_t CntGrpSingle = '{outcomes: LegCountWidth'(1), default: 1'b0};
+  localparam logic [LegRecordWidthMax:0] LegFreeIdle = (LegRecordWidthMax + 1)'(CFG.leg_records);
+
+  assign leg_init_done = 1'b1;
+  assign cnt_grp_ev = CntGrpSingle;
+  assign group_open = 1'b0;
+  assign leg_free = LegFreeIdle;
 
   // Delay the kill bit so it takes effect three cycles after its write
   always_ff @(posedge clk or negedge rst_sync_n) begin
@@ -453,7 +467,8 @@ module mrg_top
       .acct_wr_t (acct_wr_t),
       .sess_wr_t (sess_wr_t),
       .class_t   (class_rec_t),
-      .cnt_ev_t  (cnt_ev_t)
+      .cnt_ev_t  (cnt_ev_t),
+      .cnt_grp_ev_t(cnt_grp_ev_t)
   ) u_cfg (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -480,6 +495,9 @@ module mrg_top
       .kill_state_i   (kill_state),
       .sweep_busy_i   (sweep_busy),
       .cnt_ev_i       (cnt_ev),
+      .cnt_grp_ev_i   (cnt_grp_ev),
+      .group_open_i   (group_open),
+      .leg_free_i     (leg_free),
       .ins_wr_valid_o (ins_wr_valid),
       .ins_wr_o       (ins_wr),
       .acct_wr_valid_o(acct_wr_valid),
