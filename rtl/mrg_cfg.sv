@@ -50,7 +50,8 @@ module mrg_cfg
     output sess_wr_t                     sess_wr_o,
     output class_t   [CFG.classes-1:0]   class_tab_o,
     output logic                         sweep_trigger_o,
-    output logic                         kill_reg_o
+    output logic                         kill_reg_o,
+    output logic [LegTimeoutWidth-1:0]   leg_timeout_o
 );
 
   // Register map
@@ -60,8 +61,10 @@ module mrg_cfg
   localparam logic [15:0] AddrInstruments = 16'h000C;
   localparam logic [15:0] AddrAccounts = 16'h0010;
   localparam logic [15:0] AddrSessions = 16'h0014;
+  localparam logic [15:0] AddrLegRecords = 16'h0018;
   localparam logic [15:0] AddrCtrl = 16'h0020;
   localparam logic [15:0] AddrStatus = 16'h0024;
+  localparam logic [15:0] AddrLegTimeout = 16'h0028;
   localparam logic [15:0] AddrLegFree = 16'h002C;
   localparam logic [15:0] AddrInsIndex = 16'h0100;
   localparam logic [15:0] AddrInsFlags = 16'h0104;
@@ -96,7 +99,7 @@ module mrg_cfg
   localparam logic [15:0] AddrCounterLimit = 16'h1400;
 
   localparam logic [31:0] IdValue = 32'h4D52_4750;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0100;
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
@@ -143,6 +146,8 @@ module mrg_cfg
   logic [SessWidth-1:0]     ses_index;
   thr_par_t                 ses_thr;
   logic                     ctrl_kill;
+  logic [LegTimeoutWidth-1:0] leg_timeout;
+  logic [LegTimeoutWidth-1:0] leg_timeout_q;
 
   // Write channel state
   logic                     awready_q;
@@ -244,11 +249,11 @@ module mrg_cfg
     wr_is_commit   = 1'b0;
     wr_commit_kind = COMMIT_INS;
     unique case (wr_addr)
-      AddrId, AddrVersion, AddrBuild, AddrInstruments, AddrAccounts, AddrSessions, AddrStatus,
-          AddrLegFree: begin
+      AddrId, AddrVersion, AddrBuild, AddrInstruments, AddrAccounts, AddrSessions, AddrLegRecords,
+          AddrStatus, AddrLegFree: begin
         wr_read_only = 1'b1;
       end
-      AddrCtrl, AddrInsIndex, AddrInsFlags, AddrInsTick, AddrInsMaxQty, AddrInsMaxNotionalLo,
+      AddrCtrl, AddrLegTimeout, AddrInsIndex, AddrInsFlags, AddrInsTick, AddrInsMaxQty, AddrInsMaxNotionalLo,
           AddrInsMaxNotionalHi, AddrAccIndex, AddrAccOpenBuyLo, AddrAccOpenBuyHi,
           AddrAccOpenSellLo, AddrAccOpenSellHi, AddrAccLongLo, AddrAccLongHi, AddrAccShortLo,
           AddrAccShortHi, AddrAccThrInterval, AddrAccThrBurst, AddrClsIndex, AddrClsK,
@@ -324,6 +329,7 @@ module mrg_cfg
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctrl_kill        <= 1'b0;
+      leg_timeout      <= LegTimeoutWidth'(LegTimeoutReset);
       ins_index        <= '0;
       ins_valid        <= 1'b0;
       ins_restricted   <= 1'b0;
@@ -341,6 +347,7 @@ module mrg_cfg
     end else if (wr_fire) begin
       unique case (wr_addr)
         AddrCtrl:             ctrl_kill <= wr_data[0];
+        AddrLegTimeout:       leg_timeout <= wr_data[LegTimeoutWidth-1:0];
         AddrInsIndex:         ins_index <= wr_data[InstrWidth-1:0];
         AddrInsFlags: begin
           ins_valid      <= wr_data[0];
@@ -377,6 +384,17 @@ module mrg_cfg
   end
 
   assign kill_reg_o = ctrl_kill;
+
+  // Delay the leg timeout so it takes effect three cycles after its write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leg_timeout_q <= LegTimeoutWidth'(LegTimeoutReset);
+      leg_timeout_o <= LegTimeoutWidth'(LegTimeoutReset);
+    end else begin
+      leg_timeout_q <= leg_timeout;
+      leg_timeout_o <= leg_timeout_q;
+    end
+  end
 
   // Commit strobes, one cycle after the commit takes place
   always_ff @(posedge clk or negedge rst_n) begin
@@ -534,8 +552,10 @@ module mrg_cfg
       AddrInstruments:      rd_value = CFG.instruments;
       AddrAccounts:         rd_value = CFG.accounts;
       AddrSessions:         rd_value = CFG.sessions;
+      AddrLegRecords:       rd_value = CFG.leg_records;
       AddrCtrl:             rd_value = {31'd0, ctrl_kill};
       AddrStatus:           rd_value = {28'd0, group_open_i, sweep_busy_i, kill_state_i, init_done_i};
+      AddrLegTimeout:       rd_value = 32'(leg_timeout);
       AddrLegFree:          rd_value = 32'(leg_free_i);
       AddrInsIndex:         rd_value = 32'(ins_index);
       AddrInsFlags:         rd_value = {24'd0, ins_class, 2'd0, ins_restricted, ins_valid};

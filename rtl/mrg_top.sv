@@ -111,6 +111,10 @@ module mrg_top
   cnt_grp_ev_t                          cnt_grp_ev;
   logic                                 group_open;
   logic [LegRecordWidthMax:0]           leg_free;
+  // The order lanes take the timeout once they hold groups
+  // verilator lint_off UNUSEDSIGNAL
+  logic [LegTimeoutWidth-1:0]           leg_timeout;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Leg table state, held at its idle values until the leg table drives it
   localparam cnt_grp_ev_t CntGrpSingle = '{outcomes: LegCountWidth'(1), default: 1'b0};
@@ -506,7 +510,8 @@ module mrg_top
       .sess_wr_o      (sess_wr),
       .class_tab_o    (class_tab),
       .sweep_trigger_o(sweep_trigger),
-      .kill_reg_o     (kill_reg)
+      .kill_reg_o     (kill_reg),
+      .leg_timeout_o  (leg_timeout)
   );
 
 endmodule

@@ -19,6 +19,7 @@
 #define MRG_LEG_FREE                0x002Cu
 
 #define MRG_ID_VALUE                0x4D524750u
+#define MRG_VERSION_VALUE           0x00010100u
 #define MRG_CTRL_KILL               (1u << 0)
 #define MRG_STATUS_INIT_DONE        (1u << 0)
 #define MRG_STATUS_KILL_ACTIVE      (1u << 1)
@@ -26,6 +27,8 @@
 #define MRG_STATUS_GROUP_OPEN       (1u << 3)
 #define MRG_LEG_TIMEOUT_RESET       0x0400u
 #define MRG_LEG_TIMEOUT_MIN         4u
+#define MRG_LEG_TIMEOUT_MASK        0xFFFFu
+#define MRG_LEG_FREE_MASK           0xFFFFu
 
 #define MRG_BUILD_ORD_LANES(v)      ((v) & 0xFu)
 #define MRG_BUILD_RPT_LANES(v)      (((v) >> 4) & 0xFu)
