@@ -307,14 +307,21 @@ The free list is a FIFO of ``leg_ref_t`` in a RAM with a read-ahead queue of two
 Throttles and exposure
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``mrg_thr`` receives the token count ``m`` in ``I``. It forms ``m * T`` and ``(m - 1) * T`` for both buckets with a shift and an add as soon as the parameters are read, well before ``I + 8``. In ``I + 8`` both prepared outcomes compare ``TAT + (m - 1) * T`` against ``t + B`` and add ``m * T`` to ``max(TAT, t)``, so the accept still only selects between them.
+``mrg_thr`` receives the token count ``m`` in ``I`` and carries it with the parameters. Each bucket forms ``m * T`` and ``(m - 1) * T`` with a shift and an add into ``I + 7``, and the limit ``t + B - (m - 1) * T`` into ``I + 8``. The limit is kept signed and two bits wider than a time, because it can be negative. In ``I + 8`` both prepared outcomes compare the forwarded ``TAT`` against that limit and add ``m * T`` to ``max(TAT, t)``, so the loop holds the same compare and add as for single orders and the accept still only selects between them.
 
-``mrg_expo`` reads both reserved totals of the account for a group in ``I + 1`` (the buy and sell RAMs are separate, so only the read enables change) and forms exact headroom for all four limits in ``I + 3``. In ``I + 4`` it adds the last leg's notional from ``iss_lane`` to its side of ``grp_lane``, and registers both totals and the 63-bit overflow as ``MAX_NOTIONAL`` into ``I + 5``. In ``C`` the four compares (open buy, long, open sell, short) run in parallel, each one carry-save level and one carry chain as today, and a side with no leg is masked by a flag registered before the loop. The previous commit is forwarded per side, because a group changes both totals of its account in one cycle, and an accepted group writes both reserved RAMs.
+``mrg_expo`` reads both reserved totals of the account for a group in ``I + 1`` (the buy and sell RAMs are separate, so only the read enables change) and forms exact headroom for all four limits in ``I + 3``. In ``I + 4`` it adds the last leg's notional from ``iss_lane`` to its side of ``grp_lane``, and registers both totals and the 63-bit overflow as ``MAX_NOTIONAL`` into ``I + 5``. In ``C`` the four compares (open buy, long, open sell, short) run in parallel, each one carry-save level and one carry chain as today, and a side with no leg is masked by a flag registered before the loop. The previous commit is forwarded per side, because a group changes both totals of its account in one cycle, and an accepted group writes both reserved RAMs. A commit is forwarded to every younger order of the same account on each side that it wrote, whatever that order's own side, so that only the late accept meets the key compare. A single order reads and writes only its own side and ignores the other side's forwarded sum.
 
 Report amounts
 ~~~~~~~~~~~~~~
 
 For a group, ``mrg_oid`` delivers the released quantity ``Qj_before - Qj_after`` of every leg with its side and unit notional in ``R + 10``, and the filled leg's side and tick size in the single-order fields. ``mrg_exec`` multiplies each leg's released quantity by its unit notional with four copies of the existing 32x48 partial-product multiplier in its existing stages, sums each side of up to four products in the last stage and delivers ``grp_amt`` with the unchanged position change in ``R + 14``. ``mrg_expo`` writes both released totals and the position of the account's report-side row in ``R + 16``, as for a single report, so the visibility rule ``I >= R + 16`` holds for groups too.
+
+``grp_amt`` has its own valid strobe beside the single-order ``amt``, and the two are never valid in one cycle. ``mrg_exec_amt`` raises the one that matches the ``group`` flag of ``grp_rpt_res``. At its input ``mrg_expo_rpt`` turns a single report into the same two-sided form, with zero on the other side, so one row update with two 64-bit adds serves both kinds of report.
+
+Registers
+~~~~~~~~~
+
+``mrg_cfg`` delays ``LEG_TIMEOUT`` by two registers after its staging register, so that the value on ``leg_timeout`` changes in ``W + 3``. ``LEG_FREE`` and ``STATUS.GROUP_OPEN`` are read from ``mrg_leg`` in the cycle in which the read address is accepted, as ``STATUS`` is. The counter event is registered once, with ``cnt_grp_ev_t`` beside it. At one commit ``ORD_ACCEPTED`` or ``ORD_REJECTED`` and the ``REJECT_c`` of its reason grow by the unit's ``k``, and ``GRP_BROKEN`` counts a unit flagged as broken or as timed out, so it also counts a timeout unit that carries only the timeout flag.
 
 Cycle summary
 ~~~~~~~~~~~~~

@@ -26,7 +26,7 @@ Environment
      - The model's own directed cases, compiled with warnings as errors.
    * - Unit testbenches
      - ``dv/unit``
-     - ``tb_mrg_expo``: the exposure unit against a bench reference, with totals carried past 2^64. ``tb_mrg_oid``: the open-order table against ``tb_mrg_oid_ref``, lifecycle, forwarding, ``BUSY``, collisions and a fill to the committed count. ``tb_mrg_vol_band``: the volatility and band units of both builds against the C model. ``tb_mrg_band_sqrt``: the square root against an independent check of every root.
+     - ``tb_mrg_expo``: the exposure unit against a bench reference, with totals carried past 2^64, multi-leg groups checked on both sides beside single orders, and the report amounts with one multiplier per leg. ``tb_mrg_thr``: the throttle unit with one to four tokens per unit against a bench reference. ``tb_mrg_oid``: the open-order table against ``tb_mrg_oid_ref``, lifecycle, forwarding, ``BUSY``, collisions and a fill to the committed count. ``tb_mrg_vol_band``: the volatility and band units of both builds against the C model. ``tb_mrg_band_sqrt``: the square root against an independent check of every root.
    * - Library tests
      - ``dv/lib``
      - ``lib``, ``lib_behavioural`` and ``lib_random_start``: every mapping of the RAM wrapper, the FIFO, the reciprocal ROM and the reset synchronizer.
