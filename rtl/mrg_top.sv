@@ -119,8 +119,9 @@ module mrg_top
   // Leg table state, held at its idle values until the leg table drives it
   localparam cnt_grp_ev_t CntGrpSingle = '{outcomes: LegCountWidth'(1), default: 1'b0};
   localparam logic [LegRecordWidthMax:0] LegFreeIdle = (LegRecordWidthMax + 1)'(CFG.leg_records);
+  localparam logic LegInitIdle = 1'b1;
 
-  assign leg_init_done = 1'b1;
+  assign leg_init_done = LegInitIdle;
   assign cnt_grp_ev = CntGrpSingle;
   assign group_open = 1'b0;
   assign leg_free = LegFreeIdle;
