@@ -88,6 +88,8 @@ module mrg_exec_amt
   logic          [ AmountWidth-1:0] leg_value_q    [   LegMax];
   logic                             leg_over_q     [   LegMax];
   logic          [ AmountWidth-1:0] leg_amount     [   LegMax];
+  logic          [SideSumWidth-1:0] buy_term       [   LegMax];
+  logic          [SideSumWidth-1:0] sell_term      [   LegMax];
   logic          [SideSumWidth-1:0] buy_sum;
   logic          [SideSumWidth-1:0] sell_sum;
 
@@ -161,18 +163,33 @@ module mrg_exec_amt
   assign position_value = product_t'({position_part_q[2], position_part_q[0]}) +
       (product_t'({position_part_q[3], position_part_q[1]}) << PartWidth);
 
+  // Sum four amounts with two carry-save levels and one carry chain
+  function automatic logic [SideSumWidth-1:0] side_total(
+      input logic [SideSumWidth-1:0] term[LegMax]);
+    logic [SideSumWidth-1:0] sum1;
+    logic [SideSumWidth-1:0] carry1;
+    logic [SideSumWidth-1:0] sum2;
+    logic [SideSumWidth-1:0] carry2;
+    sum1   = term[0] ^ term[1] ^ term[2];
+    carry1 = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) << 1;
+    sum2   = sum1 ^ carry1 ^ term[3];
+    carry2 = ((sum1 & carry1) | (sum1 & term[3]) | (carry1 & term[3])) << 1;
+    return sum2 + carry2;
+  endfunction
+
   // Saturate each leg release and sum each side
-  always_comb begin
-    buy_sum  = '0;
-    sell_sum = '0;
-    for (int leg = 0; leg < LegMax; leg++) begin
-      leg_amount[leg] = leg_over_q[leg] ? AmountMax : leg_value_q[leg];
-      if (leg_sell_q[leg][Stages-2]) begin
-        sell_sum = sell_sum + SideSumWidth'(leg_amount[leg]);
-      end else begin
-        buy_sum = buy_sum + SideSumWidth'(leg_amount[leg]);
-      end
-    end
+  for (genvar leg = 0; leg < LegMax; leg++) begin : g_leg_term
+    assign leg_amount[leg] = leg_over_q[leg] ? AmountMax : leg_value_q[leg];
+    assign buy_term[leg]   = leg_sell_q[leg][Stages-2] ? '0 : SideSumWidth'(leg_amount[leg]);
+    assign sell_term[leg]  = leg_sell_q[leg][Stages-2] ? SideSumWidth'(leg_amount[leg]) : '0;
+  end
+
+  assign buy_sum  = side_total(buy_term);
+  assign sell_sum = side_total(sell_term);
+
+  // The side sum is written for four legs
+  if (LegMax != 4) begin : g_leg_check
+    $error("mrg_exec_amt: side sum expects four legs");
   end
 
   // Advance the valid pipeline

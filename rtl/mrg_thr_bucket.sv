@@ -79,15 +79,22 @@ module mrg_thr_bucket
     return (tat >= now) ? tat + TimeWidth'(spacing) : restart;
   endfunction
 
-  // Multiply the interval by a token count with shifts and adds
+  // Multiply the interval by a token count of up to four, with one shift and one add
   function automatic scaled_t scale(input logic [IntervalWidth-1:0] interval,
                                     input logic [LegCountWidth-1:0] count);
-    scaled_t sum;
-    sum = '0;
-    for (int bit_index = 0; bit_index < LegCountWidth; bit_index++) begin
-      if (count[bit_index]) sum = sum + (scaled_t'(interval) << bit_index);
-    end
-    return sum;
+    scaled_t times_one;
+    scaled_t times_two;
+    scaled_t times_three;
+    times_one   = scaled_t'(interval);
+    times_two   = times_one << 1;
+    times_three = times_one + times_two;
+    case (count)
+      LegCountWidth'(1): return times_one;
+      LegCountWidth'(2): return times_two;
+      LegCountWidth'(3): return times_three;
+      LegCountWidth'(4): return times_one << 2;
+      default: return '0;
+    endcase
   endfunction
 
   // The arrival time is within the limit
