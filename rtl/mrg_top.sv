@@ -90,8 +90,8 @@ module mrg_top
   logic leg_init_done;
   logic init_done;
 
-  assign init_done = ref_init_done & oid_init_done & expo_init_done & thr_init_done & vol_init_done &
-      leg_init_done;
+  assign init_done = ref_init_done & oid_init_done & expo_init_done & thr_init_done &
+      vol_init_done & leg_init_done;
 
   // Configuration commits
   logic                                 ins_wr_valid;
@@ -108,6 +108,23 @@ module mrg_top
   logic                                 kill_reg_q2;
   logic                                 kill_state;
   cnt_ev_t                              cnt_ev;
+  cnt_grp_ev_t                          cnt_grp_ev;
+  logic                                 group_open;
+  logic [LegRecordWidthMax:0]           leg_free;
+  // The order lanes take the timeout once they hold groups
+  // verilator lint_off UNUSEDSIGNAL
+  logic [LegTimeoutWidth-1:0]           leg_timeout;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Leg table state, held at its idle values until the leg table drives it
+  localparam cnt_grp_ev_t CntGrpSingle = '{outcomes: LegCountWidth'(1), default: 1'b0};
+  localparam logic [LegRecordWidthMax:0] LegFreeIdle = (LegRecordWidthMax + 1)'(CFG.leg_records);
+  localparam logic LegInitIdle = 1'b1;
+
+  assign leg_init_done = LegInitIdle;
+  assign cnt_grp_ev = CntGrpSingle;
+  assign group_open = 1'b0;
+  assign leg_free = LegFreeIdle;
 
   // Delay the kill bit so it takes effect three cycles after its write
   always_ff @(posedge clk or negedge rst_sync_n) begin
@@ -218,6 +235,17 @@ module mrg_top
   logic                   commit_valid;
   logic                   commit_accept;
 
+  // Group fields of the issue and lane result, held at a single order until the
+  // serializer drives them
+  localparam grp_iss_t GrpIssSingle = '{group: 1'b0, tokens: LegCountWidth'(1)};
+  localparam grp_lane_t GrpLaneNone = '0;
+
+  grp_iss_t               grp_iss;
+  grp_lane_t              grp_lane;
+
+  assign grp_iss  = GrpIssSingle;
+  assign grp_lane = GrpLaneNone;
+
   mrg_dec #(
       .CFG  (CFG),
       .msg_t(ord_msg_t),
@@ -323,6 +351,12 @@ module mrg_top
   rpt_iss_t     rpt;
   logic         rpt_res_valid;
   oid_rpt_res_t rpt_res;
+  grp_rpt_res_t grp_rpt_res;
+
+  // Per-leg report results, none until the open-order table gives them
+  localparam grp_rpt_res_t GrpRptResNone = '0;
+
+  assign grp_rpt_res = GrpRptResNone;
 
   mrg_oid #(
       .CFG      (CFG),
@@ -369,12 +403,16 @@ module mrg_top
   // Execution reports
   logic     amt_valid;
   rpt_amt_t amt;
+  logic     grp_amt_valid;
+  grp_amt_t grp_amt;
 
   mrg_exec #(
       .CFG      (CFG),
       .rpt_t    (rpt_iss_t),
       .rpt_res_t(oid_rpt_res_t),
-      .amt_t    (rpt_amt_t)
+      .grp_res_t(grp_rpt_res_t),
+      .amt_t    (rpt_amt_t),
+      .grp_amt_t(grp_amt_t)
   ) u_exec (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -388,8 +426,11 @@ module mrg_top
       .rpt_o          (rpt),
       .rpt_res_valid_i(rpt_res_valid),
       .rpt_res_i      (rpt_res),
+      .grp_rpt_res_i  (grp_rpt_res),
       .amt_valid_o    (amt_valid),
       .amt_o          (amt),
+      .grp_amt_valid_o(grp_amt_valid),
+      .grp_amt_o      (grp_amt),
       .cnt_valid_o    (cnt_ev.rpt_valid),
       .cnt_outcome_o  (cnt_ev.rpt_outcome),
       .cnt_malformed_o(cnt_ev.rpt_malformed[P-1:0])
@@ -403,6 +444,7 @@ module mrg_top
   mrg_thr #(
       .CFG      (CFG),
       .iss_t    (ord_iss_t),
+      .grp_iss_t(grp_iss_t),
       .acct_wr_t(acct_wr_t),
       .sess_wr_t(sess_wr_t)
   ) u_thr (
@@ -415,6 +457,7 @@ module mrg_top
       .sess_wr_i      (sess_wr),
       .iss_valid_i    (iss_valid),
       .iss_i          (iss),
+      .grp_iss_i      (grp_iss),
       .reason_o       (thr_reason),
       .commit_valid_i (commit_valid),
       .commit_accept_i(commit_accept)
@@ -423,11 +466,14 @@ module mrg_top
   // Exposure
   mrg_expo #(
       .CFG      (CFG),
-      .iss_t    (ord_iss_t),
-      .lane_t   (lane_res_t),
-      .look_t   (oid_look_t),
-      .amt_t    (rpt_amt_t),
-      .acct_wr_t(acct_wr_t)
+      .iss_t     (ord_iss_t),
+      .grp_iss_t (grp_iss_t),
+      .lane_t    (lane_res_t),
+      .grp_lane_t(grp_lane_t),
+      .look_t    (oid_look_t),
+      .amt_t     (rpt_amt_t),
+      .grp_amt_t (grp_amt_t),
+      .acct_wr_t (acct_wr_t)
   ) u_expo (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -436,15 +482,19 @@ module mrg_top
       .acct_wr_i       (acct_wr),
       .iss_valid_i     (iss_valid),
       .iss_i           (iss),
+      .grp_iss_i       (grp_iss),
       .iss_lane_valid_i(iss_lane_valid),
       .iss_lane_i      (iss_lane),
+      .grp_lane_i      (grp_lane),
       .look_valid_i    (look_valid),
       .look_i          (look),
       .reason_o        (expo_reason),
       .commit_valid_i  (commit_valid),
       .commit_accept_i (commit_accept),
       .amt_valid_i     (amt_valid),
-      .amt_i           (amt)
+      .amt_i           (amt),
+      .grp_amt_valid_i (grp_amt_valid),
+      .grp_amt_i       (grp_amt)
   );
 
   // Volatility and band
@@ -500,7 +550,8 @@ module mrg_top
       .acct_wr_t (acct_wr_t),
       .sess_wr_t (sess_wr_t),
       .class_t   (class_rec_t),
-      .cnt_ev_t  (cnt_ev_t)
+      .cnt_ev_t  (cnt_ev_t),
+      .cnt_grp_ev_t(cnt_grp_ev_t)
   ) u_cfg (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -527,6 +578,9 @@ module mrg_top
       .kill_state_i   (kill_state),
       .sweep_busy_i   (sweep_busy),
       .cnt_ev_i       (cnt_ev),
+      .cnt_grp_ev_i   (cnt_grp_ev),
+      .group_open_i   (group_open),
+      .leg_free_i     (leg_free),
       .ins_wr_valid_o (ins_wr_valid),
       .ins_wr_o       (ins_wr),
       .acct_wr_valid_o(acct_wr_valid),
@@ -535,7 +589,8 @@ module mrg_top
       .sess_wr_o      (sess_wr),
       .class_tab_o    (class_tab),
       .sweep_trigger_o(sweep_trigger),
-      .kill_reg_o     (kill_reg)
+      .kill_reg_o     (kill_reg),
+      .leg_timeout_o  (leg_timeout)
   );
 
 endmodule
