@@ -22,10 +22,17 @@ typedef struct {
     int sessions;
     int sets;
     int set_bits;
+    int leg_records;
 } build_t;
 
-static const build_t build_small = {1, 1, 1, 2048, 64, 16, 1024, 10};
-static const build_t build_large = {4, 4, 2, 16384, 1024, 64, 8192, 13};
+static const build_t build_small = {1, 1, 1, 2048, 64, 16, 1024, 10, 1024};
+static const build_t build_large = {4, 4, 2, 16384, 1024, 64, 8192, 13, 8192};
+
+/* Unit kinds */
+enum { UNIT_SINGLE, UNIT_GROUP, UNIT_BROKEN, UNIT_TIMEOUT };
+
+#define LEG_SEQUENCE 21
+#define READY_RING 4096
 
 static const uint64_t hash_mask[4][13] = {
     {0x7B72CD6DEC4A549FULL, 0x2554A2779A578DCEULL, 0xA882B8D9BC86DDCCULL, 0xE54AF6A657F9DAB0ULL,
@@ -53,6 +60,20 @@ typedef struct {
     int keep_ok;
 } msg_t;
 
+/* One message of a multi-message unit, with its own lane result */
+typedef struct {
+    msg_t msg;
+    long long arrival;
+    uint64_t time_ns;
+    int kill_in;
+    int reason;
+    int sell;
+    uint32_t qty;
+    uint32_t tick;
+    uint64_t unit;
+    i128 notional;
+} part_t;
+
 typedef struct {
     long long arrival;
     int lane;
@@ -60,6 +81,9 @@ typedef struct {
     uint64_t time_ns;
     int kill_in;
     long long cycle;
+    int kind;
+    int parts;
+    part_t part[4];
 } input_t;
 
 typedef struct {
@@ -101,6 +125,7 @@ typedef struct {
         class_t cls;
         session_t session;
         int kill;
+        uint32_t timeout;
     } rec;
 } commit_t;
 
@@ -123,6 +148,9 @@ typedef struct {
 typedef struct {
     uint64_t beat[4];
     long long arrival;
+    long long unit_arrival;
+    int index;
+    int outcomes;
 } output_t;
 
 typedef struct {
@@ -152,7 +180,41 @@ typedef struct {
     uint64_t qp;
     uint64_t up;
     long long last_applied;
+    int group;
+    int record;
 } entry_t;
+
+/* Leg record of an open group */
+typedef struct {
+    int n;
+    int sell[4];
+    uint32_t tick[4];
+    uint64_t unit[4];
+    uint64_t qty[4];
+    int done[4];
+} leg_record_t;
+
+typedef struct {
+    long long from;
+    long long to;
+} interval_t;
+
+/* Lane sequence state */
+typedef struct {
+    int open;
+    int n;
+    int held;
+    int session;
+    int account;
+    uint64_t id;
+    part_t part[3];
+    long long held_at;
+    long long settled;
+    int count;
+    long long last_arrival;
+    int pace;
+    long long open_from;
+} lane_t;
 
 typedef struct {
     i128 open_buy;
@@ -265,6 +327,18 @@ static struct {
 
     fifo_t outputs[4][2];
     uint64_t counters[128];
+
+    lane_t lane[4];
+    fifo_t open_intervals[4];
+    fifo_t timeout_history;
+    int ready_mode;
+    long long ready_stamp[4][READY_RING];
+    unsigned char ready_bit[4][READY_RING];
+
+    leg_record_t *legs;
+    int *leg_stack;
+    int leg_stack_top;
+    fifo_t leg_takes, leg_frees;
 } model;
 
 /* Arithmetic helpers */
@@ -645,6 +719,119 @@ static i128 reservation(const entry_t *e)
     return r > SAT63 ? SAT63 : r;
 }
 
+/* Leg records */
+static void push_cycle(fifo_t *f, long long cycle) { *(long long *)fifo_push(f) = cycle; }
+
+/* Entries of a sorted cycle list at or below cycle */
+static size_t count_upto(const fifo_t *f, long long cycle)
+{
+    size_t lo = 0, hi = fifo_count(f);
+    while (lo < hi) {
+        size_t mid = (lo + hi) / 2;
+        if (*(long long *)fifo_at(f, mid) <= cycle)
+            lo = mid + 1;
+        else
+            hi = mid;
+    }
+    return lo;
+}
+
+/* Free records as a group committing in cycle counts them */
+static long long leg_free_at(long long cycle)
+{
+    return (long long)model.cfg.leg_records - (long long)count_upto(&model.leg_takes, cycle - 1) +
+           (long long)count_upto(&model.leg_frees, cycle);
+}
+
+static void push_delta(long long visible, int account, int sell, i128 release, i128 move)
+{
+    exposure_delta_t *d = (exposure_delta_t *)fifo_push(&model.exposure_deltas);
+    d->visible = visible;
+    d->account = account;
+    d->sell = sell;
+    d->release = release;
+    d->position_move = move;
+}
+
+/* Report on a group entry */
+static void apply_group_report(const input_t *in, entry_t *e)
+{
+    const uint64_t *beat = in->msg.beat;
+    int type = (int)(beat[0] & 0xFF);
+    int request = (int)((beat[0] >> 8) & 0xFF);
+    int leg = (int)((beat[0] >> 16) & 0xFF);
+    uint32_t price = (uint32_t)beat[1];
+    uint32_t qty = (uint32_t)(beat[1] >> 32);
+    long long merge = in->cycle;
+    leg_record_t *g = &model.legs[e->record];
+    int fill = type == 0x21 || type == 0x22;
+
+    int expected = 0;
+    if (type == 0x20)
+        expected = !e->live;
+    else if (fill)
+        expected = leg < g->n && !g->done[leg];
+    else if (type == 0x23)
+        expected = 1;
+    else if (type == 0x25)
+        expected = request == 1 ? !e->live : request == 2 ? e->cancel_pending : 0;
+    if (!expected) {
+        model.counters[5]++;
+        return;
+    }
+
+    uint64_t before[4];
+    for (int j = 0; j < g->n; j++)
+        before[j] = g->qty[j];
+
+    i128 move = 0;
+    int closes = 0;
+    if (type == 0x20) {
+        e->live = 1;
+    } else if (fill) {
+        move = (i128)qty * price * g->tick[leg];
+        if (g->sell[leg])
+            move = -move;
+        if (type == 0x21) {
+            g->qty[leg] = g->qty[leg] > qty ? g->qty[leg] - qty : 0;
+        } else {
+            g->qty[leg] = 0;
+            g->done[leg] = 1;
+            closes = 1;
+            for (int j = 0; j < g->n; j++)
+                closes &= g->done[j];
+        }
+        e->live = 1;
+    } else if (type == 0x23 || request == 1) {
+        closes = 1;
+    } else {
+        e->cancel_pending = 0;
+    }
+    if (closes)
+        for (int j = 0; j < g->n; j++)
+            g->qty[j] = 0;
+
+    /* Release the change in every leg's reservation */
+    i128 release[2] = {0, 0};
+    for (int j = 0; j < g->n; j++)
+        release[g->sell[j]] += (i128)(before[j] - g->qty[j]) * g->unit[j];
+
+    exposure_t *now = &model.exposure_now[e->account];
+    now->open_buy -= release[0];
+    now->open_sell -= release[1];
+    now->position = saturate(now->position + move, SAT63);
+    push_delta(merge + 16, e->account, 0, release[0], move);
+    push_delta(merge + 16, e->account, 1, release[1], 0);
+
+    e->last_applied = merge + 9;
+    if (closes) {
+        e->used = 0;
+        model.leg_stack[model.leg_stack_top++] = e->record;
+        push_cycle(&model.leg_frees, merge + 12);
+    }
+    model.counters[2]++;
+}
+
 /* Execution reports */
 static void apply_report(const input_t *in)
 {
@@ -658,6 +845,10 @@ static void apply_report(const input_t *in)
 
     if (!e) {
         model.counters[4]++;
+        return;
+    }
+    if (e->group) {
+        apply_group_report(in, e);
         return;
     }
 
@@ -736,12 +927,7 @@ static void apply_report(const input_t *in)
         now->open_buy -= release;
     now->position = saturate(now->position + move, SAT63);
 
-    exposure_delta_t *d = (exposure_delta_t *)fifo_push(&model.exposure_deltas);
-    d->visible = merge + 16;
-    d->account = e->account;
-    d->sell = e->sell;
-    d->release = release;
-    d->position_move = move;
+    push_delta(merge + 16, e->account, e->sell, release, move);
 
     e->last_applied = merge + 9;
     if (closes)
@@ -750,15 +936,16 @@ static void apply_report(const input_t *in)
 }
 
 /* Order checks */
-static int throttle_ok(uint32_t interval, uint32_t burst, uint64_t tat, uint64_t t)
+/* A unit taking tokens conforms when TAT + (tokens - 1) * T <= t + B */
+static int throttle_ok(uint32_t interval, uint32_t burst, uint64_t tat, uint64_t t, int tokens)
 {
-    return interval == 0 || (u128)t + burst >= tat;
+    return interval == 0 || (u128)t + burst >= (u128)tat + (u128)(tokens - 1) * interval;
 }
 
-static void throttle_take(uint32_t interval, uint64_t *tat, uint64_t t)
+static void throttle_take(uint32_t interval, uint64_t *tat, uint64_t t, int tokens)
 {
     if (interval != 0)
-        *tat = (*tat > t ? *tat : t) + interval;
+        *tat = (*tat > t ? *tat : t) + (uint64_t)tokens * interval;
 }
 
 static int check_order(const input_t *in, long long commit, entry_t **target_out, i128 *amount_out, uint64_t *unit_out)
@@ -810,6 +997,26 @@ static int check_order(const input_t *in, long long commit, entry_t **target_out
         *target_out = target;
         if (!target)
             return 7;
+
+        /* A group target skips MISMATCH, PENDING, BUSY and exposure */
+        if (target->group) {
+            const band_t *band = &model.band[instrument];
+            if (!band->valid || price < band->low || price > band->high)
+                return 11;
+            if (qty > ins->max_qty)
+                return 12;
+            i128 notional = (i128)price * ins->tick * qty;
+            if (notional > SAT63 || notional > (i128)ins->max_notional)
+                return 13;
+            uint64_t t = (uint64_t)in->time_ns;
+            if (!throttle_ok(model.session[session].interval, model.session[session].burst,
+                             model.session_tat[session], t, 1))
+                return 14;
+            if (!throttle_ok(model.account[account].interval, model.account[account].burst,
+                             model.account_tat[account], t, 1))
+                return 15;
+            return 23;
+        }
         if (target->sell != sell || target->account != account || target->instrument != instrument)
             return 8;
         if (target->cancel_pending || target->replace_pending)
@@ -830,9 +1037,9 @@ static int check_order(const input_t *in, long long commit, entry_t **target_out
     *unit_out = unit;
 
     uint64_t t = (uint64_t)in->time_ns;
-    if (!throttle_ok(model.session[session].interval, model.session[session].burst, model.session_tat[session], t))
+    if (!throttle_ok(model.session[session].interval, model.session[session].burst, model.session_tat[session], t, 1))
         return 14;
-    if (!throttle_ok(model.account[account].interval, model.account[account].burst, model.account_tat[account], t))
+    if (!throttle_ok(model.account[account].interval, model.account[account].burst, model.account_tat[account], t, 1))
         return 15;
 
     i128 d = notional;
@@ -867,16 +1074,28 @@ static int check_order(const input_t *in, long long commit, entry_t **target_out
     return 0;
 }
 
-static void emit(const input_t *in, int stream, int reason)
+static void emit_message(const input_t *in, const msg_t *msg, int index, int outcomes, int stream, int reason)
 {
     output_t *o = (output_t *)fifo_push(&model.outputs[in->lane & 3][stream]);
-    memcpy(o->beat, in->msg.beat, sizeof(o->beat));
-    o->arrival = in->arrival;
+    memcpy(o->beat, msg->beat, sizeof(o->beat));
+    o->arrival = in->arrival + 4LL * index;
+    o->unit_arrival = in->arrival;
+    o->index = index;
+    o->outcomes = outcomes;
     if (stream == 1) {
         uint64_t type = o->beat[0] & 0xFF;
-        uint64_t code = (type >= 1 && type <= 3) ? (0x80 | type) : 0x80;
+        uint64_t code = (type >= 1 && type <= 4) ? (0x80 | type) : 0x80;
         o->beat[0] = (o->beat[0] & ~0xFF0000FFULL) | code | ((uint64_t)reason << 24);
     }
+}
+
+static void emit(const input_t *in, int stream, int reason) { emit_message(in, &in->msg, 0, 1, stream, reason); }
+
+/* Outcome i of a unit leaves from A + 20 + 4i */
+static void emit_unit(const input_t *in, int stream, int reason)
+{
+    for (int i = 0; i < in->parts; i++)
+        emit_message(in, &in->part[i].msg, i, in->parts, stream, reason);
 }
 
 static void commit_order(const input_t *in, long long commit)
@@ -933,12 +1152,147 @@ static void commit_order(const input_t *in, long long commit)
         }
 
         uint64_t t = (uint64_t)in->time_ns;
-        throttle_take(model.session[session].interval, &model.session_tat[session], t);
-        throttle_take(model.account[account].interval, &model.account_tat[account], t);
+        throttle_take(model.session[session].interval, &model.session_tat[session], t, 1);
+        throttle_take(model.account[account].interval, &model.account_tat[account], t, 1);
     }
 
     model.counters[0]++;
     emit(in, 0, 0);
+}
+
+/* Group checks at the commit */
+static int check_group(const input_t *in, long long commit, i128 total[2])
+{
+    const part_t *last = &in->part[in->parts - 1];
+    const uint64_t *beat = last->msg.beat;
+    int n = in->parts;
+    int session = (int)((beat[0] >> 16) & 0xFF);
+    int account = (int)((beat[0] >> 32) & 0xFFFF);
+    uint64_t id = beat[2];
+    int reason = 0;
+
+    catch_up_issue(in->cycle);
+
+    /* Lowest lane reason among the legs */
+    for (int i = 0; i < n; i++)
+        if (in->part[i].reason && (!reason || in->part[i].reason < reason))
+            reason = in->part[i].reason;
+
+    /* Lane reasons above DUPLICATE still lose to it */
+    if ((!reason || reason > 6) && lookup(id))
+        return 6;
+    if (reason)
+        return reason;
+
+    int has[2] = {0, 0};
+    total[0] = total[1] = 0;
+    for (int i = 0; i < n; i++) {
+        has[in->part[i].sell] = 1;
+        total[in->part[i].sell] += in->part[i].notional;
+    }
+    if (total[0] > SAT63 || total[1] > SAT63)
+        return 13;
+
+    uint64_t t = (uint64_t)in->time_ns;
+    if (!throttle_ok(model.session[session].interval, model.session[session].burst, model.session_tat[session], t, n))
+        return 14;
+    if (!throttle_ok(model.account[account].interval, model.account[account].burst, model.account_tat[account], t, n))
+        return 15;
+
+    /* Both sides in one commit, the lowest failing code wins */
+    const account_t *acc = &model.account[account];
+    const exposure_t *e = &model.exposure_seen[account];
+    int fails = 0;
+    if (has[0] && e->open_buy + total[0] > (i128)acc->max_open_buy)
+        fails = 16;
+    else if (has[1] && e->open_sell + total[1] > (i128)acc->max_open_sell)
+        fails = 17;
+    else if (has[0] && e->position + e->open_buy + total[0] > (i128)acc->max_long)
+        fails = 18;
+    else if (has[1] && e->open_sell - e->position + total[1] > (i128)acc->max_short)
+        fails = 19;
+    if (fails)
+        return fails;
+
+    if (!free_slot(id))
+        return 20;
+    if (leg_free_at(commit) <= 0)
+        return 22;
+    return 0;
+}
+
+static void commit_group(const input_t *in, long long commit)
+{
+    i128 total[2] = {0, 0};
+    int n = in->parts;
+    int reason = check_group(in, commit, total);
+
+    if (reason) {
+        model.counters[1] += n;
+        model.counters[32 + reason] += n;
+        model.counters[9]++;
+        emit_unit(in, 1, reason);
+        return;
+    }
+
+    const uint64_t *beat = in->part[n - 1].msg.beat;
+    int session = (int)((beat[0] >> 16) & 0xFF);
+    int account = (int)((beat[0] >> 32) & 0xFFFF);
+
+    /* Entry and leg record */
+    entry_t *e = free_slot(beat[2]);
+    memset(e, 0, sizeof(*e));
+    e->used = 1;
+    e->id = beat[2];
+    e->account = account;
+    e->group = 1;
+    e->record = model.leg_stack[--model.leg_stack_top];
+    e->last_applied = commit;
+    leg_record_t *g = &model.legs[e->record];
+    memset(g, 0, sizeof(*g));
+    g->n = n;
+    for (int i = 0; i < n; i++) {
+        g->sell[i] = in->part[i].sell;
+        g->tick[i] = in->part[i].tick;
+        g->unit[i] = in->part[i].unit;
+        g->qty[i] = in->part[i].qty;
+    }
+    push_cycle(&model.leg_takes, commit);
+
+    /* Both reservations and n tokens */
+    exposure_t *sides[2] = {&model.exposure_now[account], &model.exposure_seen[account]};
+    for (int i = 0; i < 2; i++) {
+        sides[i]->open_buy += total[0];
+        sides[i]->open_sell += total[1];
+    }
+    uint64_t t = (uint64_t)in->time_ns;
+    throttle_take(model.session[session].interval, &model.session_tat[session], t, n);
+    throttle_take(model.account[account].interval, &model.account_tat[account], t, n);
+
+    model.counters[0] += n;
+    model.counters[8]++;
+    emit_unit(in, 0, 0);
+}
+
+/* Broken-sequence and timeout units change no state */
+static void commit_broken(const input_t *in)
+{
+    model.counters[1] += in->parts;
+    model.counters[32 + LEG_SEQUENCE] += in->parts;
+    model.counters[10]++;
+    if (in->kind == UNIT_TIMEOUT)
+        model.counters[11]++;
+    emit_unit(in, 1, LEG_SEQUENCE);
+}
+
+static void commit_unit(const input_t *in, long long commit)
+{
+    if (in->kind == UNIT_GROUP)
+        commit_group(in, commit);
+    else if (in->kind == UNIT_SINGLE)
+        commit_order(in, commit);
+    else
+        commit_broken(in);
 }
 
 /* Commit orders and reports in cycle order, the report first */
@@ -954,7 +1308,7 @@ static void run_commits(long long until)
             apply_report(report);
             fifo_pop(&model.reports);
         } else if (order && order_commit <= until) {
-            commit_order(order, order_commit);
+            commit_unit(order, order_commit);
             fifo_pop(&model.orders);
         } else {
             break;
@@ -977,6 +1331,239 @@ static void merge_arrivals(fifo_t *arrivals, fifo_t *stream, long long *last, lo
     }
 }
 
+/* State in force at a leg's own arrival, read without moving the views. The views stand at the arrival
+   of the last committed unit, which is always earlier than a leg that arrives now. */
+static instrument_t instrument_at(int index, long long cycle)
+{
+    instrument_t rec = model.instrument_order[index];
+    const view_t *v = &model.instrument_order_view;
+    for (size_t i = v->next; i < fifo_count(v->history); i++) {
+        const commit_t *c = (const commit_t *)fifo_at(v->history, i);
+        if (c->effective > cycle)
+            break;
+        if (c->index == index)
+            rec = c->rec.instrument;
+    }
+    return rec;
+}
+
+static int kill_state_at(long long cycle)
+{
+    int kill = model.kill;
+    const view_t *v = &model.kill_view;
+    for (size_t i = v->next; i < fifo_count(v->history); i++) {
+        const commit_t *c = (const commit_t *)fifo_at(v->history, i);
+        if (c->effective > cycle)
+            break;
+        kill = c->rec.kill;
+    }
+    return kill;
+}
+
+static band_t band_at(int instrument, long long cycle)
+{
+    band_t band = model.band[instrument];
+    for (size_t i = 0; i < fifo_count(&model.band_pending); i++) {
+        const band_t *b = (const band_t *)fifo_at(&model.band_pending, i);
+        if (b->effective > cycle)
+            break;
+        if (b->instrument == instrument)
+            band = *b;
+    }
+    return band;
+}
+
+/* Lane checks of a leg at its own arrival */
+static void check_leg(part_t *p)
+{
+    const uint64_t *beat = p->msg.beat;
+    int session = (int)((beat[0] >> 16) & 0xFF);
+    int account = (int)((beat[0] >> 32) & 0xFFFF);
+    int instrument = (int)(beat[0] >> 48);
+    uint32_t price = (uint32_t)beat[1];
+
+    p->sell = (int)((beat[0] >> 8) & 1);
+    p->qty = (uint32_t)(beat[1] >> 32);
+    p->reason = 0;
+    if (!well_shaped(&p->msg)) {
+        p->reason = 1;
+        return;
+    }
+    if (session >= model.cfg.sessions || account >= model.cfg.accounts || instrument >= model.cfg.instruments ||
+        price == 0 || p->qty == 0) {
+        p->reason = 2;
+        return;
+    }
+
+    instrument_t ins = instrument_at(instrument, p->arrival);
+    band_t band = band_at(instrument, p->arrival);
+    p->tick = ins.tick;
+    p->unit = (uint64_t)price * ins.tick;
+    p->notional = (i128)p->unit * p->qty;
+    if (kill_state_at(p->arrival) || p->kill_in)
+        p->reason = 3;
+    else if (!ins.valid)
+        p->reason = 4;
+    else if (ins.restricted)
+        p->reason = 5;
+    else if (!band.valid || price < band.low || price > band.high)
+        p->reason = 11;
+    else if (p->qty > ins.max_qty)
+        p->reason = 12;
+    else if (p->notional > SAT63 || p->notional > (i128)ins.max_notional)
+        p->reason = 13;
+}
+
+/* Lane sequence */
+static uint32_t leg_timeout_at(long long cycle)
+{
+    uint32_t value = 0x400;
+    for (size_t i = fifo_count(&model.timeout_history); i > 0; i--) {
+        const commit_t *c = (const commit_t *)fifo_at(&model.timeout_history, i - 1);
+        if (c->effective <= cycle) {
+            value = c->rec.timeout;
+            break;
+        }
+    }
+    return value < 4 ? 4 : value;
+}
+
+/* Without any ready sample the lane is taken as ready in every cycle */
+static int lane_ready(int lane, long long cycle)
+{
+    if (!model.ready_mode)
+        return 1;
+    int slot = (int)(cycle & (READY_RING - 1));
+    return model.ready_stamp[lane][slot] == cycle && model.ready_bit[lane][slot];
+}
+
+static input_t *unit_insert(int lane, long long arrival, int kind, const part_t *parts, int count)
+{
+    input_t *in = arrival_insert(&model.order_arrivals, arrival, lane);
+    in->kind = kind;
+    in->parts = count;
+    for (int i = 0; i < count; i++)
+        in->part[i] = parts[i];
+    in->msg = parts[count - 1].msg;
+    in->time_ns = parts[count - 1].time_ns;
+    in->kill_in = parts[count - 1].kill_in;
+    return in;
+}
+
+static void lane_close(int lane, long long arrival, int pace)
+{
+    lane_t *ln = &model.lane[lane];
+    interval_t *open = (interval_t *)fifo_push(&model.open_intervals[lane]);
+    open->from = ln->open_from;
+    open->to = arrival;
+    ln->open = 0;
+    ln->held = 0;
+    ln->last_arrival = arrival;
+    ln->pace = pace;
+    ln->settled = arrival;
+}
+
+/* Decide timeouts on a lane for every cycle up to until */
+static void lane_settle(int lane, long long until)
+{
+    lane_t *ln = &model.lane[lane];
+    if (!ln->open) {
+        if (until > ln->settled)
+            ln->settled = until;
+        return;
+    }
+    for (long long c = ln->settled + 1; c <= until; c++) {
+        ln->settled = c;
+        if (c <= ln->held_at || !lane_ready(lane, c))
+            continue;
+        ln->count++;
+
+        /* A tlast in this cycle arrived already and moved held_at or closed the group */
+        if (ln->count >= (int)leg_timeout_at(c)) {
+            unit_insert(lane, c, UNIT_TIMEOUT, ln->part, ln->held);
+            lane_close(lane, c, ln->held);
+            if (until > ln->settled)
+                ln->settled = until;
+            return;
+        }
+    }
+}
+
+static void settle_all(long long until)
+{
+    for (int lane = 0; lane < 4; lane++)
+        lane_settle(lane, until);
+}
+
+/* Classify an arrival by the lane sequence table */
+static void lane_arrival(int lane, const part_t *arrived)
+{
+    lane_t *ln = &model.lane[lane];
+    part_t p = *arrived;
+    const uint64_t *beat = p.msg.beat;
+    int type = (int)(beat[0] & 0xFF);
+    int index = (int)((beat[0] >> 9) & 3);
+    int count = (int)((beat[0] >> 11) & 7);
+    int session = (int)((beat[0] >> 16) & 0xFF);
+    int account = (int)((beat[0] >> 32) & 0xFFFF);
+    uint64_t id = beat[2];
+    long long a = p.arrival;
+
+    if (!ln->open) {
+        if (type == 4 && index == 0 && count >= 2 && count <= 4) {
+            check_leg(&p);
+            ln->open = 1;
+            ln->n = count;
+            ln->session = session;
+            ln->account = account;
+            ln->id = id;
+            ln->part[0] = p;
+            ln->held = 1;
+            ln->held_at = a;
+            ln->count = 0;
+            ln->settled = a;
+            ln->open_from = a + 1;
+            ln->last_arrival = a;
+            ln->pace = 1;
+            return;
+        }
+
+        /* A stray leg is a broken sequence with no held legs */
+        input_t *in = unit_insert(lane, a, type == 4 && index != 0 ? UNIT_BROKEN : UNIT_SINGLE, &p, 1);
+        if (in->kind == UNIT_SINGLE)
+            in->parts = 0;
+        ln->last_arrival = a;
+        ln->pace = 1;
+        return;
+    }
+
+    if (type == 4 && index == ln->held && count == ln->n && session == ln->session && account == ln->account &&
+        id == ln->id) {
+        check_leg(&p);
+        ln->part[ln->held] = p;
+        if (index < ln->n - 1) {
+            ln->held++;
+            ln->held_at = a;
+            ln->count = 0;
+            ln->settled = a;
+            ln->last_arrival = a;
+            ln->pace = 1;
+            return;
+        }
+        unit_insert(lane, a, UNIT_GROUP, ln->part, ln->n);
+        lane_close(lane, a, ln->n);
+        return;
+    }
+
+    part_t parts[4];
+    for (int i = 0; i < ln->held; i++)
+        parts[i] = ln->part[i];
+    parts[ln->held] = p;
+    int held = ln->held;
+    unit_insert(lane, a, UNIT_BROKEN, parts, held + 1);
+    lane_close(lane, a, held + 1);
+}
+
 /* Public interface */
 void mrg_model_init(int build)
 {
@@ -997,6 +1584,20 @@ void mrg_model_init(int build)
     for (int lane = 0; lane < 4; lane++)
         for (int stream = 0; stream < 2; stream++)
             fifo_init(&model.outputs[lane][stream], sizeof(output_t));
+    fifo_init(&model.timeout_history, sizeof(commit_t));
+    fifo_init(&model.leg_takes, sizeof(long long));
+    fifo_init(&model.leg_frees, sizeof(long long));
+
+    /* Lanes idle, every leg record free, no ready sample */
+    for (int lane = 0; lane < 4; lane++) {
+        fifo_init(&model.open_intervals[lane], sizeof(interval_t));
+        memset(&model.lane[lane], 0, sizeof(lane_t));
+        model.lane[lane].last_arrival = NEVER;
+        model.lane[lane].settled = NEVER;
+        model.lane[lane].pace = 1;
+    }
+    model.ready_mode = 0;
+    memset(model.ready_stamp, 0xFF, sizeof(model.ready_stamp));
 
     view_t *views[] = {&model.instrument_order_view, &model.instrument_md_view, &model.class_md_view,
                        &model.account_view, &model.session_view, &model.kill_view};
@@ -1019,6 +1620,15 @@ void mrg_model_init(int build)
     free(model.exposure_seen);
     free(model.session_tat);
     free(model.account_tat);
+    free(model.legs);
+    free(model.leg_stack);
+    model.legs = (leg_record_t *)calloc(model.cfg.leg_records, sizeof(leg_record_t));
+    model.leg_stack = (int *)calloc(model.cfg.leg_records, sizeof(int));
+    if (!model.legs || !model.leg_stack)
+        abort();
+    for (int i = 0; i < model.cfg.leg_records; i++)
+        model.leg_stack[i] = model.cfg.leg_records - 1 - i;
+    model.leg_stack_top = model.cfg.leg_records;
     model.instrument_order = (instrument_t *)calloc(n, sizeof(instrument_t));
     model.instrument_md = (instrument_t *)calloc(n, sizeof(instrument_t));
     model.account = (account_t *)calloc(model.cfg.accounts, sizeof(account_t));
@@ -1061,10 +1671,81 @@ void mrg_model_order(int lane, long long cycle, const svBitVecVal *beats, int nb
                      int kill_in)
 {
     ensure_ready();
-    input_t *in = arrival_insert(&model.order_arrivals, cycle, lane);
-    load_msg(&in->msg, beats, nbeats, keep_ok);
-    in->time_ns = (uint64_t)time_ns;
-    in->kill_in = kill_in != 0;
+    lane &= 3;
+    lane_settle(lane, cycle - 1);
+
+    /* Bring the bands of a leg's arrival up to date */
+    merge_arrivals(&model.md_arrivals, &model.md, &model.last_md_merge, cycle - 3);
+    run_md(cycle - 1);
+
+    part_t p;
+    memset(&p, 0, sizeof(p));
+    load_msg(&p.msg, beats, nbeats, keep_ok);
+    p.arrival = cycle;
+    p.time_ns = (uint64_t)time_ns;
+    p.kill_in = kill_in != 0;
+    lane_arrival(lane, &p);
+}
+
+void mrg_model_order_ready(long long cycle, int ready_mask)
+{
+    ensure_ready();
+    model.ready_mode = 1;
+    int slot = (int)(cycle & (READY_RING - 1));
+    for (int lane = 0; lane < 4; lane++) {
+        model.ready_stamp[lane][slot] = cycle;
+        model.ready_bit[lane][slot] = (ready_mask >> lane) & 1;
+    }
+}
+
+long long mrg_model_order_hold(int lane, long long cycle)
+{
+    ensure_ready();
+    lane &= 3;
+    lane_settle(lane, cycle - 1);
+    return model.lane[lane].last_arrival + 4LL * model.lane[lane].pace;
+}
+
+int mrg_model_group_open(long long cycle)
+{
+    ensure_ready();
+    for (int lane = 0; lane < 4; lane++) {
+        const lane_t *ln = &model.lane[lane];
+        if (ln->open && ln->open_from <= cycle)
+            return 1;
+        const fifo_t *f = &model.open_intervals[lane];
+        size_t lo = 0, hi = fifo_count(f);
+        while (lo < hi) {
+            size_t mid = (lo + hi) / 2;
+            if (((const interval_t *)fifo_at(f, mid))->to < cycle)
+                lo = mid + 1;
+            else
+                hi = mid;
+        }
+        if (lo < fifo_count(f) && ((const interval_t *)fifo_at(f, lo))->from <= cycle)
+            return 1;
+    }
+    return 0;
+}
+
+int mrg_model_leg_free(long long cycle)
+{
+    ensure_ready();
+    return (int)leg_free_at(cycle);
+}
+
+int mrg_model_expect_info(int lane, int stream, long long *unit_arrival, int *index, int *outcomes)
+{
+    ensure_ready();
+    if (lane < 0 || lane > 3 || stream < 0 || stream > 1)
+        return 0;
+    const output_t *o = (const output_t *)fifo_peek(&model.outputs[lane][stream]);
+    if (!o)
+        return 0;
+    *unit_arrival = o->unit_arrival;
+    *index = o->index;
+    *outcomes = o->outcomes;
+    return 1;
 }
 
 void mrg_model_report(int lane, long long cycle, const svBitVecVal *beats, int nbeats, int keep_ok)
@@ -1117,6 +1798,10 @@ void mrg_model_write(long long cycle_w, int addr, int data)
     case 0x0020:
         c = history_push(&model.kill_history, effective, 0);
         c->rec.kill = value & 1;
+        break;
+    case 0x0028:
+        c = history_push(&model.timeout_history, effective, 0);
+        c->rec.timeout = value & 0xFFFF;
         break;
 
     /* Instrument staging */
@@ -1234,6 +1919,7 @@ void mrg_model_advance(long long cycle)
     ensure_ready();
 
     /* Inputs up to cycle fix merges up to cycle + 2 and commits up to cycle + 11 */
+    settle_all(cycle);
     merge_arrivals(&model.order_arrivals, &model.orders, &model.last_issue, cycle);
     merge_arrivals(&model.report_arrivals, &model.reports, &model.last_report_merge, cycle);
     merge_arrivals(&model.md_arrivals, &model.md, &model.last_md_merge, cycle);

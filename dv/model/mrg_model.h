@@ -38,13 +38,16 @@ void mrg_model_write(long long cycle_w, int addr, int data);
 void mrg_model_advance(long long cycle);
 
 /* Pop the next expected output message of (lane, stream: 0 ord_out, 1 rej_out). Returns 1 and fills beats (256 bits)
-   and arrival_cycle (the A of the input message it answers), or 0 if none is determined yet. */
+   and arrival_cycle, or 0 if none is determined yet. arrival_cycle is A + 4i for outcome i of a unit with arrival A,
+   so the first beat is due in arrival_cycle + 20 whenever the output was ready. For a single message it is the
+   message's own arrival. */
 int mrg_model_expect(int lane, int stream, svBitVecVal *beats, long long *arrival_cycle);
 
 /* Number of expected outputs already determined but not yet popped, all lanes and streams. */
 int mrg_model_pending(void);
 
-/* Expected counter value (index as in the Counters table), for a quiescent block. */
+/* Expected counter value (index as in the Counters table, 8 to 11 for the group counters and 32 + c for
+   REJECT_c with c up to 23), for a quiescent block. */
 long long mrg_model_counter(int index);
 
 /* Start a counter from a given value, as a testbench does that deposits it into the design's counter storage
@@ -54,6 +57,34 @@ void mrg_model_counter_set(int index, long long value);
 /* Pop the next band write in merge order: instrument, valid, low, high and the cycle U+34 at which it is written.
    Returns 0 if none. A band written not valid has low and high zero. */
 int mrg_model_band_write(int *instrument, int *valid, int *low, int *high, long long *cycle);
+
+/* Multi-leg orders.
+
+   mrg_model_order_ready: ord_in_tready of every lane (bit l for lane l) as sampled at the edge that ends cycle.
+   Call it once per cycle from the first cycle after the initialization, after that cycle's mrg_model_order calls
+   and before mrg_model_advance(cycle). The leg timeout counts only cycles reported with the lane's bit high, so
+   after the first call a cycle that is never reported counts as tready low. A testbench that never calls it gets
+   tready taken as high in every cycle, which is exact while ord_out_tready and rej_out_tready stay high. The
+   mode is cleared by mrg_model_init.
+
+   mrg_model_order_hold: Ap + 4k for the lane's latest arrival Ap (a message or a timeout expiry), with k as in
+   the held-tlast rule. A tlast transferred on the lane in cycle t arrives in max(t, returned value), and
+   mrg_model_order must then be called with that arrival cycle. Call it in cycle t after mrg_model_advance(t - 1)
+   and after the mrg_model_order_ready call of t - 1, so that a timeout in t - 1 is known.
+
+   mrg_model_expect_info: describes, without popping, the output that mrg_model_expect(lane, stream) pops next:
+   the arrival A of its unit, its outcome index i and the unit's number of outcomes. Returns 0 if none.
+
+   mrg_model_group_open: STATUS.GROUP_OPEN for cycle (a group open on some lane), valid once
+   mrg_model_advance(cycle) has been called.
+
+   mrg_model_leg_free: LEG_FREE for a read accepted in cycle, the free leg records as a group committing in that
+   cycle counts them. Valid once mrg_model_advance(cycle - 11) has been called. */
+void mrg_model_order_ready(long long cycle, int ready_mask);
+long long mrg_model_order_hold(int lane, long long cycle);
+int mrg_model_expect_info(int lane, int stream, long long *unit_arrival, int *index, int *outcomes);
+int mrg_model_group_open(long long cycle);
+int mrg_model_leg_free(long long cycle);
 
 /* Query helpers for tests: open buy/sell reservation and position of an account, and whether an ID is open. */
 long long mrg_model_open_buy(int account);

@@ -103,7 +103,7 @@ static int outcome(const sent_t *s, const char *name)
         }
         int type = (int)(s->beat[0] & 0xFF);
         int reason = (int)((beat[0] >> 24) & 0xFF);
-        uint64_t code = (type >= 1 && type <= 3) ? (uint64_t)(0x80 | type) : 0x80;
+        uint64_t code = (type >= 1 && type <= 4) ? (uint64_t)(0x80 | type) : 0x80;
         uint64_t expect0 = (s->beat[0] & ~0xFF0000FFULL) | code | ((uint64_t)reason << 24);
         check(beat[0] == expect0 && beat[1] == s->beat[1] && beat[2] == s->beat[2] && beat[3] == s->beat[3], name);
         if (reason >= 1 && reason <= 20)
