@@ -149,6 +149,7 @@ typedef struct {
     uint64_t beat[4];
     long long arrival;
     long long unit_arrival;
+    long long message_arrival;
     int index;
     int outcomes;
 } output_t;
@@ -207,7 +208,7 @@ typedef struct {
     int session;
     int account;
     uint64_t id;
-    part_t part[3];
+    part_t part[4];
     long long held_at;
     long long settled;
     int count;
@@ -1074,12 +1075,14 @@ static int check_order(const input_t *in, long long commit, entry_t **target_out
     return 0;
 }
 
-static void emit_message(const input_t *in, const msg_t *msg, int index, int outcomes, int stream, int reason)
+static void emit_message(const input_t *in, const msg_t *msg, long long message_arrival, int index, int outcomes,
+                         int stream, int reason)
 {
     output_t *o = (output_t *)fifo_push(&model.outputs[in->lane & 3][stream]);
     memcpy(o->beat, msg->beat, sizeof(o->beat));
     o->arrival = in->arrival + 4LL * index;
     o->unit_arrival = in->arrival;
+    o->message_arrival = message_arrival;
     o->index = index;
     o->outcomes = outcomes;
     if (stream == 1) {
@@ -1089,13 +1092,16 @@ static void emit_message(const input_t *in, const msg_t *msg, int index, int out
     }
 }
 
-static void emit(const input_t *in, int stream, int reason) { emit_message(in, &in->msg, 0, 1, stream, reason); }
+static void emit(const input_t *in, int stream, int reason)
+{
+    emit_message(in, &in->msg, in->arrival, 0, 1, stream, reason);
+}
 
 /* Outcome i of a unit leaves from A + 20 + 4i */
 static void emit_unit(const input_t *in, int stream, int reason)
 {
     for (int i = 0; i < in->parts; i++)
-        emit_message(in, &in->part[i].msg, i, in->parts, stream, reason);
+        emit_message(in, &in->part[i].msg, in->part[i].arrival, i, in->parts, stream, reason);
 }
 
 static void commit_order(const input_t *in, long long commit)
@@ -1734,7 +1740,8 @@ int mrg_model_leg_free(long long cycle)
     return (int)leg_free_at(cycle);
 }
 
-int mrg_model_expect_info(int lane, int stream, long long *unit_arrival, int *index, int *outcomes)
+int mrg_model_expect_info(int lane, int stream, long long *unit_arrival, long long *message_arrival, int *index,
+                          int *outcomes)
 {
     ensure_ready();
     if (lane < 0 || lane > 3 || stream < 0 || stream > 1)
@@ -1743,6 +1750,7 @@ int mrg_model_expect_info(int lane, int stream, long long *unit_arrival, int *in
     if (!o)
         return 0;
     *unit_arrival = o->unit_arrival;
+    *message_arrival = o->message_arrival;
     *index = o->index;
     *outcomes = o->outcomes;
     return 1;

@@ -73,7 +73,9 @@ int mrg_model_band_write(int *instrument, int *valid, int *low, int *high, long 
    and after the mrg_model_order_ready call of t - 1, so that a timeout in t - 1 is known.
 
    mrg_model_expect_info: describes, without popping, the output that mrg_model_expect(lane, stream) pops next:
-   the arrival A of its unit, its outcome index i and the unit's number of outcomes. Returns 0 if none.
+   the arrival A of its unit, the arrival of its own message (a held leg's own tlast arrival, from which it counts
+   as in flight for the egress credit), its outcome index i and the unit's number of outcomes. It is written into
+   its egress buffer at the end of cycle A + 18 + 4i. Returns 0 if none.
 
    mrg_model_group_open: STATUS.GROUP_OPEN for cycle (a group open on some lane), valid once
    mrg_model_advance(cycle) has been called.
@@ -82,7 +84,8 @@ int mrg_model_band_write(int *instrument, int *valid, int *low, int *high, long 
    cycle counts them. Valid once mrg_model_advance(cycle - 11) has been called. */
 void mrg_model_order_ready(long long cycle, int ready_mask);
 long long mrg_model_order_hold(int lane, long long cycle);
-int mrg_model_expect_info(int lane, int stream, long long *unit_arrival, int *index, int *outcomes);
+int mrg_model_expect_info(int lane, int stream, long long *unit_arrival, long long *message_arrival, int *index,
+                          int *outcomes);
 int mrg_model_group_open(long long cycle);
 int mrg_model_leg_free(long long cycle);
 

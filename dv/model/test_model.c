@@ -272,6 +272,754 @@ static int same_slot_ids(uint64_t base, uint64_t *ids, int count)
     return nkernel;
 }
 
+/* Multi-leg stimulus */
+static long long group_accepts, group_rejects[24];
+
+static sent_t send_on(int lane, uint64_t beat0, uint32_t price, uint32_t qty, uint64_t id, int nbeats, int keep_ok,
+                      long long time_ns, int kill)
+{
+    sent_t s;
+    svBitVecVal words[8];
+    s.arrival = now;
+    s.beat[0] = beat0;
+    s.beat[1] = (uint64_t)price | ((uint64_t)qty << 32);
+    s.beat[2] = id;
+    s.beat[3] = 0x6666000000000000ULL | ((uint64_t)lane << 40) | (uint64_t)now;
+    for (int i = nbeats; i < 4; i++)
+        s.beat[i] = 0;
+    pack(words, s.beat);
+    mrg_model_order(lane, now, words, nbeats, keep_ok, time_ns, kill);
+    return s;
+}
+
+static uint64_t leg_beat0(int index, int count, int sell, int session, int account, int instrument)
+{
+    return 4 | ((uint64_t)sell << 8) | ((uint64_t)index << 9) | ((uint64_t)count << 11) | ((uint64_t)session << 16) |
+           ((uint64_t)account << 32) | ((uint64_t)instrument << 48);
+}
+
+static uint64_t single_beat0(int type, int sell, int account, int instrument)
+{
+    return (uint64_t)type | ((uint64_t)sell << 8) | ((uint64_t)account << 32) | ((uint64_t)instrument << 48);
+}
+
+/* Leg on lane 0, session 0, at the current cycle */
+static sent_t leg(int index, int count, int sell, int account, int instrument, uint32_t price, uint32_t qty,
+                  uint64_t id)
+{
+    return send_on(0, leg_beat0(index, count, sell, 0, account, instrument), price, qty, id, 4, 1, 0, 0);
+}
+
+/* Pop outcome index of the unit with arrival unit_a on a lane and check stream, reason, due cycle and beats */
+static void expect_leg(int lane, const sent_t *s, long long unit_a, int index, int reason, const char *name)
+{
+    int stream = reason ? 1 : 0;
+    for (int tries = 0; tries < 80; tries++) {
+        long long a, own;
+        int i, outcomes;
+        if (!mrg_model_expect_info(lane, stream, &a, &own, &i, &outcomes)) {
+            if (mrg_model_expect_info(lane, 1 - stream, &a, &own, &i, &outcomes) && a <= unit_a) {
+                svBitVecVal w[8];
+                long long c;
+                mrg_model_expect(lane, 1 - stream, w, &c);
+                printf("  %s: outcome on the other output, reason %d\n", name, (int)((w[0] >> 24) & 0xFF));
+                check(0, name);
+                return;
+            }
+            next(1);
+            continue;
+        }
+        svBitVecVal words[8];
+        long long arrival;
+        mrg_model_expect(lane, stream, words, &arrival);
+        uint64_t beat[4];
+        for (int k = 0; k < 4; k++)
+            beat[k] = (uint64_t)words[2 * k] | ((uint64_t)words[2 * k + 1] << 32);
+        uint64_t want[4];
+        memcpy(want, s->beat, sizeof(want));
+        if (reason) {
+            int type = (int)(want[0] & 0xFF);
+            uint64_t code = (type >= 1 && type <= 4) ? (uint64_t)(0x80 | type) : 0x80;
+            want[0] = (want[0] & ~0xFF0000FFULL) | code | ((uint64_t)reason << 24);
+            group_rejects[reason]++;
+        } else {
+            group_accepts++;
+        }
+        int ok = memcmp(beat, want, sizeof(want)) == 0 && a == unit_a && i == index &&
+                 arrival == unit_a + 4LL * index && own == s->arrival;
+        if (!ok)
+            printf("  %s: unit %lld index %d arrival %lld reason %d, expected unit %lld index %d reason %d\n", name,
+                   a, i, arrival, (int)((beat[0] >> 24) & 0xFF), unit_a, index, reason);
+        check(ok, name);
+        return;
+    }
+    printf("  %s: no outcome\n", name);
+    check(0, name);
+}
+
+/* Two-leg group on lane 0 with legs four cycles apart, returning the unit arrival */
+static long long pair(sent_t *g, int sell0, int sell1, int account, int instrument, uint32_t price0, uint32_t qty0,
+                      uint32_t price1, uint32_t qty1, uint64_t id)
+{
+    g[0] = leg(0, 2, sell0, account, instrument, price0, qty0, id);
+    next(4);
+    g[1] = leg(1, 2, sell1, account, instrument, price1, qty1, id);
+    long long a = now;
+    next(4);
+    return a;
+}
+
+static void expect_pair(const sent_t *g, long long a, int reason, const char *name)
+{
+    expect_leg(0, &g[0], a, 0, reason, name);
+    expect_leg(0, &g[1], a, 1, reason, name);
+}
+
+static void report_leg(int type, int request, int index, uint32_t price, uint32_t qty, uint64_t id)
+{
+    uint64_t beat[4] = {(uint64_t)type | ((uint64_t)request << 8) | ((uint64_t)index << 16),
+                        (uint64_t)price | ((uint64_t)qty << 32), id, 0};
+    svBitVecVal words[8];
+    pack(words, beat);
+    mrg_model_report(0, now, words, 4, 1);
+    next(4);
+}
+
+static long long counter_mark[64];
+
+static void mark_counters(void)
+{
+    for (int i = 0; i < 64; i++)
+        counter_mark[i] = mrg_model_counter(i);
+}
+
+static long long delta(int index) { return mrg_model_counter(index) - counter_mark[index]; }
+
+static void set_timeout(uint32_t value)
+{
+    reg(0x0028, value);
+    next(3);
+}
+
+static void test_groups_small(void)
+{
+    sent_t g[4], s;
+    long long a, a0;
+
+    printf("groups: setup\n");
+    mrg_model_init(0);
+    now = 100;
+    check(mrg_model_leg_free(now) == 1024, "every leg record free after reset");
+    set_class(0, 4, 0x300, 0, 50);
+    set_instrument(5, 0x01, 1, 1000, 50000);
+    set_instrument(6, 0x01, 2, 1000, 1000000);
+    set_instrument(7, 0x03, 1, 1000, 50000);
+    set_instrument(9, 0x01, 65535, 0xFFFFFFFFu, 0x7FFFFFFFFFFFFFFFULL);
+    set_account(3, 1000000, 1000000, 10000000, 10000000, 0, 0);
+    set_account(4, 0x7FFFFFFFFFFFFFFFULL, 0x7FFFFFFFFFFFFFFFULL, 0x7FFFFFFFFFFFFFFFULL, 0x7FFFFFFFFFFFFFFFULL, 0, 0);
+    md(0x31, 5, 100, 102);
+    md(0x31, 6, 200, 200);
+    md(0x31, 8, 100, 100);
+    md(0x31, 9, 0x80000000u, 0x80000000u);
+    next(40);
+    mark_counters();
+
+    /* Timing of a group: legs in 100 and 104, issue 106, commit 115, outcomes 124 and 128 */
+    printf("groups: timing of a group\n");
+    now = 1000;
+    g[0] = leg(0, 2, 0, 3, 5, 100, 10, 0x100);
+    check(mrg_model_order_hold(0, 1001) == 1004, "leg that leaves the group open paces by 4");
+    next(4);
+    g[1] = leg(1, 2, 1, 3, 6, 200, 5, 0x100);
+    check(mrg_model_order_hold(0, 1005) == 1012, "group of two holds the next tlast to A + 8");
+    now = 1005;
+    next(4);
+    check(mrg_model_is_open(0x100) && lookup(0x100)->last_applied == 1015, "group opened in C = A + 11");
+    check(!mrg_model_group_open(1000) && mrg_model_group_open(1001) && mrg_model_group_open(1004) &&
+              !mrg_model_group_open(1005),
+          "GROUP_OPEN after leg 0 up to the unit arrival");
+    check(mrg_model_leg_free(1015) == 1024 && mrg_model_leg_free(1016) == 1023, "LEG_FREE falls after the commit");
+    expect_pair(g, 1004, 0, "group outcomes from A + 20, four cycles apart");
+    check(mrg_model_open_buy(3) == 1000 && mrg_model_open_sell(3) == 2000, "group reserves both sides");
+    check(delta(0) == 2 && delta(8) == 1, "ORD_ACCEPTED per leg, GRP_ACCEPTED once");
+
+    /* Lane sequence */
+    printf("groups: lane sequence\n");
+    mark_counters();
+    s = leg(1, 2, 0, 3, 5, 100, 1, 0x200);
+    a = now;
+    check(mrg_model_order_hold(0, a + 1) == a + 4, "stray leg paces by 4");
+    next(4);
+    expect_leg(0, &s, a, 0, 21, "stray leg on an idle lane");
+    s = leg(0, 5, 0, 3, 5, 100, 1, 0x201);
+    a = now;
+    next(4);
+    expect_leg(0, &s, a, 0, 2, "leg 0 with count 5 is a single FIELD");
+    s = leg(0, 1, 0, 3, 5, 100, 1, 0x202);
+    a = now;
+    next(4);
+    expect_leg(0, &s, a, 0, 2, "leg 0 with count 1 is a single FIELD");
+    g[0] = leg(0, 3, 0, 3, 5, 100, 1, 0x203);
+    next(4);
+    s = send_on(0, single_beat0(1, 0, 3, 5), 100, 1, 0x204, 4, 1, 0, 0);
+    a = now;
+    check(mrg_model_order_hold(0, a + 1) == a + 8, "broken unit of two paces by 8");
+    next(8);
+    expect_leg(0, &g[0], a, 0, 21, "held leg of a broken sequence");
+    expect_leg(0, &s, a, 1, 21, "new order that breaks a sequence");
+    check(!mrg_model_is_open(0x204), "breaking new order not applied");
+
+    /* Leg 0 of another group breaks the sequence, its leg 1 is then stray */
+    g[0] = leg(0, 2, 0, 3, 5, 100, 1, 0x205);
+    next(4);
+    g[1] = leg(0, 2, 0, 3, 5, 100, 1, 0x206);
+    a = now;
+    next(8);
+    g[2] = leg(1, 2, 0, 3, 5, 100, 1, 0x206);
+    a0 = now;
+    next(4);
+    expect_leg(0, &g[0], a, 0, 21, "leg 0 broken by another leg 0");
+    expect_leg(0, &g[1], a, 1, 21, "another leg 0 breaks the sequence");
+    expect_leg(0, &g[2], a0, 0, 21, "remaining leg of the broken group");
+
+    /* Each header field that must match */
+    static const char *const field_name[5] = {"session differs", "account differs", "ID differs", "count differs",
+                                              "index skipped"};
+    for (int f = 0; f < 5; f++) {
+        g[0] = send_on(0, leg_beat0(0, 3, 0, 1, 3, 5), 100, 1, 0x210, 4, 1, 0, 0);
+        next(4);
+        uint64_t b0 = leg_beat0(f == 4 ? 2 : 1, f == 3 ? 4 : 3, 0, f == 0 ? 2 : 1, f == 1 ? 4 : 3, 5);
+        g[1] = send_on(0, b0, 100, 1, f == 2 ? 0x211 : 0x210, 4, 1, 0, 0);
+        a = now;
+        next(8);
+        expect_leg(0, &g[0], a, 0, 21, field_name[f]);
+        expect_leg(0, &g[1], a, 1, 21, field_name[f]);
+    }
+
+    /* Faults of a leg's own take their place */
+    g[0] = leg(0, 2, 0, 3, 5, 100, 1, 0x220);
+    next(4);
+    g[1] = send_on(0, leg_beat0(1, 2, 0, 0, 3, 5), 100, 1, 0x220, 3, 1, 0, 0);
+    a = now;
+    next(8);
+    expect_pair(g, a, 1, "three-beat leg rejects the group MALFORMED");
+    g[0] = send_on(0, leg_beat0(0, 2, 0, 0, 3, 5), 100, 1, 0x221, 4, 0, 0, 0);
+    next(4);
+    g[1] = leg(1, 2, 0, 3, 5, 0, 1, 0x221);
+    a = now;
+    next(8);
+    expect_pair(g, a, 1, "tkeep fault on leg 0 below FIELD on leg 1");
+    a = pair(g, 0, 0, 3, 2048, 100, 1, 100, 1, 0x222);
+    expect_pair(g, a, 2, "instrument out of range");
+
+    /* Kill during a broken sequence */
+    g[0] = send_on(0, leg_beat0(0, 2, 0, 0, 3, 5), 100, 1, 0x223, 4, 1, 0, 1);
+    next(4);
+    g[1] = send_on(0, single_beat0(2, 0, 3, 5), 0, 0, 0x100, 4, 1, 0, 1);
+    a = now;
+    next(8);
+    expect_leg(0, &g[0], a, 0, 21, "kill during a broken sequence");
+    expect_leg(0, &g[1], a, 1, 21, "cancel that breaks a sequence");
+    check(delta(10) == 10 && delta(9) == 3 && delta(8) == 0 && delta(11) == 0, "GRP_BROKEN and GRP_REJECTED");
+    check(delta(32 + 21) == 18 && delta(32 + 1) == 4 && delta(32 + 2) == 4, "REJECT_c per leg");
+
+    /* Per-leg collar and fat-finger */
+    printf("groups: collar and fat-finger per leg\n");
+    a = pair(g, 0, 0, 3, 5, 100, 1, 152, 1, 0x300);
+    expect_pair(g, a, 11, "leg 1 above the band");
+    a = pair(g, 0, 0, 3, 5, 100, 1001, 50, 1, 0x301);
+    expect_pair(g, a, 11, "lowest of MAX_QTY and PRICE_BAND across legs");
+    a = pair(g, 0, 1, 3, 5, 100, 501, 100, 1, 0x302);
+    expect_pair(g, a, 13, "leg notional above the instrument maximum");
+    g[0] = leg(0, 2, 0, 3, 7, 100, 1, 0x303);
+    next(4);
+    g[1] = send_on(0, leg_beat0(1, 2, 0, 0, 3, 5), 100, 1, 0x303, 4, 1, 0, 1);
+    a = now;
+    next(8);
+    expect_pair(g, a, 3, "kill on the last leg below RESTRICTED on leg 0");
+
+    /* Leg 0 sees instrument 8 invalid, leg 1 sees the commit of W + 3 */
+    mrg_model_write(now, 0x0100, 8);
+    mrg_model_write(now + 1, 0x0104, 0x01);
+    mrg_model_write(now + 2, 0x0108, 1);
+    mrg_model_write(now + 3, 0x010C, 1000);
+    mrg_model_write(now + 4, 0x0110, 1000000);
+    mrg_model_write(now + 5, 0x0114, 0);
+    next(6);
+    g[0] = leg(0, 2, 0, 3, 8, 100, 1, 0x304);
+    mrg_model_write(now + 1, 0x0118, 1);
+    next(4);
+    g[1] = leg(1, 2, 0, 3, 8, 100, 1, 0x304);
+    a = now;
+    next(8);
+    expect_pair(g, a, 4, "instrument record at each leg's own arrival");
+    a = pair(g, 0, 0, 3, 8, 100, 1, 100, 1, 0x305);
+    expect_pair(g, a, 0, "both legs after the commit");
+
+    /* Reason priority */
+    printf("groups: reason priority\n");
+    s = send_on(0, single_beat0(1, 0, 3, 5), 100, 1, 0x400, 4, 1, 0, 0);
+    a = now;
+    next(4);
+    expect_leg(0, &s, a, 0, 0, "single order for duplicates");
+    a = pair(g, 0, 0, 3, 5, 100, 1, 152, 1, 0x400);
+    expect_pair(g, a, 6, "DUPLICATE below the lane PRICE_BAND");
+    g[0] = send_on(0, leg_beat0(0, 2, 0, 0, 3, 5), 100, 1, 0x400, 4, 1, 0, 1);
+    next(4);
+    g[1] = leg(1, 2, 0, 3, 5, 100, 1, 0x400);
+    a = now;
+    next(8);
+    expect_pair(g, a, 3, "KILL below DUPLICATE");
+    s = send_on(0, single_beat0(1, 0, 3, 5), 100, 1, 0x305, 4, 1, 0, 0);
+    a = now;
+    next(4);
+    expect_leg(0, &s, a, 0, 6, "new order with the ID of an open group");
+    s = send_on(0, single_beat0(3, 1, 4, 6), 200, 1, 0x305, 4, 1, 0, 0);
+    a = now;
+    next(4);
+    expect_leg(0, &s, a, 0, 23, "replace of a group, no MISMATCH");
+    s = send_on(0, single_beat0(3, 0, 3, 5), 152, 1, 0x305, 4, 1, 0, 0);
+    a = now;
+    next(4);
+    expect_leg(0, &s, a, 0, 11, "replace of a group outside the band");
+    s = send_on(0, single_beat0(3, 0, 3, 5), 100, 1, 0x305, 4, 1, 0, 1);
+    a = now;
+    next(4);
+    expect_leg(0, &s, a, 0, 3, "replace of a group under kill");
+    check(mrg_model_is_open(0x305) && lookup(0x305)->group && !lookup(0x305)->cancel_pending,
+          "rejected replace changes nothing");
+
+    /* Group totals */
+    printf("groups: totals\n");
+    a = pair(g, 0, 0, 4, 9, 0x80000000u, 40000, 0x80000000u, 40000, 0x500);
+    expect_pair(g, a, 13, "buy total reaches 2^63");
+    a = pair(g, 1, 1, 4, 9, 0x80000000u, 40000, 0x80000000u, 40000, 0x501);
+    expect_pair(g, a, 13, "sell total reaches 2^63");
+    a = pair(g, 0, 1, 4, 9, 0x80000000u, 40000, 0x80000000u, 40000, 0x502);
+    expect_pair(g, a, 0, "one leg on each side fits");
+    check(mrg_model_open_buy(4) == 5629413634867200000LL && mrg_model_open_sell(4) == 5629413634867200000LL,
+          "2^31 x 65535 x 40000 on each side");
+    a = pair(g, 0, 1, 4, 9, 0x80000000u, 70000, 0x80000000u, 1, 0x503);
+    expect_pair(g, a, 13, "leg notional not below 2^63");
+
+    /* Throttles take n tokens */
+    printf("groups: throttles with n tokens\n");
+    set_session(2, 1000, 0);
+    set_account(5, 1000000, 1000000, 10000000, 10000000, 100, 250);
+    g[0] = send_on(0, leg_beat0(0, 3, 0, 2, 3, 5), 100, 1, 0x600, 4, 1, 0, 0);
+    next(4);
+    g[1] = send_on(0, leg_beat0(1, 3, 0, 2, 3, 5), 100, 1, 0x600, 4, 1, 0, 0);
+    next(4);
+    g[2] = send_on(0, leg_beat0(2, 3, 0, 2, 3, 5), 100, 1, 0x600, 4, 1, 10000, 0);
+    a = now;
+    next(12);
+    for (int i = 0; i < 3; i++)
+        expect_leg(0, &g[i], a, i, 0, "three tokens at the last leg's time");
+    s = send_on(0, single_beat0(1, 0, 3, 5) | (2 << 16), 100, 1, 0x601, 4, 1, 12999, 0);
+    a = now;
+    next(4);
+    expect_leg(0, &s, a, 0, 14, "single before TAT 13000");
+    s = send_on(0, single_beat0(1, 0, 3, 5) | (2 << 16), 100, 1, 0x602, 4, 1, 13000, 0);
+    a = now;
+    next(4);
+    expect_leg(0, &s, a, 0, 0, "single at TAT 13000");
+    g[0] = send_on(0, leg_beat0(0, 2, 0, 2, 3, 5), 100, 1, 0x603, 4, 1, 14500, 0);
+    next(4);
+    g[1] = send_on(0, leg_beat0(1, 2, 0, 2, 3, 5), 100, 1, 0x603, 4, 1, 14500, 0);
+    a = now;
+    next(8);
+    expect_pair(g, a, 14, "two tokens need TAT + T <= t");
+    g[0] = send_on(0, leg_beat0(0, 2, 0, 2, 3, 5), 100, 1, 0x604, 4, 1, 15000, 0);
+    next(4);
+    g[1] = send_on(0, leg_beat0(1, 2, 0, 2, 3, 5), 100, 1, 0x604, 4, 1, 15000, 0);
+    a = now;
+    next(8);
+    expect_pair(g, a, 0, "two tokens at TAT + T = t");
+    check(model.session_tat[2] == 17000, "session TAT advanced by 2T");
+
+    /* Account bucket with tolerance */
+    static const int acc_count[4] = {4, 4, 2, 2};
+    static const long long acc_time[4] = {21000, 21000, 21249, 21250};
+    static const int acc_reason[4] = {0, 15, 15, 0};
+    for (int k = 0; k < 4; k++) {
+        for (int i = 0; i < acc_count[k]; i++) {
+            g[i] = send_on(0, leg_beat0(i, acc_count[k], 0, 0, 5, 5), 100, 1, 0x610 + (uint64_t)k, 4, 1,
+                           acc_time[k], 0);
+            a = now;
+            next(4);
+        }
+        next(4 * acc_count[k] - 4);
+        for (int i = 0; i < acc_count[k]; i++)
+            expect_leg(0, &g[i], a, i, acc_reason[k], "account bucket with B = 250");
+    }
+    check(model.account_tat[5] == 21600, "account TAT 21400 then 21600");
+    s = send_on(0, single_beat0(1, 0, 5, 5), 100, 1, 0x620, 4, 1, 21349, 0);
+    a = now;
+    next(4);
+    expect_leg(0, &s, a, 0, 15, "single one below TAT - B");
+    s = send_on(0, single_beat0(1, 0, 5, 5), 100, 1, 0x621, 4, 1, 21350, 0);
+    a = now;
+    next(4);
+    expect_leg(0, &s, a, 0, 0, "single at TAT - B");
+
+    /* Exposure on both sides */
+    printf("groups: exposure on both sides\n");
+    set_account(6, 10000, 10000, 20000, 20000, 0, 0);
+    set_account(7, 10000, 10000, 3000, 20000, 0, 0);
+    set_account(8, 0, 10000, 0, 20000, 0, 0);
+    a = pair(g, 0, 1, 6, 5, 100, 50, 100, 60, 0x700);
+    expect_pair(g, a, 0, "buy 5000 and sell 6000");
+    check(mrg_model_open_buy(6) == 5000 && mrg_model_open_sell(6) == 6000, "both sides reserved");
+    a = pair(g, 0, 1, 6, 5, 100, 51, 100, 1, 0x701);
+    expect_pair(g, a, 16, "open buy over by 100");
+    a = pair(g, 0, 1, 6, 5, 100, 1, 100, 41, 0x702);
+    expect_pair(g, a, 17, "open sell over by 100");
+    a = pair(g, 0, 1, 7, 5, 100, 40, 100, 101, 0x703);
+    expect_pair(g, a, 17, "OPEN_SELL below LONG");
+    a = pair(g, 0, 1, 7, 5, 100, 40, 100, 1, 0x704);
+    expect_pair(g, a, 18, "long on the buy leg");
+    a = pair(g, 1, 1, 8, 5, 100, 10, 100, 10, 0x705);
+    expect_pair(g, a, 0, "sell-only group skips the buy side");
+    a = pair(g, 0, 1, 8, 5, 100, 1, 100, 10, 0x706);
+    expect_pair(g, a, 16, "buy leg checked against a zero limit");
+
+    /* Reports on a group */
+    printf("groups: reports\n");
+    set_account(10, 1000000, 1000000, 10000000, 10000000, 0, 0);
+    mark_counters();
+    g[0] = leg(0, 2, 0, 10, 5, 100, 100, 0xA1);
+    next(4);
+    g[1] = leg(1, 2, 1, 10, 5, 100, 100, 0xA1);
+    a = now;
+
+    /* Report merged in A + 2 commits with the group in A + 11 and goes first */
+    report_full(0x20, 0, 0, 0, 0xA1, 4);
+    now = a + 1;
+    report_leg(0x20, 0, 0, 0, 0, 0xA1);
+    expect_pair(g, a, 0, "group for reports");
+    check(delta(4) == 1 && delta(2) == 1, "report in the group's commit cycle is unknown, next applied");
+    check(mrg_model_open_buy(10) == 10000 && mrg_model_open_sell(10) == 10000, "10000 on each side");
+    report_leg(0x21, 0, 0, 100, 80, 0xA1);
+    next(20);
+    check(mrg_model_open_buy(10) == 2000 && mrg_model_position(10) == 8000, "partial 80 releases 8000");
+    report_leg(0x21, 0, 0, 100, 30, 0xA1);
+    next(20);
+    check(mrg_model_open_buy(10) == 0 && mrg_model_position(10) == 11000, "overfill releases the last 2000");
+    report_leg(0x22, 0, 0, 100, 5, 0xA1);
+    next(20);
+    check(mrg_model_open_buy(10) == 0 && mrg_model_position(10) == 11500 && lookup(0xA1) &&
+              model.legs[lookup(0xA1)->record].done[0],
+          "full fill after the remainder is gone");
+    report_leg(0x21, 0, 0, 100, 1, 0xA1);
+    report_leg(0x22, 0, 2, 100, 1, 0xA1);
+    report_leg(0x21, 0, 255, 100, 1, 0xA1);
+    report_leg(0x24, 0, 0, 0, 0, 0xA1);
+    report_leg(0x25, 3, 0, 0, 0, 0xA1);
+    report_leg(0x20, 0, 0, 0, 0, 0xA1);
+    report_leg(0x25, 1, 0, 0, 0, 0xA1);
+    next(20);
+    check(delta(5) == 7 && delta(2) == 4, "done leg, leg index 2 and 255, replaced, replace and new rejects");
+    report_leg(0x21, 0, 1, 100, 60, 0xA1);
+    next(20);
+    check(mrg_model_open_sell(10) == 4000 && mrg_model_position(10) == 5500, "sell leg partial 60");
+    report_leg(0x22, 0, 1, 100, 30, 0xA1);
+    long long r_close = now - 4 + 2;
+    next(20);
+    check(mrg_model_open_sell(10) == 0 && mrg_model_position(10) == 2500 && !mrg_model_is_open(0xA1),
+          "short full fill releases 4000 and closes");
+    check(mrg_model_leg_free(r_close + 11) == mrg_model_leg_free(r_close + 12) - 1, "record free from R + 12");
+    report_leg(0x20, 0, 0, 0, 0, 0xA1);
+    next(20);
+    check(delta(4) == 2 && delta(2) == 6, "report after close is unknown");
+
+    /* Overfill then cancel releases what every leg holds */
+    a = pair(g, 0, 0, 10, 5, 100, 100, 100, 50, 0xA2);
+    expect_pair(g, a, 0, "group for an overfill");
+    report_leg(0x21, 0, 0, 100, 80, 0xA2);
+    report_leg(0x21, 0, 0, 100, 30, 0xA2);
+    next(20);
+    check(mrg_model_open_buy(10) == 5000, "two partials release 10000 in all");
+    report_leg(0x23, 0, 0, 0, 0, 0xA2);
+    next(20);
+    check(mrg_model_open_buy(10) == 0 && !mrg_model_is_open(0xA2), "cancelled releases leg 1");
+
+    a = pair(g, 0, 0, 10, 5, 100, 100, 100, 50, 0xA3);
+    expect_pair(g, a, 0, "group for a short full fill");
+    report_leg(0x21, 0, 0, 100, 60, 0xA3);
+    report_leg(0x22, 0, 0, 100, 30, 0xA3);
+    next(20);
+    check(mrg_model_open_buy(10) == 5000 && mrg_model_is_open(0xA3), "full fill 30 after 60 releases 4000");
+    report_leg(0x25, 1, 0, 0, 0, 0xA3);
+    report_leg(0x23, 0, 0, 0, 0, 0xA3);
+    next(20);
+    check(mrg_model_open_buy(10) == 0 && !mrg_model_is_open(0xA3), "reject of a live new is unexpected");
+
+    a = pair(g, 0, 1, 10, 5, 100, 10, 100, 20, 0xA4);
+    expect_pair(g, a, 0, "group for a rejected new");
+    report_leg(0x25, 1, 0, 0, 0, 0xA4);
+    next(20);
+    check(mrg_model_open_buy(10) == 0 && mrg_model_open_sell(10) == 0 && !mrg_model_is_open(0xA4),
+          "rejected new releases both sides");
+
+    /* Cancels of a group */
+    a = pair(g, 0, 1, 10, 5, 100, 10, 100, 20, 0xA5);
+    expect_pair(g, a, 0, "group for cancels");
+    for (int k = 0; k < 2; k++) {
+        s = send_on(0, single_beat0(2, 0, 10, 5), 0, 0, 0xA5, 4, 1, 0, 0);
+        a = now;
+        next(4);
+        expect_leg(0, &s, a, 0, k ? 9 : 0, k ? "second cancel pending" : "cancel of a group");
+    }
+    report_leg(0x25, 2, 0, 0, 0, 0xA5);
+    s = send_on(0, single_beat0(2, 0, 10, 5), 0, 0, 0xA5, 4, 1, 0, 0);
+    a = now;
+    next(4);
+    expect_leg(0, &s, a, 0, 0, "cancel after the rejected cancel");
+    report_leg(0x23, 0, 0, 0, 0, 0xA5);
+    next(20);
+    check(!mrg_model_is_open(0xA5) && mrg_model_open_buy(10) == 0 && mrg_model_open_sell(10) == 0,
+          "cancelled group closed");
+
+    /* Timeout */
+    printf("groups: timeout\n");
+    mark_counters();
+    g[0] = leg(0, 2, 0, 3, 5, 100, 1, 0x800);
+    a0 = now;
+    next(1030);
+    expect_leg(0, &g[0], a0 + 1024, 0, 21, "timeout after 1024 ready cycles");
+    check(mrg_model_order_hold(0, a0 + 1100) == a0 + 1028, "timeout paces by its held legs");
+    check(delta(10) == 1 && delta(11) == 1, "GRP_BROKEN and GRP_TIMEOUT");
+    set_timeout(2);
+    g[0] = leg(0, 2, 0, 3, 5, 100, 1, 0x801);
+    next(4);
+    g[1] = leg(1, 2, 0, 3, 5, 100, 1, 0x801);
+    a = now;
+    next(8);
+    expect_pair(g, a, 0, "tlast in the expiry cycle takes precedence");
+    g[0] = leg(0, 2, 0, 3, 5, 100, 1, 0x802);
+    a0 = now;
+    next(10);
+    expect_leg(0, &g[0], a0 + 4, 0, 21, "LEG_TIMEOUT 2 acts as 4");
+
+    set_timeout(10);
+    g[0] = leg(0, 3, 0, 3, 5, 100, 1, 0x803);
+    next(8);
+    g[1] = leg(1, 3, 0, 3, 5, 100, 1, 0x803);
+    a0 = now;
+    next(11);
+    expect_leg(0, &g[0], a0 + 10, 0, 21, "count restarts at each held leg");
+    expect_leg(0, &g[1], a0 + 10, 1, 21, "second held leg of the timeout");
+
+    /* A late leg just after the expiry is held until E + 8 */
+    now = a0 + 11;
+    check(mrg_model_order_hold(0, now) == a0 + 18, "tlast after a two-leg timeout held to E + 8");
+    now = a0 + 18;
+    g[2] = leg(2, 3, 0, 3, 5, 100, 1, 0x803);
+    next(4);
+    expect_leg(0, &g[2], a0 + 18, 0, 21, "late leg after the timeout");
+
+    set_timeout(100);
+    g[0] = leg(0, 2, 0, 3, 5, 100, 1, 0x804);
+    a0 = now;
+    mrg_model_write(a0 + 30, 0x0028, 20);
+    next(40);
+    expect_leg(0, &g[0], a0 + 33, 0, 21, "new threshold from W + 3, count kept");
+    set_timeout(0x400);
+    check(delta(11) == 4 && delta(10) == 5 && delta(8) == 1, "timeout counters");
+
+    /* Pacing after a rejected group: a runt transferred in A + 5 waits for A + 8 */
+    printf("groups: pacing after groups\n");
+    g[0] = leg(0, 2, 0, 3, 5, 100, 1, 0x900);
+    next(4);
+    g[1] = leg(1, 2, 0, 3, 5, 152, 1, 0x900);
+    a = now;
+    now = a + 5;
+    check(mrg_model_order_hold(0, now) == a + 8, "runt held to A + 8");
+    now = a + 8;
+    s = send_on(0, single_beat0(1, 0, 3, 5), 0, 0, 0, 1, 1, 0, 0);
+    next(4);
+    expect_pair(g, a, 11, "rejected group");
+    expect_leg(0, &s, a + 8, 0, 1, "runt leaves after the group's last outcome");
+
+    /* Reset discards held legs */
+    printf("groups: reset\n");
+    g[0] = leg(0, 2, 0, 3, 5, 100, 1, 0x901);
+    next(4);
+    mrg_model_init(0);
+    next(2000);
+    check(mrg_model_pending() == 0 && !mrg_model_group_open(now) && mrg_model_leg_free(now) == 1024 &&
+              mrg_model_counter(8) == 0,
+          "held legs get no outcome");
+}
+
+static void test_groups_large(void)
+{
+    sent_t g[4][4], s;
+    long long a;
+
+    printf("groups: large build\n");
+    mrg_model_init(1);
+    now = 100;
+    set_class(0, 4, 0x100, 0, 50);
+    set_instrument(5, 0x01, 1, 1000, 1000000);
+    set_account(3, 0x7FFFFFFFFFFFFFFFULL, 0x7FFFFFFFFFFFFFFFULL, 0x7FFFFFFFFFFFFFFFULL, 0x7FFFFFFFFFFFFFFFULL, 0, 0);
+    md(0x31, 5, 100, 100);
+    next(40);
+    mark_counters();
+
+    /* Cancel on lane 1 that commits before the group on lane 0 */
+    g[0][0] = leg(0, 2, 0, 3, 5, 100, 1, 0xB00);
+    now += 3;
+    s = send_on(1, single_beat0(2, 0, 3, 5), 0, 0, 0xB00, 4, 1, 0, 0);
+    a = now;
+    now += 1;
+    g[0][1] = leg(1, 2, 0, 3, 5, 100, 1, 0xB00);
+    next(8);
+    expect_leg(1, &s, a, 0, 7, "cancel before the group's commit");
+    expect_leg(0, &g[0][0], a + 1, 0, 0, "group after the cancel");
+    expect_leg(0, &g[0][1], a + 1, 1, 0, "group after the cancel");
+
+    /* One ID on two lanes in one cycle */
+    for (int i = 0; i < 2; i++) {
+        for (int lane = 0; lane < 2; lane++)
+            g[lane][i] = send_on(lane, leg_beat0(i, 2, 0, 0, 3, 5), 100, 1, 0xB01, 4, 1, 0, 0);
+        a = now;
+        next(4);
+    }
+    for (int i = 0; i < 2; i++) {
+        expect_leg(0, &g[0][i], a, i, 0, "first lane wins the ID");
+        expect_leg(1, &g[1][i], a, i, 6, "second lane DUPLICATE");
+    }
+
+    /* Two lanes time out in one cycle */
+    set_timeout(8);
+    for (int lane = 0; lane < 2; lane++)
+        g[lane][0] = send_on(lane, leg_beat0(0, 2, 0, 0, 3, 5), 100, 1, 0xB10 + (uint64_t)lane, 4, 1, 0, 0);
+    a = now;
+    next(12);
+    for (int lane = 0; lane < 2; lane++)
+        expect_leg(lane, &g[lane][0], a + 8, 0, 21, "timeouts on two lanes at once");
+    set_timeout(0x400);
+
+    /* Take all but four leg records */
+    printf("groups: free list\n");
+    int fill_ok = 1;
+    uint64_t id = 0x1000000;
+    for (int k = 0; k < 8186 / 4 + 1; k++) {
+        for (int i = 0; i < 2; i++) {
+            for (int lane = 0; lane < 4 && k * 4 + lane < 8186; lane++)
+                send_on(lane, leg_beat0(i, 2, 0, 0, 3, 5), 100, 1, id + (uint64_t)(k * 4 + lane), 4, 1, 0, 0);
+            next(4);
+        }
+        for (int lane = 0; lane < 4; lane++) {
+            svBitVecVal w[8];
+            long long c;
+            while (mrg_model_expect(lane, 0, w, &c))
+                ;
+            fill_ok &= !mrg_model_expect(lane, 1, w, &c);
+        }
+    }
+    next(20);
+    for (int lane = 0; lane < 4; lane++) {
+        svBitVecVal w[8];
+        long long c;
+        while (mrg_model_expect(lane, 0, w, &c))
+            ;
+        fill_ok &= !mrg_model_expect(lane, 1, w, &c);
+    }
+    check(fill_ok && mrg_model_counter(8) - counter_mark[8] == 8186 + 2, "8186 groups accepted after two");
+    check(mrg_model_leg_free(now) == 4, "four records left");
+
+    /* Four groups commit in consecutive cycles and take the last four */
+    for (int i = 0; i < 2; i++) {
+        for (int lane = 0; lane < 4; lane++)
+            g[lane][i] = send_on(lane, leg_beat0(i, 2, 0, 0, 3, 5), 100, 1, 0xC00 + (uint64_t)lane, 4, 1, 0, 0);
+        a = now;
+        next(4);
+    }
+    for (int lane = 0; lane < 4; lane++)
+        for (int i = 0; i < 2; i++)
+            expect_leg(lane, &g[lane][i], a, i, 0, "four groups in C to C + 3");
+    check(mrg_model_leg_free(a + 11) == 4 && mrg_model_leg_free(a + 14) == 1 && mrg_model_leg_free(a + 15) == 0,
+          "LEG_FREE falls once per commit");
+
+    /* TABLE_FULL is below GROUP_FULL */
+    uint64_t ids[17];
+    same_slot_ids(0x0123456789ABCDEFULL, ids, 17);
+    int free_ways = 0;
+    for (int b = 0; b < 4; b++)
+        for (int w = 0; w < 4; w++)
+            free_ways += !table_slot(b, set_of(ids[0], b), w)->used;
+    for (int i = 0; i < free_ways; i++) {
+        s = send_on(0, single_beat0(1, 0, 3, 5), 100, 1, ids[i], 4, 1, 0, 0);
+        a = now;
+        next(4);
+        expect_leg(0, &s, a, 0, 0, "fill the candidate slots");
+    }
+    for (int i = 0; i < 2; i++) {
+        g[0][i] = send_on(0, leg_beat0(i, 2, 0, 0, 3, 5), 100, 1, ids[free_ways], 4, 1, 0, 0);
+        a = now;
+        next(4);
+    }
+    for (int i = 0; i < 2; i++)
+        expect_leg(0, &g[0][i], a, i, 20, "TABLE_FULL below GROUP_FULL");
+    for (int i = 0; i < 2; i++) {
+        g[0][i] = send_on(0, leg_beat0(i, 2, 0, 0, 3, 5), 100, 1, 0xC10, 4, 1, 0, 0);
+        a = now;
+        next(4);
+    }
+    for (int i = 0; i < 2; i++)
+        expect_leg(0, &g[0][i], a, i, 22, "GROUP_FULL");
+
+    /* A record freed by a report merged in R is taken by a group committing in R + 12, not R + 11 */
+    next(20);
+    long long ar = now;
+    report_full(0x23, 0, 0, 0, 0xC00, 4);
+    long long r = ar + 2;
+    now = ar - 2;
+    g[0][0] = send_on(0, leg_beat0(0, 2, 0, 0, 3, 5), 100, 1, 0xC20, 4, 1, 0, 0);
+    now = ar - 1;
+    g[1][0] = send_on(1, leg_beat0(0, 2, 0, 0, 3, 5), 100, 1, 0xC21, 4, 1, 0, 0);
+    now = ar + 2;
+    g[0][1] = send_on(0, leg_beat0(1, 2, 0, 0, 3, 5), 100, 1, 0xC20, 4, 1, 0, 0);
+    now = ar + 3;
+    g[1][1] = send_on(1, leg_beat0(1, 2, 0, 0, 3, 5), 100, 1, 0xC21, 4, 1, 0, 0);
+    next(4);
+    for (int i = 0; i < 2; i++) {
+        expect_leg(0, &g[0][i], ar + 2, i, 22, "group committing in R + 11");
+        expect_leg(1, &g[1][i], ar + 3, i, 0, "group committing in R + 12");
+    }
+    check(mrg_model_leg_free(r + 11) == 0 && mrg_model_leg_free(r + 12) == 1 && mrg_model_leg_free(r + 13) == 0,
+          "LEG_FREE around the freed record");
+    check(delta(9) == 4 && delta(32 + 22) == 4 && delta(32 + 20) == 2, "group counters on the free list");
+
+    /* The timeout counts only cycles with the lane's tready high */
+    printf("groups: timeout with tready\n");
+    report_full(0x23, 0, 0, 0, 0xC01, 4);
+    next(20);
+    set_timeout(8);
+    a = now;
+    for (int lane = 0; lane < 3; lane++)
+        g[lane][0] = send_on(lane, leg_beat0(0, 2, 0, 0, 3, 5), 100, 1, 0xD00 + (uint64_t)lane, 4, 1, 0, 0);
+    for (long long c = a; c < a + 60; c++) {
+        int low0 = c >= a + 4 && c <= a + 10;
+        int low2 = c >= a + 1 && c <= a + 30;
+        if (c == a + 31) {
+            now = c;
+            g[2][1] = send_on(2, leg_beat0(1, 2, 0, 0, 3, 5), 100, 1, 0xD02, 4, 1, 0, 0);
+        }
+        mrg_model_order_ready(c, (low0 ? 0 : 1) | 2 | (low2 ? 0 : 4) | 8);
+        mrg_model_advance(c);
+        if (c == a + 15)
+            check(mrg_model_order_hold(0, c + 1) == a + 19, "expiry in A + 15 paces to A + 19");
+    }
+    now = a + 60;
+    expect_leg(0, &g[0][0], a + 15, 0, 21, "seven low cycles not counted");
+    expect_leg(1, &g[1][0], a + 8, 0, 21, "always ready lane expires at A + 8");
+    expect_leg(2, &g[2][0], a + 31, 0, 0, "group kept through 30 low cycles");
+    expect_leg(2, &g[2][1], a + 31, 1, 0, "group kept through 30 low cycles");
+}
+
 /* Square root */
 static void test_sqrt(void)
 {
@@ -881,6 +1629,9 @@ int main(void)
     }
     check(lanes_ok, "issue cycles A + 2 to A + 5 meet the release at R + 16 on lane 2");
     check(mrg_model_open_buy(1023) == 200 && mrg_model_pending() == 0, "lanes 2 and 3 reserved");
+
+    test_groups_small();
+    test_groups_large();
 
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
