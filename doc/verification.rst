@@ -48,6 +48,15 @@ Environment
 
 ``make test`` runs the library tests, the unit testbenches, the model self-test, the NumPy check and every top-level test. ``make formal``, ``make mutants`` and ``make coverage`` run outside CI.
 
+Multi-leg orders in the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model follows the leg sequence of every order lane itself. It classifies each arrival, checks a leg in the lane at its own arrival, and forms the group, broken-sequence and timeout units, each of which takes one place in the serial order. From there it predicts every outcome of a unit on its output, the group checks at the commit, the leg records with their free-record visibility, the reports on each leg and the group counters. ``mrg_model_expect`` returns ``A + 4i`` as the arrival of outcome ``i``, so the existing pass-latency check of 20 cycles applies to every leg unchanged.
+
+Two lane inputs come from the testbench. The leg timeout counts only cycles in which the lane holds ``ord_in_tready`` high, so the testbench must pass the order-lane readies of every cycle with ``mrg_model_order_ready``. Without that call every cycle is counted, which is exact only while both outputs of every lane are ready. The arrival of a held ``tlast`` depends on the outcomes of the previous unit, so the testbench must take it from ``mrg_model_order_hold`` rather than adding four cycles to the previous arrival. The call rules are in ``dv/model/mrg_model.h``.
+
+The top-level testbench does not drive groups yet, so the multi-leg rules are checked only by the model self-test, whose expected values were worked out by hand from the interface specification. Its random generator can still draw type ``0x04`` as a bad type, which the model now scores as a leg (a lone leg 0 with a count outside 2 to 4 is a ``FIELD`` reject with type byte ``0x84``).
+
 Running a test
 --------------
 

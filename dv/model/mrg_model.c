@@ -1293,6 +1293,13 @@ static void commit_broken(const input_t *in)
 
 static void commit_unit(const input_t *in, long long commit)
 {
+    /* Move the arrival views on, so that bands pending behind a run of groups do not pile up */
+    if (in->kind != UNIT_SINGLE) {
+        catch_up_instrument_order(in->arrival);
+        catch_up_band(in->arrival);
+        kill_at(in->arrival);
+    }
+
     if (in->kind == UNIT_GROUP)
         commit_group(in, commit);
     else if (in->kind == UNIT_SINGLE)

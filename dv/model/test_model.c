@@ -425,6 +425,7 @@ static void test_groups_small(void)
     mark_counters();
 
     /* Timing of a group: legs in 100 and 104, issue 106, commit 115, outcomes 124 and 128 */
+    /* Interface specification, Timing of a group */
     printf("groups: timing of a group\n");
     now = 1000;
     g[0] = leg(0, 2, 0, 3, 5, 100, 10, 0x100);
@@ -444,6 +445,7 @@ static void test_groups_small(void)
     check(delta(0) == 2 && delta(8) == 1, "ORD_ACCEPTED per leg, GRP_ACCEPTED once");
 
     /* Lane sequence */
+    /* Interface specification, Lane sequence and Units */
     printf("groups: lane sequence\n");
     mark_counters();
     s = leg(1, 2, 0, 3, 5, 100, 1, 0x200);
@@ -524,6 +526,7 @@ static void test_groups_small(void)
     check(delta(32 + 21) == 18 && delta(32 + 1) == 4 && delta(32 + 2) == 4, "REJECT_c per leg");
 
     /* Per-leg collar and fat-finger */
+    /* Interface specification, Multi-leg orders and Reject reasons */
     printf("groups: collar and fat-finger per leg\n");
     a = pair(g, 0, 0, 3, 5, 100, 1, 152, 1, 0x300);
     expect_pair(g, a, 11, "leg 1 above the band");
@@ -557,6 +560,7 @@ static void test_groups_small(void)
     expect_pair(g, a, 0, "both legs after the commit");
 
     /* Reason priority */
+    /* Interface specification, Reject reasons and Open-order table */
     printf("groups: reason priority\n");
     s = send_on(0, single_beat0(1, 0, 3, 5), 100, 1, 0x400, 4, 1, 0, 0);
     a = now;
@@ -590,6 +594,7 @@ static void test_groups_small(void)
           "rejected replace changes nothing");
 
     /* Group totals */
+    /* Interface specification, Notional and collar */
     printf("groups: totals\n");
     a = pair(g, 0, 0, 4, 9, 0x80000000u, 40000, 0x80000000u, 40000, 0x500);
     expect_pair(g, a, 13, "buy total reaches 2^63");
@@ -603,6 +608,7 @@ static void test_groups_small(void)
     expect_pair(g, a, 13, "leg notional not below 2^63");
 
     /* Throttles take n tokens */
+    /* Interface specification, Throttles, and Design review, finding 23 */
     printf("groups: throttles with n tokens\n");
     set_session(2, 1000, 0);
     set_account(5, 1000000, 1000000, 10000000, 10000000, 100, 250);
@@ -663,6 +669,7 @@ static void test_groups_small(void)
     expect_leg(0, &s, a, 0, 0, "single at TAT - B");
 
     /* Exposure on both sides */
+    /* Interface specification, Exposure */
     printf("groups: exposure on both sides\n");
     set_account(6, 10000, 10000, 20000, 20000, 0, 0);
     set_account(7, 10000, 10000, 3000, 20000, 0, 0);
@@ -684,6 +691,7 @@ static void test_groups_small(void)
     expect_pair(g, a, 16, "buy leg checked against a zero limit");
 
     /* Reports on a group */
+    /* Interface specification, Execution reports, and Design review, finding 21 */
     printf("groups: reports\n");
     set_account(10, 1000000, 1000000, 10000000, 10000000, 0, 0);
     mark_counters();
@@ -781,6 +789,23 @@ static void test_groups_small(void)
           "cancelled group closed");
 
     /* Timeout */
+    /* Group release seen by orders issued from R + 16 (Visibility) */
+    set_account(11, 1000, 1000, 10000000, 10000000, 0, 0);
+    for (int k = 0; k < 2; k++) {
+        a = pair(g, 0, 1, 11, 5, 100, 5, 100, 5, 0xA6 + (uint64_t)k);
+        expect_pair(g, a, 0, "group for release visibility");
+        long long ar = now;
+        report_full(0x23, 0, 0, 0, 0xA6 + (uint64_t)k, 4);
+        now = ar + 2 + 13 + k;
+        s = send_on(0, single_beat0(1, 0, 11, 5), 100, 6, 0xA8 + (uint64_t)k, 4, 1, 0, 0);
+        a = now;
+        next(4);
+        expect_leg(0, &s, a, 0, k ? 0 : 16, k ? "release seen at I = R + 16" : "release not seen at I = R + 15");
+    }
+    report_full(0x23, 0, 0, 0, 0xA9, 4);
+    next(20);
+
+    /* Interface specification, Timeout, and Design review, finding 20 */
     printf("groups: timeout\n");
     mark_counters();
     g[0] = leg(0, 2, 0, 3, 5, 100, 1, 0x800);
@@ -828,6 +853,7 @@ static void test_groups_small(void)
     check(delta(11) == 4 && delta(10) == 5 && delta(8) == 1, "timeout counters");
 
     /* Pacing after a rejected group: a runt transferred in A + 5 waits for A + 8 */
+    /* Interface specification, Streams, and Design review, finding 20 */
     printf("groups: pacing after groups\n");
     g[0] = leg(0, 2, 0, 3, 5, 100, 1, 0x900);
     next(4);
@@ -842,6 +868,7 @@ static void test_groups_small(void)
     expect_leg(0, &s, a + 8, 0, 1, "runt leaves after the group's last outcome");
 
     /* Reset discards held legs */
+    /* Interface specification, Reset */
     printf("groups: reset\n");
     g[0] = leg(0, 2, 0, 3, 5, 100, 1, 0x901);
     next(4);
@@ -857,6 +884,7 @@ static void test_groups_large(void)
     sent_t g[4][4], s;
     long long a;
 
+    /* Interface specification, Serial order and commit */
     printf("groups: large build\n");
     mrg_model_init(1);
     now = 100;
@@ -902,6 +930,7 @@ static void test_groups_large(void)
     set_timeout(0x400);
 
     /* Take all but four leg records */
+    /* Interface specification, Open-order table and Visibility, and Design review, finding 24 */
     printf("groups: free list\n");
     int fill_ok = 1;
     uint64_t id = 0x1000000;
@@ -994,6 +1023,7 @@ static void test_groups_large(void)
     check(delta(9) == 4 && delta(32 + 22) == 4 && delta(32 + 20) == 2, "group counters on the free list");
 
     /* The timeout counts only cycles with the lane's tready high */
+    /* Interface specification, Timeout, and Design review, finding 22 */
     printf("groups: timeout with tready\n");
     report_full(0x23, 0, 0, 0, 0xC01, 4);
     next(20);
