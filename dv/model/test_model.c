@@ -879,6 +879,83 @@ static void test_groups_small(void)
           "held legs get no outcome");
 }
 
+/* Reservations of every open group, by side */
+static void group_reservations(int account, i128 *buy, i128 *sell, int *open)
+{
+    *buy = *sell = 0;
+    *open = 0;
+    for (size_t i = 0; i < (size_t)16 * model.cfg.sets; i++) {
+        const entry_t *e = &model.table[i];
+        if (!e->used || !e->group || e->account != account)
+            continue;
+        const leg_record_t *g = &model.legs[e->record];
+        (*open)++;
+        for (int j = 0; j < g->n; j++)
+            if (!g->done[j])
+                *(g->sell[j] ? sell : buy) += (i128)g->qty[j] * g->unit[j];
+    }
+}
+
+/* Interface specification, Exposure: the open buy and sell are the sums of Rb and Rs over open groups */
+static void test_groups_random(void)
+{
+    printf("groups: random fills against the reservation sums\n");
+    mrg_model_init(0);
+    now = 100;
+    set_class(0, 4, 0x300, 0, 50);
+    set_instrument(5, 0x01, 1, 1000, 1000000);
+    set_instrument(6, 0x01, 3, 1000, 1000000);
+    set_account(12, 0x7FFFFFFFFFFFFFFFULL, 0x7FFFFFFFFFFFFFFFULL, 0x7FFFFFFFFFFFFFFFULL, 0x7FFFFFFFFFFFFFFFULL, 0, 0);
+    md(0x31, 5, 100, 100);
+    md(0x31, 6, 100, 100);
+    next(40);
+
+    uint64_t x = 0x2545F4914F6CDD1DULL;
+    int sums_ok = 1, free_ok = 1, groups = 0;
+    for (int step = 0; step < 3000; step++) {
+        x ^= x << 13;
+        x ^= x >> 7;
+        x ^= x << 17;
+        uint64_t id = 0xE000 + x % 24;
+        if (x % 5 == 0) {
+            int n = 2 + (int)((x >> 8) % 3);
+            for (int i = 0; i < n; i++) {
+                uint64_t r = x >> (12 + 8 * i);
+                send_on(0, leg_beat0(i, n, (int)(r & 1), 0, 12, 5 + (int)((r >> 1) & 1)), 60 + (uint32_t)((r >> 2) % 80),
+                        1 + (uint32_t)((r >> 3) % 200), id, 4, 1, 0, 0);
+                next(4);
+            }
+            groups++;
+        } else {
+            static const int types[8] = {0x20, 0x21, 0x21, 0x21, 0x22, 0x22, 0x23, 0x25};
+            int type = types[(x >> 8) & 7];
+            report_leg(type, 1 + (int)((x >> 11) % 2), (int)((x >> 13) % 5), 90 + (uint32_t)((x >> 16) % 20),
+                       1 + (uint32_t)((x >> 24) % 150), id);
+        }
+        next(12);
+        i128 buy, sell;
+        int open;
+        group_reservations(12, &buy, &sell, &open);
+        sums_ok &= model.exposure_now[12].open_buy == buy && model.exposure_now[12].open_sell == sell;
+        free_ok &= mrg_model_leg_free(now + 10) == 1024 - open;
+    }
+    for (int i = 0; i < 24; i++)
+        report_leg(0x23, 0, 0, 0, 0, 0xE000 + (uint64_t)i);
+    next(40);
+    while (mrg_model_pending()) {
+        svBitVecVal w[8];
+        long long c;
+        for (int stream = 0; stream < 2; stream++)
+            while (mrg_model_expect(0, stream, w, &c))
+                ;
+    }
+    check(groups > 400 && sums_ok, "open buy and sell equal the sums of Rb and Rs after every report");
+    check(free_ok, "LEG_FREE equals the records of closed groups");
+    check(model.exposure_now[12].open_buy == 0 && model.exposure_now[12].open_sell == 0 &&
+              mrg_model_leg_free(now) == 1024,
+          "every group closed releases everything");
+}
+
 static void test_groups_large(void)
 {
     sent_t g[4][4], s;
@@ -1661,6 +1738,7 @@ int main(void)
     check(mrg_model_open_buy(1023) == 200 && mrg_model_pending() == 0, "lanes 2 and 3 reserved");
 
     test_groups_small();
+    test_groups_random();
     test_groups_large();
 
     printf("%d passed, %d failed\n", passed, failed);
