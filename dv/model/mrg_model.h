@@ -23,10 +23,13 @@ extern "C" {
 /* Reset and build: 0 small, 1 large. Clears every piece of state. Called at start and at every reset. */
 void mrg_model_init(int build);
 
-/* Inputs, each stamped with its cycle (the tlast transfer cycle A, or W for a register write).
+/* Inputs, each stamped with its cycle (the arrival cycle A, or W for a register write).
    Calls come in non-decreasing cycle order. beats: 256 bits, beat 0 in bits [63:0] ... beat 3 in [255:192]
    (beats not received are zero); nbeats: number of beats the message had (may be < 4 or > 4);
-   keep_ok: 1 if tkeep was all ones on every beat. time_ns and kill are time_ns and kill_i sampled in cycle A. */
+   keep_ok: 1 if tkeep was all ones on every beat. time_ns and kill are time_ns and kill_i sampled in cycle A.
+   For an order A is the tlast transfer cycle, or the end of the hold for a held tlast (see mrg_model_order_hold).
+   Every order message is passed, legs included: the model follows the leg sequence of each lane itself, holds
+   legs, forms group, broken-sequence and timeout units and predicts one outcome per message. */
 void mrg_model_order(int lane, long long cycle, const svBitVecVal *beats, int nbeats, int keep_ok, long long time_ns, int kill_in);
 void mrg_model_report(int lane, long long cycle, const svBitVecVal *beats, int nbeats, int keep_ok);
 void mrg_model_md(int lane, long long cycle, const svBitVecVal *beats, int nbeats, int keep_ok);
