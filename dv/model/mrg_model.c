@@ -999,7 +999,7 @@ static int check_order(const input_t *in, long long commit, entry_t **target_out
         if (!target)
             return 7;
 
-        /* A group target skips MISMATCH, PENDING, BUSY and exposure */
+        /* A group target skips MISMATCH, PENDING, BUSY and exposure. Its throttle check takes one token. */
         if (target->group) {
             const band_t *band = &model.band[instrument];
             if (!band->valid || price < band->low || price > band->high)
@@ -1205,7 +1205,8 @@ static int check_group(const input_t *in, long long commit, i128 total[2])
     if (!throttle_ok(model.account[account].interval, model.account[account].burst, model.account_tat[account], t, n))
         return 15;
 
-    /* Both sides in one commit, the lowest failing code wins */
+    /* Both sides in one commit, the lowest failing code wins. A side with a leg is checked even when its total
+       is zero (tick size 0), as the Exposure section reads, unlike a single new order of zero notional. */
     const account_t *acc = &model.account[account];
     const exposure_t *e = &model.exposure_seen[account];
     int fails = 0;
@@ -1280,7 +1281,7 @@ static void commit_group(const input_t *in, long long commit)
     emit_unit(in, 0, 0);
 }
 
-/* Broken-sequence and timeout units change no state */
+/* Broken-sequence and timeout units change no state. GRP_REJECTED counts only complete groups. */
 static void commit_broken(const input_t *in)
 {
     model.counters[1] += in->parts;
@@ -1541,7 +1542,8 @@ static void lane_arrival(int lane, const part_t *arrived)
             return;
         }
 
-        /* A stray leg is a broken sequence with no held legs */
+        /* A stray leg is taken as a broken-sequence unit with no held legs, so it counts in GRP_BROKEN.
+           The Units table names no other unit that rejects with LEG_SEQUENCE. */
         input_t *in = unit_insert(lane, a, type == 4 && index != 0 ? UNIT_BROKEN : UNIT_SINGLE, &p, 1);
         if (in->kind == UNIT_SINGLE)
             in->parts = 0;

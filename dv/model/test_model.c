@@ -415,12 +415,14 @@ static void test_groups_small(void)
     set_instrument(6, 0x01, 2, 1000, 1000000);
     set_instrument(7, 0x03, 1, 1000, 50000);
     set_instrument(9, 0x01, 65535, 0xFFFFFFFFu, 0x7FFFFFFFFFFFFFFFULL);
+    set_instrument(10, 0x01, 0, 1000, 1000000);
     set_account(3, 1000000, 1000000, 10000000, 10000000, 0, 0);
     set_account(4, 0x7FFFFFFFFFFFFFFFULL, 0x7FFFFFFFFFFFFFFFULL, 0x7FFFFFFFFFFFFFFFULL, 0x7FFFFFFFFFFFFFFFULL, 0, 0);
     md(0x31, 5, 100, 102);
     md(0x31, 6, 200, 200);
     md(0x31, 8, 100, 100);
     md(0x31, 9, 0x80000000u, 0x80000000u);
+    md(0x31, 10, 100, 100);
     next(40);
     mark_counters();
 
@@ -690,6 +692,11 @@ static void test_groups_small(void)
     a = pair(g, 0, 1, 8, 5, 100, 1, 100, 10, 0x706);
     expect_pair(g, a, 16, "buy leg checked against a zero limit");
 
+    /* A buy side of zero total is still checked against a limit lowered below the open buy */
+    set_account(6, 1000, 10000, 20000, 20000, 0, 0);
+    a = pair(g, 0, 1, 6, 10, 100, 1, 100, 1, 0x707);
+    expect_pair(g, a, 16, "zero buy total under a lowered limit");
+
     /* Reports on a group */
     /* Interface specification, Execution reports, and Design review, finding 21 */
     printf("groups: reports\n");
@@ -813,6 +820,7 @@ static void test_groups_small(void)
     next(1030);
     expect_leg(0, &g[0], a0 + 1024, 0, 21, "timeout after 1024 ready cycles");
     check(mrg_model_order_hold(0, a0 + 1100) == a0 + 1028, "timeout paces by its held legs");
+    check(mrg_model_group_open(a0 + 1024) && !mrg_model_group_open(a0 + 1025), "GROUP_OPEN up to the expiry");
     check(delta(10) == 1 && delta(11) == 1, "GRP_BROKEN and GRP_TIMEOUT");
     set_timeout(2);
     g[0] = leg(0, 2, 0, 3, 5, 100, 1, 0x801);
