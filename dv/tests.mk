@@ -67,7 +67,36 @@ TB_TESTS := \
 	md_lanes_large.1 \
 	report_lanes_large.1 \
 	commits_rate_large.1 \
-	reset_lanes_large.1
+	reset_lanes_large.1 \
+	legs_registers.1 \
+	legs_band.1 \
+	legs_reasons.1 \
+	legs_release.1 \
+	legs_reports.1 \
+	legs_sequence.1 \
+	legs_timeout_backpressure.1 \
+	legs_pacing.1 \
+	legs_free_list.1 \
+	legs_kill.1 \
+	legs_reset.1 \
+	legs_throttle.1 \
+	legs_random.1 \
+	legs_random.2 \
+	legs_registers_large.1 \
+	legs_band_large.1 \
+	legs_reasons_large.1 \
+	legs_release_large.1 \
+	legs_reports_large.1 \
+	legs_sequence_large.1 \
+	legs_timeout_backpressure_large.1 \
+	legs_pacing_large.1 \
+	legs_free_list_large.1 \
+	legs_kill_large.1 \
+	legs_reset_large.1 \
+	legs_throttle_large.1 \
+	legs_random_large.1 \
+	legs_lanes_large.1 \
+	legs_throughput_large.1
 
 # Extra plusargs of a test, by name; NAME_large takes those of NAME unless it has its own
 TB_ARGS_backpressure := +ORDERS=10000
@@ -75,6 +104,8 @@ TB_ARGS_cfg_commits := +ORDERS=10000
 TB_ARGS_random := +ORDERS=20000
 TB_ARGS_random_large := +ORDERS=20000
 TB_ARGS_throughput_large := +ORDERS=200000
+TB_ARGS_legs_random := +ORDERS=10000
+TB_ARGS_legs_throughput_large := +ORDERS=40000
 
 TB_TOP := tb_mrg
 TB_MODEL := dv/model/mrg_model.c

@@ -77,14 +77,19 @@ module mrg_tb_cover
     CpRejectLong,
     CpRejectShort,
     CpRejectTableFull,
+    CpRejectLegSequence,
+    CpRejectGroupFull,
+    CpRejectGroupReplace,
     // Accepted messages on ord_out
     CpAcceptNew,
     CpAcceptCancel,
     CpAcceptReplace,
+    CpAcceptLeg,
     // Order inputs
     CpOrderNew,
     CpOrderCancel,
     CpOrderReplace,
+    CpOrderLeg,
     CpOrderBadType,
     CpOrderRunt,
     CpOrderLong,
@@ -163,6 +168,12 @@ module mrg_tb_cover
     CpAxilReadSlverr,
     CpStatusSweepBusy,
     CpCounterHighNonzero,
+    // Multi-leg findings of the design review
+    CpLegsPacing,
+    CpLegsRelease,
+    CpLegsTimeoutBackpressure,
+    CpLegsThrottle,
+    CpLegsFreeList,
     PointCount
   } point_e;
 
@@ -187,12 +198,17 @@ module mrg_tb_cover
       "cp_reject_long",
       "cp_reject_short",
       "cp_reject_table_full",
+      "cp_reject_leg_sequence",
+      "cp_reject_group_full",
+      "cp_reject_group_replace",
       "cp_accept_new",
       "cp_accept_cancel",
       "cp_accept_replace",
+      "cp_accept_leg",
       "cp_order_new",
       "cp_order_cancel",
       "cp_order_replace",
+      "cp_order_leg",
       "cp_order_bad_type",
       "cp_order_runt",
       "cp_order_long",
@@ -261,7 +277,12 @@ module mrg_tb_cover
       "cp_axil_write_slverr",
       "cp_axil_read_slverr",
       "cp_status_sweep_busy",
-      "cp_counter_high_nonzero"
+      "cp_counter_high_nonzero",
+      "cp_legs_pacing",
+      "cp_legs_release",
+      "cp_legs_timeout_backpressure",
+      "cp_legs_throttle",
+      "cp_legs_free_list"
   };
 
   // Cycles between a commit and an order still counted as close, and between two commits in a row
@@ -315,6 +336,16 @@ module mrg_tb_cover
   bit [63:0] md_head[MdLanes];
   bit [63:0] md_prices[MdLanes];
   bit md_keep_ok[MdLanes];
+
+  // Groups as the lanes take them: the count of the open group, the legs taken, and cycles
+  // that ord_in_tready has stayed low since the last tlast
+  int group_count[Lanes];
+  int group_taken[Lanes];
+  int held_after_tlast[Lanes];
+
+  // Remaining quantity and done flag of each accepted leg, by group ID
+  int unsigned leg_remaining[bit [63:0]][4];
+  bit leg_done[bit [63:0]][4];
 
   // Egress beat counts and the beats that have left
   int ord_out_beat[Lanes];
@@ -402,6 +433,7 @@ module mrg_tb_cover
   function automatic bit applies(int point);
     case (point)
       CpLanesExhaustAccount, CpSameIdTwoLanes, CpThrottleLanes: return Lanes > 1;
+      CpLegsFreeList: return Lanes == 4;
       CpTargetRace: return Lanes > 2;
       CpMdLanesOneInstrument: return MdLanes > 1;
       CpReportLanesOneOrder: return ReportLanes > 1;
@@ -411,7 +443,12 @@ module mrg_tb_cover
 
   // Clear the bookkeeping that the block's reset clears
   function automatic void clear_state();
+    leg_remaining.delete();
+    leg_done.delete();
     foreach (ord_beat[l]) begin
+      group_count[l] = 0;
+      group_taken[l] = 0;
+      held_after_tlast[l] = -1;
       ord_beat[l] = 0;
       ord_keep_ok[l] = 1;
       ord_id[l] = '0;
@@ -660,7 +697,47 @@ module mrg_tb_cover
         else if (kind == TypeNew) hit[CpOrderNew] = 1;
         else if (kind == TypeCancel) hit[CpOrderCancel] = 1;
         else if (kind == TypeReplace) hit[CpOrderReplace] = 1;
+        else if (kind == TypeLeg) hit[CpOrderLeg] = 1;
         else hit[CpOrderBadType] = 1;
+      end
+
+      // Lane sequence from the received fields, a timeout left to the next message
+      begin
+        int completed = 0;
+        for (int l = 0; l < Lanes; l++) begin
+          automatic bit [63:0] head = ord_beat0[l];
+          automatic bit leg = head[7:0] == TypeLeg;
+          automatic int index = int'(head[10:9]);
+          automatic int count = int'(head[13:11]);
+          if (!ord_done[l]) continue;
+          if (group_count[l] != 0 && leg && index == group_taken[l] && count == group_count[l]) begin
+            group_taken[l]++;
+            if (group_taken[l] == group_count[l]) begin
+              group_count[l] = 0;
+              completed++;
+            end
+          end else if (leg && index == 0 && count >= 2 && count <= 4) begin
+            group_count[l] = count;
+            group_taken[l] = 1;
+          end else begin
+            group_count[l] = 0;
+          end
+        end
+        if (Lanes == 4 && completed == 4) hit[CpLegsFreeList] = 1;
+      end
+
+      // A tlast held past four cycles with both outputs ready follows a unit of several outcomes,
+      // and a lane short of egress room between two legs must not time its group out
+      for (int l = 0; l < Lanes; l++) begin
+        if (ord_in_tvalid[l] && ord_in_tready[l] && ord_in_tlast[l]) held_after_tlast[l] = 0;
+        else if (!ord_in_tready[l] && ord_out_tready[l] && rej_out_tready[l] &&
+                 held_after_tlast[l] >= 0)
+          held_after_tlast[l]++;
+        else held_after_tlast[l] = -1;
+        if (held_after_tlast[l] == 4) hit[CpLegsPacing] = 1;
+        if (group_count[l] != 0 && ord_beat[l] == 0 && !ord_in_tready[l] &&
+            ((ord_out_tvalid[l] && !ord_out_tready[l]) || (rej_out_tvalid[l] && !rej_out_tready[l])))
+          hit[CpLegsTimeoutBackpressure] = 1;
       end
 
       // Lanes in one cycle
@@ -712,6 +789,10 @@ module mrg_tb_cover
         if (ord_out_tvalid[l] && ord_out_tready[l] && ord_out_beat[l] == 3) begin
           automatic bit [255:0] outcome = {ord_out_tdata[l], ord_out_msg[l][191:0]};
           automatic int i = waiting_index(l, outcome, 0);
+          if (outcome[7:0] == TypeLeg) begin
+            leg_remaining[outcome[191:128]][outcome[10:9]] = outcome[127:96];
+            leg_done[outcome[191:128]][outcome[10:9]] = 0;
+          end
           if (i >= 0) begin
             if (outcome[7:0] == TypeCancel && waiting[l][i].kill) hit[CpCancelUnderKill] = 1;
             waiting[l].delete(i);
@@ -723,8 +804,11 @@ module mrg_tb_cover
       for (int l = 0; l < Lanes; l++) begin
         if (rej_out_tvalid[l] && rej_out_tready[l] && rej_out_beat[l] == 0) begin
           automatic int reason = int'(rej_out_tdata[l][31:24]);
-          if (reason >= ReasonMalformed && reason <= ReasonTableFull)
+          if (reason >= ReasonMalformed && reason <= ReasonGroupReplace)
             hit[CpRejectMalformed+reason-ReasonMalformed] = 1;
+          if (rej_out_tdata[l][7:0] == (8'h80 | TypeLeg) &&
+              (reason == ReasonThrSession || reason == ReasonThrAccount))
+            hit[CpLegsThrottle] = 1;
           if (reason >= ReasonOpenBuy && reason <= ReasonShort &&
               lowered.exists(int'(rej_out_tdata[l][47:32])))
             hit[CpLimitLoweredReject] = 1;
@@ -734,6 +818,7 @@ module mrg_tb_cover
             TypeNew: hit[CpAcceptNew] = 1;
             TypeCancel: hit[CpAcceptCancel] = 1;
             TypeReplace: hit[CpAcceptReplace] = 1;
+            TypeLeg: hit[CpAcceptLeg] = 1;
             default: ;
           endcase
         end
@@ -765,6 +850,20 @@ module mrg_tb_cover
                 recent[age].lane[l].id == rpt_beat2[p])
               in_pipeline = 1;
         if (in_pipeline) hit[CpReportInPipeline] = 1;
+
+        // Overfills and short full fills of a leg
+        if ((kind == RptPartial || kind == RptFull) && leg_remaining.exists(rpt_beat2[p]) &&
+            rpt_beat0[p][23:16] < 4) begin
+          automatic int j = int'(rpt_beat0[p][23:16]);
+          automatic int unsigned qty = rpt_beat1[p][63:32];
+          automatic int unsigned remaining = leg_remaining[rpt_beat2[p]][j];
+          if (!leg_done[rpt_beat2[p]][j]) begin
+            if ((kind == RptPartial && qty > remaining) || (kind == RptFull && qty < remaining))
+              hit[CpLegsRelease] = 1;
+            leg_remaining[rpt_beat2[p]][j] = qty >= remaining ? 0 : remaining - qty;
+            if (kind == RptFull) leg_done[rpt_beat2[p]][j] = 1;
+          end
+        end
         if (in_pipeline && (kind == RptPartial || kind == RptFull)) hit[CpFillInPipeline] = 1;
       end
       if (ReportLanes > 1) begin
@@ -962,16 +1061,21 @@ module mrg_tb_cover
   cp_reject_long: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectLong]);
   cp_reject_short: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectShort]);
   cp_reject_table_full: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectTableFull]);
+  cp_reject_leg_sequence: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectLegSequence]);
+  cp_reject_group_full: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectGroupFull]);
+  cp_reject_group_replace: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectGroupReplace]);
 
   // Accepted messages on ord_out
   cp_accept_new: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpAcceptNew]);
   cp_accept_cancel: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpAcceptCancel]);
   cp_accept_replace: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpAcceptReplace]);
+  cp_accept_leg: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpAcceptLeg]);
 
   // Order inputs
   cp_order_new: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOrderNew]);
   cp_order_cancel: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOrderCancel]);
   cp_order_replace: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOrderReplace]);
+  cp_order_leg: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOrderLeg]);
   cp_order_bad_type: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOrderBadType]);
   cp_order_runt: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOrderRunt]);
   cp_order_long: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOrderLong]);
@@ -1059,4 +1163,11 @@ module mrg_tb_cover
   cp_axil_read_slverr: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpAxilReadSlverr]);
   cp_status_sweep_busy: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpStatusSweepBusy]);
   cp_counter_high_nonzero: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpCounterHighNonzero]);
+
+  // Multi-leg findings of the design review
+  cp_legs_pacing: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpLegsPacing]);
+  cp_legs_release: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpLegsRelease]);
+  cp_legs_timeout_backpressure: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpLegsTimeoutBackpressure]);
+  cp_legs_throttle: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpLegsThrottle]);
+  cp_legs_free_list: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpLegsFreeList]);
 endmodule

@@ -107,6 +107,13 @@ package mrg_tb_env_pkg;
     longint unsigned colliding[$];
     longint unsigned user_tag;
 
+    // Groups: the share of messages that start one, and of those the share sent broken
+    int pct_group = 0;
+    int pct_group_break = 0;
+    mrg_tb_frame group_rest[$];
+    longint groups_started;
+    longint groups_broken;
+
     function new(int lane, mrg_tb_setup setup);
       this.lane = lane;
       this.setup = setup;
@@ -169,13 +176,63 @@ package mrg_tb_env_pkg;
       );
     endfunction
 
+    // A group of two to four legs on random instruments, queued behind its first leg. A broken
+    // group stops early, or has a leg with a wrong field, or a stray leg in place of leg 0.
+    function mrg_tb_frame new_group(longint start);
+      msg_t legs[$];
+      int count = 2 + rnd(3);
+      longint unsigned id = chance(pct_duplicate) && own.size() != 0 ? own[rnd(own.size())].id :
+          fresh_id();
+      int session = setup.session_list.size() ? setup.session_list[rnd(setup.session_list.size())]
+          : 0;
+      int account = setup.account_list.size() ? setup.account_list[rnd(setup.account_list.size())]
+          : 0;
+      mrg_tb_order_rec rec = new();
+      groups_started++;
+      for (int j = 0; j < count; j++) begin
+        int instrument = pick_instrument();
+        legs.push_back(leg_msg(j, count, rnd(2), session, account, instrument,
+                               band_price(instrument, chance(pct_outside / 2)), pick_qty(
+                               instrument), id, user_tag++));
+      end
+      if (chance(pct_group_break)) begin
+        int j = rnd(count);
+        groups_broken++;
+        case (rnd(6))
+          0: while (legs.size() > j + 1 && legs.size() > 1) void'(legs.pop_back());
+          1: legs[j][10:9] = 2'(j + 1 + rnd(3));
+          2: legs[j][13:11] = 3'(legs[j][13:11] == 4 ? 2 : legs[j][13:11] + 1);
+          3: legs[j][23:16] = 8'(legs[j][23:16] + 1);
+          4: legs[j][191:128] = legs[j][191:128] + 1;
+          default: legs[j][7:0] = TypeNew;
+        endcase
+      end
+      rec.id = id;
+      rec.sell = legs[0][8];
+      rec.session = session;
+      rec.account = account;
+      rec.instrument = msg_instrument(legs[0]);
+      rec.price = msg_price(legs[0]);
+      rec.qty = msg_qty(legs[0]);
+      own.push_back(rec);
+      if (own.size() > own_limit) void'(own.pop_front());
+      foreach (legs[j]) if (j > 0) group_rest.push_back(make_frame(legs[j], 4, -1, start));
+      return make_frame(legs[0], 4, -1, start);
+    endfunction
+
     // Next message of the mix
     function mrg_tb_frame next(longint start);
       msg_t m;
-      int roll = rnd(100);
+      int roll;
       int nbeats = 4;
       int bad_keep = -1;
-      mrg_tb_order_rec rec = pick_own();
+      mrg_tb_order_rec rec;
+
+      // Legs of a group go back to back, and no random choice is drawn while groups are off
+      if (group_rest.size() != 0) return group_rest.pop_front();
+      if (pct_group != 0 && chance(pct_group)) return new_group(start);
+      roll = rnd(100);
+      rec = pick_own();
 
       if (rec != null && roll < pct_cancel) begin
         longint unsigned id = chance(pct_unknown * 5) ? fresh_id() : rec.id;
@@ -221,7 +278,7 @@ package mrg_tb_env_pkg;
         case (rnd(
             7
         ))
-          0: m[7:0] = chance(50) ? 8'h00 : 8'(4 + rnd(252));
+          0: m[7:0] = chance(50) ? 8'h00 : 8'(5 + rnd(251));
           1: m[23:16] = 8'(setup.sessions + rnd(256 - setup.sessions));
           2: m[47:32] = 16'(setup.accounts + rnd(65536 - setup.accounts));
           3: m[63:48] = 16'(setup.instruments + rnd(65536 - setup.instruments));
@@ -255,6 +312,13 @@ package mrg_tb_env_pkg;
     int unsigned open;
     int unsigned new_price;
     int unsigned new_qty;
+
+    // Legs of a multi-leg order, none for a single order
+    int legs;
+    bit leg_sell[4];
+    int unsigned leg_price[4];
+    int unsigned leg_open[4];
+    bit leg_done[4];
   endclass
 
   typedef enum int {
@@ -297,6 +361,10 @@ package mrg_tb_env_pkg;
     int per_mille_malformed = 0;
     int pct_filler = 0;
     int pct_hold = 0;
+    int pct_overfill = 10;
+    int pct_short_full = 10;
+    int pct_done_leg = 3;
+    mrg_tb_exchange_order forming[longint unsigned];
     bit held[longint unsigned];
     bit enabled = 1;
     int unsigned sent[exchange_event_e];
@@ -342,6 +410,40 @@ package mrg_tb_env_pkg;
               at = later(at);
               schedule(at, EvFill, id);
               if (chance(pct_second_fill)) schedule(later(at), EvFill, id);
+            end
+          end
+        end
+        TypeLeg: begin
+          int j = msg_leg_index(m);
+          int n = msg_leg_count(m);
+          mrg_tb_exchange_order rec;
+          if (j == 0 || !forming.exists(id)) begin
+            rec = new();
+            rec.id = id;
+            rec.legs = n;
+            forming[id] = rec;
+          end
+          rec = forming[id];
+          if (j < 4) begin
+            rec.leg_sell[j]  = msg_sell(m);
+            rec.leg_price[j] = msg_price(m);
+            rec.leg_open[j]  = msg_qty(m);
+          end
+
+          // The last leg completes the group: acknowledge it, then fill some legs
+          if (j == n - 1) begin
+            longint at = later(cycle);
+            forming.delete(id);
+            book[id] = rec;
+            if (chance(pct_reject_new)) begin
+              schedule(at, EvRejectNew, id);
+            end else begin
+              if (chance(pct_ack)) schedule(at, EvAck, id);
+              for (int k = 0; k < n; k++)
+                if (chance(pct_fill)) begin
+                  at = later(at);
+                  schedule(at, EvFill, id);
+                end
             end
           end
         end
@@ -396,6 +498,10 @@ package mrg_tb_env_pkg;
         EvFill: begin
           int unsigned qty;
           int unsigned price;
+          if (rec != null && rec.legs != 0) begin
+            m = group_fill(rec);
+            return 1;
+          end
           if (rec == null || rec.open == 0) return 0;
           qty = chance(50) ? rec.open : 1 + rnd(rec.open);
           if (rec.sell) price = clamp_price(longint'(rec.price) + rnd(3));
@@ -458,6 +564,32 @@ package mrg_tb_env_pkg;
       return 1;
     endfunction
 
+    // Fill of one leg: partial, overfilled, full or short full, now and then on a done leg
+    function msg_t group_fill(mrg_tb_exchange_order rec);
+      int open_legs[$];
+      int j;
+      int unsigned qty;
+      bit full;
+      bit closed = 1;
+      for (int k = 0; k < rec.legs; k++) if (!rec.leg_done[k]) open_legs.push_back(k);
+      if (open_legs.size() == 0 || chance(pct_done_leg)) begin
+        j = rnd(rec.legs + 1);
+        return leg_fill_msg(rnd(2), j, rec.leg_price[j%4], 1 + rnd(10), rec.id);
+      end
+      j = open_legs[rnd(open_legs.size())];
+      full = chance(40);
+      if (full) qty = chance(pct_short_full) && rec.leg_open[j] > 1 ? 1 + rnd(rec.leg_open[j] - 1) :
+          rec.leg_open[j];
+      else if (chance(pct_overfill)) qty = rec.leg_open[j] + 1 + rnd(5);
+      else qty = 1 + rnd(rec.leg_open[j] > 1 ? rec.leg_open[j] : 1);
+      if (qty == 0) qty = 1;
+      if (full) rec.leg_done[j] = 1;
+      rec.leg_open[j] = qty >= rec.leg_open[j] ? 0 : rec.leg_open[j] - qty;
+      for (int k = 0; k < rec.legs; k++) closed &= rec.leg_done[k];
+      if (closed) book.delete(rec.id);
+      return leg_fill_msg(full, j, rec.leg_price[j], qty, rec.id);
+    endfunction
+
     function mrg_tb_source pick_lane();
       int best = 0;
       int start = rnd(lanes.size());
@@ -517,6 +649,7 @@ package mrg_tb_env_pkg;
 
     function void clear();
       book.delete();
+      forming.delete();
       due.delete();
       held.delete();
       scheduled = 0;

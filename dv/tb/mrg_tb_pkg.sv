@@ -56,6 +56,24 @@ package mrg_tb_pkg;
   import "DPI-C" function longint mrg_model_open_sell(input int account);
   import "DPI-C" function longint mrg_model_position(input int account);
   import "DPI-C" function int mrg_model_is_open(input longint id);
+  import "DPI-C" function void mrg_model_order_ready(
+    input longint cycle,
+    input int ready_mask
+  );
+  import "DPI-C" function longint mrg_model_order_hold(
+    input int lane,
+    input longint cycle
+  );
+  import "DPI-C" function int mrg_model_expect_info(
+    input int lane,
+    input int stream,
+    output longint unit_arrival,
+    output longint message_arrival,
+    output int index,
+    output int outcomes
+  );
+  import "DPI-C" function int mrg_model_group_open(input longint cycle);
+  import "DPI-C" function int mrg_model_leg_free(input longint cycle);
 
   typedef bit [255:0] msg_t;
   typedef int unsigned uint_t;
@@ -65,6 +83,7 @@ package mrg_tb_pkg;
   localparam bit [7:0] TypeNew = 8'h01;
   localparam bit [7:0] TypeCancel = 8'h02;
   localparam bit [7:0] TypeReplace = 8'h03;
+  localparam bit [7:0] TypeLeg = 8'h04;
   localparam bit [7:0] RptAck = 8'h20;
   localparam bit [7:0] RptPartial = 8'h21;
   localparam bit [7:0] RptFull = 8'h22;
@@ -102,7 +121,10 @@ package mrg_tb_pkg;
   localparam int ReasonLong = 18;
   localparam int ReasonShort = 19;
   localparam int ReasonTableFull = 20;
-  localparam int Reasons = 20;
+  localparam int ReasonLegSequence = 21;
+  localparam int ReasonGroupFull = 22;
+  localparam int ReasonGroupReplace = 23;
+  localparam int Reasons = 23;
 
   // Counters
   localparam int CntOrdAccepted = 0;
@@ -113,6 +135,11 @@ package mrg_tb_pkg;
   localparam int CntRptUnexpected = 5;
   localparam int CntMdApplied = 6;
   localparam int CntMdMalformed = 7;
+  localparam int CntGrpAccepted = 8;
+  localparam int CntGrpRejected = 9;
+  localparam int CntGrpBroken = 10;
+  localparam int CntGrpTimeout = 11;
+  localparam int Counters = 12;
   localparam int CntRejectBase = 32;
 
   // Registers
@@ -122,8 +149,11 @@ package mrg_tb_pkg;
   localparam int RegInstruments = 'h000C;
   localparam int RegAccounts = 'h0010;
   localparam int RegSessions = 'h0014;
+  localparam int RegLegRecords = 'h0018;
   localparam int RegCtrl = 'h0020;
   localparam int RegStatus = 'h0024;
+  localparam int RegLegTimeout = 'h0028;
+  localparam int RegLegFree = 'h002C;
   localparam int RegInsIndex = 'h0100;
   localparam int RegInsFlags = 'h0104;
   localparam int RegInsTick = 'h0108;
@@ -160,7 +190,8 @@ package mrg_tb_pkg;
   localparam int RespSlvErr = 2;
 
   localparam int IdValue = 'h4D524750;
-  localparam int VersionValue = 'h00010000;
+  localparam int VersionValue = 'h00010100;
+  localparam int LegTimeoutReset = 'h400;
 
   localparam longint unsigned Max63 = 64'h7FFF_FFFF_FFFF_FFFF;
 
@@ -174,9 +205,10 @@ package mrg_tb_pkg;
     if (addr[1:0] != 0) return AccessNone;
     if (addr >= RegCounterBase && addr <= RegCounterEnd) return AccessRo;
     case (addr)
-      RegId, RegVersion, RegBuild, RegInstruments, RegAccounts, RegSessions, RegStatus:
+      RegId, RegVersion, RegBuild, RegInstruments, RegAccounts, RegSessions, RegLegRecords,
+      RegStatus, RegLegFree:
       return AccessRo;
-      RegCtrl,
+      RegCtrl, RegLegTimeout,
       RegInsIndex, RegInsFlags, RegInsTick, RegInsMaxQty, RegInsMaxNotionalLo, RegInsMaxNotionalHi,
       RegAccIndex, RegAccMaxOpenBuyLo, RegAccMaxOpenBuyHi, RegAccMaxOpenSellLo, RegAccMaxOpenSellHi,
       RegAccMaxLongLo, RegAccMaxLongHi, RegAccMaxShortLo, RegAccMaxShortHi, RegAccThrInterval,
@@ -193,7 +225,7 @@ package mrg_tb_pkg;
   function automatic int unsigned reg_mask(int addr);
     case (addr)
       RegCtrl: return 32'h1;
-      RegInsIndex, RegAccIndex, RegInsTick: return 32'hFFFF;
+      RegInsIndex, RegAccIndex, RegInsTick, RegLegTimeout: return 32'hFFFF;
       RegInsFlags: return 32'hF3;
       RegInsMaxNotionalHi, RegAccMaxOpenBuyHi, RegAccMaxOpenSellHi, RegAccMaxLongHi,
       RegAccMaxShortHi:
@@ -234,6 +266,9 @@ package mrg_tb_pkg;
       ReasonLong: return "LONG";
       ReasonShort: return "SHORT";
       ReasonTableFull: return "TABLE_FULL";
+      ReasonLegSequence: return "LEG_SEQUENCE";
+      ReasonGroupFull: return "GROUP_FULL";
+      ReasonGroupReplace: return "GROUP_REPLACE";
       default: return $sformatf("reason %0d", code);
     endcase
   endfunction
@@ -248,6 +283,10 @@ package mrg_tb_pkg;
       CntRptUnexpected: return "RPT_UNEXPECTED";
       CntMdApplied: return "MD_APPLIED";
       CntMdMalformed: return "MD_MALFORMED";
+      CntGrpAccepted: return "GRP_ACCEPTED";
+      CntGrpRejected: return "GRP_REJECTED";
+      CntGrpBroken: return "GRP_BROKEN";
+      CntGrpTimeout: return "GRP_TIMEOUT";
       default: return $sformatf("REJECT_%s", reason_name(index - CntRejectBase));
     endcase
   endfunction
@@ -314,6 +353,24 @@ package mrg_tb_pkg;
     return m;
   endfunction
 
+  // Leg j of an n-leg order
+  function automatic msg_t leg_msg(int index, int count, bit sell, int session, int account,
+                                   int instrument, int unsigned price, int unsigned qty,
+                                   longint unsigned id, longint unsigned user);
+    msg_t m = order_msg(TypeLeg, sell, session, account, instrument, price, qty, id, user);
+    m[10:9]  = index[1:0];
+    m[13:11] = count[2:0];
+    return m;
+  endfunction
+
+  function automatic int msg_leg_index(msg_t m);
+    return int'(m[10:9]);
+  endfunction
+
+  function automatic int msg_leg_count(msg_t m);
+    return int'(m[13:11]);
+  endfunction
+
   // Fill the ignored bits of an order with noise
   function automatic msg_t order_noise(msg_t m);
     m[15:9]  = rnd(128);
@@ -332,6 +389,14 @@ package mrg_tb_pkg;
     m[127:96] = qty;
     m[191:128] = id;
     m[255:192] = rnd64();
+    return m;
+  endfunction
+
+  // Fill of leg j of a multi-leg order
+  function automatic msg_t leg_fill_msg(bit full, int leg, int unsigned price, int unsigned qty,
+                                        longint unsigned id);
+    msg_t m = report_msg(full ? RptFull : RptPartial, 8'(rnd(256)), price, qty, id);
+    m[23:16] = leg[7:0];
     return m;
   endfunction
 
@@ -545,10 +610,13 @@ package mrg_tb_pkg;
     longint w_taken;
   endclass
 
-  // Expected output waiting for the design
+  // Expected output waiting for the design; arrival is A + 4i for outcome i of its unit
   class mrg_tb_expect;
     msg_t beats;
     longint arrival;
+    longint unit_arrival;
+    int index;
+    int outcomes;
     int stream;
   endclass
 
@@ -558,6 +626,16 @@ package mrg_tb_pkg;
     int stream;
     msg_t beats;
     longint arrival;
+    longint unit_arrival;
+    longint message_arrival;
+    int index;
+    int outcomes;
+  endclass
+
+  // Message in flight on its lane, from its own arrival to the write of its outcome
+  class mrg_tb_flight;
+    longint arrival;
+    longint written;
   endclass
 
   // Directed order and where to look for its outcome
@@ -566,6 +644,18 @@ package mrg_tb_pkg;
     int lane;
     int log_from;
     mrg_tb_frame frame;
+  endclass
+
+  // Multi-leg order as a test sends it: its legs, each leg's framing, and what was submitted
+  class mrg_tb_group;
+    longint unsigned id;
+    int session;
+    int account;
+    int count;
+    msg_t legs[$];
+    int nbeats[$];
+    int bad_keep[$];
+    mrg_tb_sent sent[$];
   endclass
 
   // Directed step handed to the testbench's command process

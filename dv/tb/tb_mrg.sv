@@ -260,7 +260,7 @@ module tb_mrg;
   localparam int FlightFrom = 2;
   localparam int FlightTo = PassLatency - 2;
   bit ready_init_seen;
-  longint flight[Lanes][$];
+  mrg_tb_flight flight[Lanes][$];
   longint egress_due[Streams][$];
   int egress_held[Streams];
   bit egress_showing[Streams];
@@ -274,6 +274,10 @@ module tb_mrg;
   longint ready_low_pacing;
   longint ready_low_credit;
   bit expect_credit_lows;
+
+  // Groups seen by the scoreboard
+  longint held_legs;
+  longint group_hold_cycles;
 
   // Errors
   function automatic void fail(string kind, string text);
@@ -474,9 +478,10 @@ module tb_mrg;
     end
   endfunction
 
-  // Egress room in this cycle. An outcome is written into its buffer at the end of A + 18 and
-  // leaves it in the cycle before its first beat is presented, and a message is in flight from
-  // the end of A + 1 to the end of A + 18.
+  // Egress room in this cycle. Outcome i of a unit with arrival A is written into its buffer at
+  // the end of A + 18 + 4i and leaves it in the cycle before its first beat is presented. A
+  // message is in flight from the end of its own arrival + 1 until its outcome is written, so a
+  // held leg stays in flight, with no end known, until its unit has an outcome.
   function automatic void update_credit();
     for (int k = 0; k < Streams; k++) begin
       while (egress_due[k].size() != 0 && egress_due[k][0] + FlightTo < cycle) begin
@@ -488,8 +493,12 @@ module tb_mrg;
     end
     for (int l = 0; l < Lanes; l++) begin
       int in_flight = 0;
-      while (flight[l].size() != 0 && flight[l][0] + FlightTo < cycle) void'(flight[l].pop_front());
-      foreach (flight[l][i]) if (flight[l][i] + FlightFrom <= cycle) in_flight++;
+      while (flight[l].size() != 0 && flight[l][0].written >= 0 && flight[l][0].written < cycle)
+        void'(flight[l].pop_front());
+      foreach (flight[l][i])
+        if (flight[l][i].arrival + FlightFrom <= cycle &&
+            (flight[l][i].written < 0 || flight[l][i].written >= cycle))
+          in_flight++;
       credit_flight[l] = in_flight;
       credit_short[l] = credit_free[2*l] < in_flight + EgressMargin ||
           credit_free[2*l+1] < in_flight + EgressMargin;
@@ -514,13 +523,18 @@ module tb_mrg;
       );
     orders_in++;
     ord_last_tlast[l] = cycle;
-    flight[l].push_back(cycle);
+    begin
+      mrg_tb_flight f = new();
+      f.arrival = cycle;
+      f.written = -1;
+      flight[l].push_back(f);
+    end
   endfunction
 
   // Ingress monitors: every message goes to the model with its tlast cycle
   function automatic void monitor_inputs();
     for (int l = 0; l < Lanes; l++) begin
-      // A held tlast arrives on the fourth cycle after the previous arrival
+      // A held tlast arrives when the model's hold for the lane ends
       if (ord_held[l] && cycle == ord_release[l]) begin
         order_arrival(l, ord_held_beats[l], ord_held_nbeats[l], ord_held_keep_ok[l]);
         ord_held[l] = 0;
@@ -530,10 +544,15 @@ module tb_mrg;
         ord_nbeats[l]++;
         ord_keep_ok[l] &= ord_in_tkeep[l] == 8'hFF;
         if (ord_in_tlast[l]) begin
-          if (cycle - ord_last_tlast[l] < 4) begin
+          longint hold = mrg_model_order_hold(l, cycle);
+          if (hold > cycle) begin
+            // Hold beyond the four cycles that the previous message alone would need
+            if (hold > ord_last_tlast[l] + 4)
+              group_hold_cycles += hold - (cycle > ord_last_tlast[l] + 4 ? cycle :
+                                                                            ord_last_tlast[l] + 4);
             ord_held[l] = 1;
             ord_held_from[l] = cycle;
-            ord_release[l] = ord_last_tlast[l] + 4;
+            ord_release[l] = hold;
             ord_held_beats[l] = ord_beats[l];
             ord_held_nbeats[l] = ord_nbeats[l];
             ord_held_keep_ok[l] = ord_keep_ok[l];
@@ -720,17 +739,42 @@ module tb_mrg;
     );
   endfunction
 
+  // Mark the end of the flight of the message whose outcome is written at the end of written
+  function automatic void flight_end(int l, longint message_arrival, longint written);
+    foreach (flight[l][i])
+      if (flight[l][i].arrival == message_arrival && flight[l][i].written < 0) begin
+        flight[l][i].written = written;
+        return;
+      end
+    fail("scoreboard", $sformatf("lane %0d: outcome for an arrival in %0d that was not seen", l,
+                                 message_arrival));
+  endfunction
+
   function automatic void pull_expectations();
     msg_t   beats;
     longint arrival;
+    longint unit_arrival;
+    longint message_arrival;
+    int     index;
+    int     outcomes;
     for (int l = 0; l < Lanes; l++) begin
       for (int s = 0; s < 2; s++) begin
-        while (mrg_model_expect(
-            l, s, beats, arrival
+        while (mrg_model_expect_info(
+            l, s, unit_arrival, message_arrival, index, outcomes
         ) != 0) begin
           mrg_tb_expect e = new();
+          void'(mrg_model_expect(l, s, beats, arrival));
+          if (arrival != unit_arrival + 4 * index)
+            fail("scoreboard", $sformatf(
+                 "lane %0d: outcome %0d of %0d of the unit with A=%0d given arrival %0d", l, index,
+                 outcomes, unit_arrival, arrival));
+          flight_end(l, message_arrival, unit_arrival + FlightTo + 4 * index);
+          if (message_arrival != unit_arrival) held_legs++;
           e.beats   = beats;
           e.arrival = arrival;
+          e.unit_arrival = unit_arrival;
+          e.index   = index;
+          e.outcomes = outcomes;
           e.stream  = s;
           expected[2*l+s].push_back(e);
           egress_due[2*l+s].push_back(arrival);
@@ -747,6 +791,10 @@ module tb_mrg;
             o.stream = s;
             o.beats = beats;
             o.arrival = arrival;
+            o.unit_arrival = unit_arrival;
+            o.message_arrival = message_arrival;
+            o.index = index;
+            o.outcomes = outcomes;
             outcome_log.push_back(o);
           end
         end
@@ -1036,6 +1084,7 @@ module tb_mrg;
       monitor_axil();
       if (block_active) begin
         monitor_inputs();
+        mrg_model_order_ready(cycle, int'(ord_in_tready));
         mrg_model_advance(cycle);
         pull_expectations();
         watch_egress();
@@ -1198,6 +1247,7 @@ module tb_mrg;
   `include "tb_mrg_tasks.svh"
   `include "tb_mrg_tests.svh"
   `include "tb_mrg_tests_lanes.svh"
+  `include "tb_mrg_tests_legs.svh"
 
   initial begin : main
     for (int l = 0; l < Lanes; l++) begin

@@ -469,11 +469,15 @@
     end
   endtask
 
-  // Every counter read over AXI4-Lite against the model
+  // Every counter read over AXI4-Lite against the model. The group tests set group_counters to
+  // read REJECT_21 to REJECT_23 too, which a single-order build does not map.
+  bit group_counters;
+
   task automatic check_counters();
     int indexes[$];
-    for (int i = 0; i < 8; i++) indexes.push_back(i);
-    for (int c = 1; c <= Reasons; c++) indexes.push_back(CntRejectBase + c);
+    for (int i = 0; i < Counters; i++) indexes.push_back(i);
+    for (int c = 1; c <= (group_counters ? Reasons : ReasonTableFull); c++)
+      indexes.push_back(CntRejectBase + c);
     foreach (indexes[i]) begin
       longint unsigned value;
       longint expected = mrg_model_counter(indexes[i]);
@@ -486,6 +490,11 @@
         "cycle %0d: counters: accepted %0d, rejected %0d, reports %0d applied %0d malformed %0d unknown %0d unexpected, market data %0d applied %0d malformed",
         cycle, mrg_model_counter(0), mrg_model_counter(1), mrg_model_counter(2), mrg_model_counter(3
         ), mrg_model_counter(4), mrg_model_counter(5), mrg_model_counter(6), mrg_model_counter(7));
+    if (mrg_model_counter(CntGrpAccepted) != 0 || mrg_model_counter(CntGrpRejected) != 0 ||
+        mrg_model_counter(CntGrpBroken) != 0)
+      $display("cycle %0d: group counters: %0d accepted, %0d rejected, %0d broken, %0d timed out",
+               cycle, mrg_model_counter(CntGrpAccepted), mrg_model_counter(CntGrpRejected),
+               mrg_model_counter(CntGrpBroken), mrg_model_counter(CntGrpTimeout));
   endtask
 
   // Stop the traffic, let every output leave and compare the counters
@@ -536,6 +545,9 @@
     $display(
         "ord_in_tready predicted in %0d cycles on %0d lanes, low in %0d lane cycles: %0d for egress room, %0d for a held tlast, %0d in reset or initialization",
         ready_cycles, Lanes, ready_low_total, ready_low_credit, ready_low_pacing, ready_low_init);
+    if (held_legs != 0 || group_hold_cycles != 0)
+      $display("Groups: %0d held legs scored, %0d lane cycles of ingress hold past the single-message four",
+               held_legs, group_hold_cycles);
     if (expect_credit_lows && ready_low_credit == 0)
       fail("intent", "output backpressure never left the egress buffers short of room");
     line = "";

@@ -205,9 +205,9 @@
         RegSesThrBurst
     };
     int unmapped[] = '{
-        'h0018,
-        'h0028,
+        'h001C,
         'h0030,
+        'h0034,
         'h0102,
         'h011C,
         'h0204,
@@ -227,7 +227,14 @@
 
     $display("cycle %0d: register map", cycle);
     reg_expect(RegId, IdValue, "ID");
-    reg_expect(RegVersion, VersionValue, "VERSION");
+    // Major version here, the full value and the leg registers in legs_registers
+    begin
+      int unsigned version;
+      reg_read(RegVersion, version);
+      if (version[31:16] != VersionValue[31:16])
+        fail("register", $sformatf("VERSION 0x%08h, major version 0x%04h expected", version,
+                                   VersionValue[31:16]));
+    end
     reg_expect(RegBuild, Lanes | (ReportLanes << 4) | (MdLanes << 8), "BUILD");
     reg_expect(RegInstruments, Instruments, "INSTRUMENTS");
     reg_expect(RegAccounts, Accounts, "ACCOUNTS");
@@ -2068,7 +2075,7 @@
     boot();
     setup_standard();
     for (int i = 0; i < 8; i++) indexes.push_back(i);
-    for (int c = 1; c <= Reasons; c++) indexes.push_back(CntRejectBase + c);
+    for (int c = 1; c <= ReasonTableFull; c++) indexes.push_back(CntRejectBase + c);
     foreach (strategy[l]) strategy[l].pct_malformed = 3;
     foreach (feed[m]) feed[m].pct_malformed = 3;
     exchange.per_mille_malformed = 10;
@@ -2307,6 +2314,7 @@
     };
     string base = base_name(name);
     if (known_lanes_test(name)) return 1;
+    if (known_legs_test(name)) return 1;
     if (base != name && !Build) return 0;
     foreach (names[i]) if (names[i] == base) return 1;
     return 0;

@@ -1,0 +1,1471 @@
+// Multi-leg order tests, included in tb_mrg
+
+  localparam int LegRecords = Build ? 8192 : 1024;
+
+  // Group stimulus
+  function automatic mrg_tb_group group_of(longint unsigned id, int count, int account = 0,
+                                           int session = 0, int unsigned qty = 10);
+    mrg_tb_group g = new();
+    g.id = id;
+    g.count = count;
+    g.account = account;
+    g.session = session;
+    for (int j = 0; j < count; j++) begin
+      g.legs.push_back(leg_msg(j, count, 0, session, account, base_instrument, base_price, qty, id,
+                               new_tag()));
+      g.nbeats.push_back(4);
+      g.bad_keep.push_back(-1);
+    end
+    return g;
+  endfunction
+
+  function automatic void set_leg(mrg_tb_group g, int j, bit sell, int instrument,
+                                  int unsigned price = 0, int unsigned qty = 10);
+    if (price == 0) price = mid_price(instrument);
+    g.legs[j] = leg_msg(j, g.count, sell, g.session, g.account, instrument, price, qty, g.id,
+                        new_tag());
+  endfunction
+
+  // Put another message among the legs, to break the sequence or follow the group
+  function automatic void add_message(mrg_tb_group g, msg_t m, int at, int nbeats = 4,
+                                      int bad_keep = -1);
+    g.legs.insert(at, m);
+    g.nbeats.insert(at, nbeats);
+    g.bad_keep.insert(at, bad_keep);
+  endfunction
+
+  // Send the messages of a group back to back on a lane. With a start, message j starts gap idle
+  // cycles after the last beat of message j - 1, so a four-beat leg j ends in
+  // start + j * (4 + gap) + 3 whenever the lane takes it at once.
+  function automatic void send_group(mrg_tb_group g, longint start = 0, int lane = 0, int gap = 0);
+    longint at = start;
+    if (gap != 0 && start == 0) at = cycle + 2;
+    g.sent.delete();
+    foreach (g.legs[j]) begin
+      g.sent.push_back(submit(g.legs[j], at, lane, g.nbeats[j], g.bad_keep[j]));
+      if (at != 0) at += g.nbeats[j] + gap;
+    end
+  endfunction
+
+  // Report on a group, the leg index in beat 0
+  function automatic void leg_report(bit [7:0] kind, longint unsigned id, int leg = 0,
+                                     int unsigned price = 0, int unsigned qty = 0,
+                                     bit [7:0] request = 0, longint start = 0, int lane = 0);
+    msg_t m = report_of(kind, id, price, qty, request);
+    m[23:16] = leg[7:0];
+    send_report(m, start, lane);
+  endfunction
+
+  // Outcome of a sent message as the model gave it, null if none yet
+  function automatic mrg_tb_outcome outcome_rec(mrg_tb_sent sent);
+    for (int i = sent.log_from; i < outcome_log.size(); i++)
+      if (outcome_log[i].lane == sent.lane && same_message(outcome_log[i].beats, sent.received))
+        return outcome_log[i];
+    return null;
+  endfunction
+
+  // The messages of one unit leave on one output as outcomes 0 to k - 1, outcome i due from
+  // A + 20 + 4i, with A the unit's arrival when the test knows it
+  function automatic void check_unit(mrg_tb_sent sent[$], string what, longint arrival = -1);
+    mrg_tb_outcome first;
+    if (sent.size() == 0) return;
+    first = outcome_rec(sent[0]);
+    if (first == null) return;
+    if (arrival >= 0 && first.unit_arrival != arrival)
+      fail("intent", $sformatf("%s: unit arrival %0d, planned %0d", what, first.unit_arrival,
+                               arrival));
+    foreach (sent[j]) begin
+      mrg_tb_outcome o = outcome_rec(sent[j]);
+      if (o == null) continue;
+      if (o.stream != first.stream || o.index != j || o.outcomes != sent.size() ||
+          o.unit_arrival != first.unit_arrival || o.arrival != o.unit_arrival + 4 * j)
+        fail("intent", $sformatf(
+             "%s: message %0d is outcome %0d of %0d of a unit with A=%0d on %s, due %0d; expected outcome %0d of %0d of A=%0d on %s",
+             what, j, o.index, o.outcomes, o.unit_arrival, o.stream ? "rej_out" : "ord_out",
+             o.arrival, j, sent.size(), first.unit_arrival, first.stream ? "rej_out" : "ord_out"));
+    end
+  endfunction
+
+  task automatic expect_unit(mrg_tb_sent sent[$], int reason, string what, longint arrival = -1);
+    foreach (sent[j]) expect_outcome(sent[j], reason, $sformatf("%s, message %0d", what, j));
+    check_unit(sent, what, arrival);
+  endtask
+
+  task automatic expect_group(mrg_tb_group g, int reason, string what, longint arrival = -1);
+    expect_unit(g.sent, reason, what, arrival);
+  endtask
+
+  // Type byte of a reject, for the readings that fix it
+  task automatic expect_type_byte(mrg_tb_sent sent, bit [7:0] value, string what);
+    mrg_tb_outcome o = outcome_rec(sent);
+    if (o == null) return;
+    if (o.beats[7:0] != value)
+      fail("intent", $sformatf("%s: type byte 0x%02h, expected 0x%02h", what, o.beats[7:0], value));
+  endtask
+
+  function automatic longint arrival_own(mrg_tb_sent sent);
+    mrg_tb_outcome o = outcome_rec(sent);
+    return o == null ? -1 : o.message_arrival;
+  endfunction
+
+  // Read a register from a planned cycle, and check it against the model's value
+  task automatic read_at(int addr, longint at, output mrg_tb_axil_op op);
+    op = reg_read_nb(addr, at);
+    wait_op(op);
+  endtask
+
+  task automatic leg_free_expect(longint at, int expected, string what);
+    mrg_tb_axil_op op;
+    int model;
+    read_at(RegLegFree, at, op);
+    model = mrg_model_leg_free(op.accept_cycle);
+    if (op.rdata != uint_t'(model))
+      fail("register", $sformatf("%s: LEG_FREE read %0d in %0d, model %0d", what, op.rdata,
+                                 op.accept_cycle, model));
+    if (expected >= 0 && model != expected)
+      fail("intent", $sformatf("%s: model gives LEG_FREE %0d in %0d, the case needs %0d", what,
+                               model, op.accept_cycle, expected));
+    else
+      $display("cycle %0d: %s: LEG_FREE %0d in %0d", cycle, what, op.rdata, op.accept_cycle);
+  endtask
+
+  task automatic group_open_expect(longint at, longint opened, longint closed, string what);
+    mrg_tb_axil_op op;
+    bit model;
+    bit wanted;
+    read_at(RegStatus, at, op);
+    model = mrg_model_group_open(op.accept_cycle) != 0;
+    wanted = op.accept_cycle > opened && op.accept_cycle <= closed;
+    if (op.rdata[3] != model)
+      fail("register", $sformatf("%s: STATUS 0x%08h in %0d, model GROUP_OPEN %0d", what, op.rdata,
+                                 op.accept_cycle, model));
+    if (model != wanted)
+      fail("intent", $sformatf("%s: model GROUP_OPEN %0d in %0d, group open after %0d to %0d",
+                               what, model, op.accept_cycle, opened, closed));
+    else
+      $display("cycle %0d: %s: GROUP_OPEN %0d in %0d", cycle, what, op.rdata[3], op.accept_cycle);
+  endtask
+
+  // Open buy, open sell and position of an account against the specification's arithmetic
+  task automatic exposure_expect(int account, longint open_buy, longint open_sell,
+                                 longint position, string what);
+    wait_cycles(30);
+    if (mrg_model_open_buy(account) != open_buy || mrg_model_open_sell(account) != open_sell ||
+        mrg_model_position(account) != position)
+      fail("intent", $sformatf(
+           "%s: model open buy %0d, open sell %0d, position %0d; the case needs %0d, %0d, %0d",
+           what, mrg_model_open_buy(account), mrg_model_open_sell(account),
+           mrg_model_position(account), open_buy, open_sell, position));
+    else
+      $display("cycle %0d: %s: open buy %0d, open sell %0d, position %0d as intended", cycle, what,
+               open_buy, open_sell, position);
+  endtask
+
+  task automatic counter_delta_expect(int index, longint previous, longint delta, string what);
+    if (mrg_model_counter(index) - previous != delta)
+      fail("intent", $sformatf("%s: %s moved by %0d, the case needs %0d", what,
+                               counter_name(index), mrg_model_counter(index) - previous, delta));
+  endtask
+
+  task automatic write_leg_timeout(int value);
+    reg_write(RegLegTimeout, value);
+    wait_cycles(4);
+  endtask
+
+  // First cycle at or after which time_ns reaches t
+  function automatic longint cycle_at_time(longint t);
+    longint n = (t - time_offset) * 100 / 256 - 2;
+    if (n < 0) n = 0;
+    while (time_at(n) < t) n++;
+    return n;
+  endfunction
+
+  task automatic legs_boot(longint limit);
+    cycle_limit = limit;
+    exchange.enabled = 0;
+    group_counters = 1;
+    boot();
+    setup_standard();
+    pick_base();
+  endtask
+
+  // legs_registers: VERSION, LEG_RECORDS, LEG_TIMEOUT, LEG_FREE and STATUS.GROUP_OPEN
+  task automatic test_legs_registers();
+    mrg_tb_group g;
+    longint start;
+    longint opened;
+    longint closed;
+    longint rpt;
+
+    legs_boot(60000);
+    $display("cycle %0d: leg registers", cycle);
+    reg_expect(RegVersion, VersionValue, "VERSION");
+    reg_expect(RegLegRecords, LegRecords, "LEG_RECORDS");
+    reg_expect(RegLegTimeout, LegTimeoutReset, "LEG_TIMEOUT after reset");
+    status_expect(8, 0, "STATUS.GROUP_OPEN after reset");
+    leg_free_expect(0, LegRecords, "after the initialization");
+    reg_write(RegLegTimeout, 32'hFFFF_FFFF);
+    reg_expect(RegLegTimeout, 32'hFFFF, "LEG_TIMEOUT written with ones");
+    reg_write(RegLegTimeout, 0);
+    reg_expect(RegLegTimeout, 0, "LEG_TIMEOUT written with zero");
+    reg_write(RegLegRecords, 32'h1234);
+    reg_write(RegLegFree, 32'h1234);
+    reg_expect(RegLegRecords, LegRecords, "LEG_RECORDS after a write");
+    write_leg_timeout(200);
+
+    // Open from the cycle after leg 0 up to the arrival of the last leg
+    g = group_of(new_id(), 3);
+    start = cycle + 10;
+    opened = start + 3;
+    closed = start + 3 + 2 * 24;
+    send_group(g, start, 0, 20);
+    group_open_expect(opened, opened, closed, "in the arrival of leg 0");
+    group_open_expect(opened + 3, opened, closed, "after leg 0");
+    group_open_expect(closed - 3, opened, closed, "before the last leg");
+    group_open_expect(closed, opened, closed, "in the arrival of the last leg");
+    group_open_expect(closed + 3, opened, closed, "after the last leg");
+
+    // A group counts in LEG_FREE from the cycle after its commit
+    leg_free_expect(closed + 11, LegRecords, "in the commit cycle");
+    leg_free_expect(closed + 13, LegRecords - 1, "after the commit");
+    expect_group(g, 0, "three legs with gaps", closed);
+
+    // A cancelled report frees the record for groups committing from R + 12
+    rpt = cycle + 10;
+    leg_report(RptCancelled, g.id, 0, 0, 0, 0, rpt);
+    leg_free_expect(rpt + 3 + 2 + 11, LegRecords - 1, "R + 11 after the cancelled report");
+    leg_free_expect(rpt + 3 + 2 + 13, LegRecords, "R + 13 after the cancelled report");
+
+    // The default timeout: a lone leg 0 times out 1,024 cycles after its arrival
+    write_leg_timeout(LegTimeoutReset);
+    g = group_of(new_id(), 2);
+    g.legs.pop_back();
+    g.nbeats.pop_back();
+    g.bad_keep.pop_back();
+    start = cycle + 10;
+    send_group(g, start);
+    wait_cycles(LegTimeoutReset);
+    expect_group(g, ReasonLegSequence, "lone leg 0 at the reset timeout", start + 3 +
+                 LegTimeoutReset);
+    status_expect(8, 0, "STATUS.GROUP_OPEN after the timeout");
+  endtask
+
+  // legs_band: one leg out of band rejects the whole group
+  task automatic test_legs_band();
+    int ins[4];
+    mrg_tb_group g;
+
+    legs_boot(60000);
+    for (int j = 0; j < 4; j++) ins[j] = setup.traded[j];
+
+    for (int n = 2; n <= 4; n++) begin
+      g = group_of(new_id(), n);
+      for (int j = 0; j < n; j++) set_leg(g, j, j % 2, ins[j], 0, 5 + j);
+      send_group(g);
+      expect_group(g, 0, $sformatf("%0d legs in band", n));
+    end
+    for (int bad = 0; bad < 4; bad++) begin
+      g = group_of(new_id(), 4);
+      for (int j = 0; j < 4; j++)
+        set_leg(g, j, j % 2, ins[j], j == bad ? band_high[ins[j]] + 1 : 0, 7);
+      send_group(g);
+      expect_group(g, ReasonPriceBand, $sformatf(
+                   "three legs in band, leg %0d above its band", bad));
+    end
+    g = group_of(new_id(), 4);
+    for (int j = 0; j < 4; j++) set_leg(g, j, 1, ins[j], j == 3 ? band_low[ins[j]] - 1 : 0, 7);
+    send_group(g);
+    expect_group(g, ReasonPriceBand, "three legs in band, the last below its band");
+
+    // Two legs on one instrument, each at an edge of its band
+    g = group_of(new_id(), 2);
+    set_leg(g, 0, 0, ins[0], band_low[ins[0]]);
+    set_leg(g, 1, 1, ins[0], band_high[ins[0]]);
+    send_group(g);
+    expect_group(g, 0, "two legs on one instrument at the band edges");
+  endtask
+
+  // legs_reasons: every check on one leg alone, the group checks and the reason order
+  task automatic test_legs_reasons();
+    int notional_ins = scaled(43);
+    int overflow_ins = scaled(44);
+    int t0;
+    int t1;
+    mrg_tb_group g;
+    mrg_tb_sent sent;
+    longint unsigned x;
+    longint unsigned shared[$];
+    int unsigned big_price = 8_388_608;
+    int bad_counts[] = '{0, 1, 5, 7};
+
+    legs_boot(120000);
+    config_session(5, 1_000_000, 0);
+    config_account(9, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50, 1_000_000, 0);
+    config_account(13, Max63, Max63, Max63, Max63);
+    config_account(14, 1000, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50);
+    config_account(15, 64'd1 << 50, 1000, 64'd1 << 50, 64'd1 << 50);
+    config_account(16, 64'd1 << 50, 64'd1 << 50, 1000, 64'd1 << 50);
+    config_account(17, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50, 1000);
+    config_instrument(notional_ins, 1, 0, 2, 100, 1_000_000, 1_000_000);
+    config_instrument(overflow_ins, 1, 0, 2, 65535, 32'hFFFF_FFFF, Max63);
+    trade_and_wait(notional_ins, 10000);
+    trade_and_wait(overflow_ins, big_price);
+    t0 = base_instrument;
+    t1 = setup.traded[1];
+
+    // Lane checks on one leg, the middle one of three
+    for (int check = 0; check < 9; check++) begin
+      int reason;
+      string what;
+      g = group_of(new_id(), 3);
+      set_leg(g, 0, 0, t0);
+      set_leg(g, 2, 1, t1);
+      case (check)
+        0: begin
+          set_leg(g, 1, 0, scaled(41), 6000);
+          reason = ReasonInstrument;
+          what = "INSTRUMENT";
+        end
+        1: begin
+          set_leg(g, 1, 0, scaled(40));
+          reason = ReasonRestricted;
+          what = "RESTRICTED";
+        end
+        2: begin
+          set_leg(g, 1, 1, t1, band_high[t1] + 1);
+          reason = ReasonPriceBand;
+          what = "PRICE_BAND";
+        end
+        3: begin
+          set_leg(g, 1, 0, t0, 0, setup.instrument_records[t0].max_qty + 1);
+          reason = ReasonMaxQty;
+          what = "MAX_QTY";
+        end
+        4: begin
+          set_leg(g, 1, 0, notional_ins, 0, 2);
+          reason = ReasonMaxNotional;
+          what = "MAX_NOTIONAL";
+        end
+        5: begin
+          set_leg(g, 1, 0, Instruments, 1000);
+          reason = ReasonField;
+          what = "FIELD instrument";
+        end
+        6: begin
+          set_leg(g, 1, 0, t0, 0, 0);
+          reason = ReasonField;
+          what = "FIELD quantity zero";
+        end
+        7: begin
+          g.legs[1][95:64] = 0;
+          reason = ReasonField;
+          what = "FIELD price zero";
+        end
+        default: begin
+          g.bad_keep[1] = 2;
+          reason = ReasonMalformed;
+          what = "MALFORMED tkeep";
+        end
+      endcase
+      send_group(g);
+      expect_group(g, reason, {what, " on leg 1 alone"});
+    end
+
+    // Framing faults that keep the fields of the sequence
+    g = group_of(new_id(), 3);
+    g.nbeats[2] = 6;
+    send_group(g);
+    expect_group(g, ReasonMalformed, "MALFORMED six beats on the last leg");
+    g = group_of(new_id(), 2);
+    g.nbeats[0] = 3;
+    send_group(g);
+    expect_group(g, ReasonMalformed, "MALFORMED three beats on leg 0");
+    g = group_of(new_id(), 2, 0, Sessions);
+    send_group(g);
+    expect_group(g, ReasonField, "FIELD session on every leg");
+
+    // Lowest reason among the legs and the group checks
+    g = group_of(new_id(), 3, 14);
+    set_leg(g, 0, 0, t0, band_high[t0] + 1);
+    set_leg(g, 1, 0, t0, 0, setup.instrument_records[t0].max_qty + 1);
+    send_group(g);
+    expect_group(g, ReasonPriceBand, "PRICE_BAND before MAX_QTY and OPEN_BUY");
+    g = group_of(new_id(), 2);
+    set_leg(g, 1, 0, scaled(40));
+    g.bad_keep[0] = 1;
+    send_group(g);
+    expect_group(g, ReasonMalformed, "MALFORMED on leg 0 before RESTRICTED on leg 1");
+
+    // DUPLICATE against single orders and groups
+    x = new_id();
+    order_case(plain_new(x), 0, "single order X");
+    g = group_of(x, 2);
+    send_group(g);
+    expect_group(g, ReasonDuplicate, "group with the ID of an open order");
+    x = new_id();
+    g = group_of(x, 2);
+    send_group(g);
+    expect_group(g, 0, "group Y");
+    order_case(plain_new(x), ReasonDuplicate, "single order with the ID of an open group");
+    g = group_of(x, 3);
+    send_group(g);
+    expect_group(g, ReasonDuplicate, "group with the ID of an open group");
+    g = group_of(x, 2);
+    set_leg(g, 1, 0, t0, 0, setup.instrument_records[t0].max_qty + 1);
+    send_group(g);
+    expect_group(g, ReasonDuplicate, "DUPLICATE before MAX_QTY");
+
+    // GROUP_REPLACE, below the lane checks
+    order_case(order_of(TypeReplace, 0, 0, t0, base_price, 10, x), ReasonGroupReplace,
+               "replace of a group");
+    order_case(order_of(TypeReplace, 0, 0, t0, band_high[t0] + 1, 10, x), ReasonPriceBand,
+               "replace of a group outside the band");
+    order_case(order_of(TypeReplace, 1, 5, t0, base_price, 10, x), ReasonGroupReplace,
+               "replace of a group, other side and account");
+
+    // Totals: each side must stay below 2^63
+    g = group_of(new_id(), 2, 13);
+    set_leg(g, 0, 0, overflow_ins, big_price, 12_000_000);
+    set_leg(g, 1, 0, overflow_ins, big_price, 12_000_000);
+    send_group(g);
+    expect_group(g, ReasonMaxNotional, "buy total above 2^63, each leg below");
+    g = group_of(new_id(), 2, 13);
+    set_leg(g, 0, 0, overflow_ins, big_price, 12_000_000);
+    set_leg(g, 1, 1, overflow_ins, big_price, 12_000_000);
+    send_group(g);
+    expect_group(g, 0, "one buy and one sell leg each near 2^63");
+
+    // Throttles with n tokens: a fresh bucket with burst 0 takes one token, not two
+    g = group_of(new_id(), 2, 0, 5);
+    send_group(g);
+    expect_group(g, ReasonThrSession, "THR_SESSION, two tokens from an empty burst");
+    order_case(plain_new(new_id(), 0, 0, 10, 0, -1, 5), 0, "one token from the same session");
+    g = group_of(new_id(), 2, 9);
+    send_group(g);
+    expect_group(g, ReasonThrAccount, "THR_ACCOUNT, two tokens from an empty burst");
+
+    // Exposure on each side, a side without legs not checked
+    g = group_of(new_id(), 2, 14);
+    set_leg(g, 0, 1, t0);
+    set_leg(g, 1, 1, t1);
+    send_group(g);
+    expect_group(g, 0, "sell legs on an account with a small open-buy limit");
+    g = group_of(new_id(), 2, 14);
+    set_leg(g, 1, 1, t1);
+    send_group(g);
+    expect_group(g, ReasonOpenBuy, "OPEN_BUY from the buy leg");
+    g = group_of(new_id(), 2, 15);
+    set_leg(g, 1, 1, t1);
+    send_group(g);
+    expect_group(g, ReasonOpenSell, "OPEN_SELL from the sell leg");
+    g = group_of(new_id(), 2, 16);
+    set_leg(g, 0, 1, t0);
+    send_group(g);
+    expect_group(g, ReasonLong, "LONG from the buy leg");
+    g = group_of(new_id(), 2, 17);
+    set_leg(g, 1, 1, t1);
+    send_group(g);
+    expect_group(g, ReasonShort, "SHORT from the sell leg");
+    g = group_of(new_id(), 2, 17);
+    send_group(g);
+    expect_group(g, 0, "buy legs on an account with a small short limit");
+
+    // A lone leg 0 with a count out of range is a single FIELD reject
+    foreach (bad_counts[i]) begin
+      sent = submit(leg_msg(0, bad_counts[i], 0, 0, 0, t0, base_price, 10, new_id(), new_tag()));
+      expect_outcome(sent, ReasonField, $sformatf("leg 0 with count %0d", bad_counts[i]));
+      expect_type_byte(sent, 8'h84, $sformatf("leg 0 with count %0d", bad_counts[i]));
+    end
+    sent = submit(leg_msg(1, 2, 0, 0, 0, t0, base_price, 10, new_id(), new_tag()));
+    expect_outcome(sent, ReasonLegSequence, "stray leg 1 on an idle lane");
+    expect_type_byte(sent, 8'h84, "stray leg 1");
+
+    // TABLE_FULL for a group whose ID shares its candidate sets with sixteen open orders
+    colliding_ids(new_id(), 17, shared);
+    for (int i = 0; i < 16; i++)
+      order_case(plain_new(shared[i], 0, 0, 1), 0, $sformatf("colliding ID %0d", i));
+    g = group_of(shared[16], 2);
+    send_group(g);
+    expect_group(g, ReasonTableFull, "TABLE_FULL for a group");
+  endtask
+
+  // legs_release: fills of single legs, overfills and short full fills, releases and position
+  task automatic test_legs_release();
+    int f = scaled(45);
+    int h = scaled(46);
+    int account = 18;
+    mrg_tb_group g;
+    longint previous;
+    longint unsigned id;
+    longint open_buy;
+    longint open_sell;
+    longint position;
+
+    legs_boot(80000);
+    flat_instrument(f);
+    config_instrument(h, 1, 0, 2, 2, 100000, 64'd1 << 50);
+    repeat (3) trade_and_wait(h, 1000);
+    config_account(account, 185_000, 100_000, 64'd1 << 50, 64'd1 << 50);
+
+    // Buy 100 of f (u = 1,000), sell 50 of h (u = 2,000), buy 40 of h
+    id = new_id();
+    g = group_of(id, 3, account);
+    set_leg(g, 0, 0, f, 1000, 100);
+    set_leg(g, 1, 1, h, 1000, 50);
+    set_leg(g, 2, 0, h, 1000, 40);
+    send_group(g);
+    expect_group(g, 0, "three legs on two sides");
+    open_buy = 180_000;
+    open_sell = 100_000;
+    position = 0;
+    exposure_expect(account, open_buy, open_sell, position, "group accepted");
+
+    previous = mrg_model_counter(CntRptUnexpected);
+    leg_report(RptPartial, id, 0, 1001, 80);
+    open_buy -= 80_000;
+    position += 80 * 1001;
+    exposure_expect(account, open_buy, open_sell, position, "partial fill of 80 of 100 on leg 0");
+    leg_report(RptPartial, id, 0, 999, 30);
+    open_buy -= 20_000;
+    position += 30 * 999;
+    exposure_expect(account, open_buy, open_sell, position, "overfill of 30 of 20 on leg 0");
+    leg_report(RptFull, id, 0, 1000, 5);
+    position += 5 * 1000;
+    exposure_expect(account, open_buy, open_sell, position, "full fill of 5 on leg 0 at zero");
+    leg_report(RptPartial, id, 0, 1000, 1);
+    exposure_expect(account, open_buy, open_sell, position, "fill on done leg 0");
+    leg_report(RptFull, id, 1, 1000, 30);
+    open_sell -= 100_000;
+    position -= 30 * 1000 * 2;
+    exposure_expect(account, open_buy, open_sell, position, "short full fill of 30 of 50 on leg 1");
+    leg_report(RptPartial, id, 3, 1000, 1);
+    leg_report(RptFull, id, 4, 1000, 1);
+    exposure_expect(account, open_buy, open_sell, position, "fills on legs 3 and 4 of three");
+    leg_report(RptPartial, id, 2, 1002, 10);
+    open_buy -= 20_000;
+    position += 10 * 1002 * 2;
+    exposure_expect(account, open_buy, open_sell, position, "partial fill of 10 of 40 on leg 2");
+    counter_delta_expect(CntRptUnexpected, previous, 3, "fills on done or missing legs");
+
+    // Orders at the limits that the releases left
+    order_case(plain_new(new_id(), account, 0, uint_t'((185_000 - open_buy) / 1000), 1000, f), 0,
+               "buy up to the open-buy limit");
+    order_case(plain_new(new_id(), account, 0, 1, 1000, f), ReasonOpenBuy,
+               "one more buy over the limit");
+    order_case(plain_new(new_id(), account, 1, 100, 1000, f), 0, "sell up to the open-sell limit");
+    order_case(plain_new(new_id(), account, 1, 1, 1000, f), ReasonOpenSell,
+               "one more sell over the limit");
+    open_buy = 185_000;
+    open_sell = 100_000;
+
+    // Full fill of leg 2 closes the group; later reports find nothing
+    previous = mrg_model_counter(CntRptUnknown);
+    leg_report(RptFull, id, 2, 1000, 30);
+    open_buy -= 60_000;
+    position += 30 * 1000 * 2;
+    exposure_expect(account, open_buy, open_sell, position, "last leg done, group closed");
+    leg_report(RptCancelled, id);
+    leg_report(RptPartial, id, 2, 1000, 1);
+    wait_cycles(20);
+    counter_delta_expect(CntRptUnknown, previous, 2, "reports after the group closed");
+    order_case(plain_new(id, account, 0, 1, 1000, f), 0, "the closed group's ID opens again");
+  endtask
+
+  // legs_reports: cancel, replace and reports of a group, also before its commit
+  task automatic test_legs_reports();
+    int f = scaled(45);
+    int account = 18;
+    mrg_tb_group g;
+    mrg_tb_sent sent;
+    longint unknown_start;
+    longint applied_start;
+    longint start;
+    longint unsigned id;
+    longint open_buy;
+
+    legs_boot(80000);
+    flat_instrument(f);
+    config_account(account, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50);
+
+    // Cancel of a group with a leg partly filled releases every leg's remainder at once
+    id = new_id();
+    g = group_of(id, 2, account);
+    set_leg(g, 0, 0, f, 1000, 100);
+    set_leg(g, 1, 0, f, 1000, 60);
+    send_group(g);
+    expect_group(g, 0, "group to cancel");
+    leg_report(RptAck, id);
+    leg_report(RptPartial, id, 1, 1000, 20);
+    exposure_expect(account, 140_000, 0, 20_000, "leg 1 partly filled");
+    order_case(order_of(TypeCancel, 0, account, f, 0, 0, id), 0, "cancel of the group");
+    order_case(order_of(TypeCancel, 0, account, f, 0, 0, id), ReasonPending,
+               "second cancel of the group");
+    order_case(order_of(TypeReplace, 0, account, f, 1000, 10, id), ReasonGroupReplace,
+               "replace of a group with a cancel pending");
+    leg_report(RptRejected, id, 0, 0, 0, 8'd2);
+    wait_cycles(30);
+    order_case(order_of(TypeCancel, 0, account, f, 0, 0, id), 0,
+               "cancel again after the rejected cancel");
+    leg_report(RptPartial, id, 0, 1000, 30);
+    exposure_expect(account, 110_000, 0, 50_000, "fill racing the cancel");
+    leg_report(RptCancelled, id);
+    exposure_expect(account, 0, 0, 50_000, "group cancelled, both legs released");
+
+    // Rejected new request closes the group
+    id = new_id();
+    g = group_of(id, 3, account);
+    for (int j = 0; j < 3; j++) set_leg(g, j, j == 1, f, 1000, 10);
+    send_group(g);
+    expect_group(g, 0, "group rejected by the exchange");
+    exposure_expect(account, 20_000, 10_000, 50_000, "three legs open");
+    leg_report(RptRejected, id, 0, 0, 0, 8'd1);
+    exposure_expect(account, 0, 0, 50_000, "rejected new request, both sides released");
+
+    // Reports that commit before the group find nothing, from the cycle after it they apply
+    id = new_id();
+    g = group_of(id, 2, account);
+    start = cycle + 10;
+    send_group(g, start);
+    unknown_start = mrg_model_counter(CntRptUnknown);
+    applied_start = mrg_model_counter(CntRptApplied);
+    leg_report(RptAck, id, 0, 0, 0, 0, start + 4);
+    leg_report(RptAck, id, 0, 0, 0, 0, start + 5);
+    expect_group(g, 0, "group with reports around its commit", start + 7);
+    wait_cycles(30);
+    counter_delta_expect(CntRptUnknown, unknown_start, 1, "acknowledged in the commit cycle");
+    counter_delta_expect(CntRptApplied, applied_start, 1, "acknowledged one cycle later");
+    id = new_id();
+    g = group_of(id, 4, account);
+    start = cycle + 10;
+    send_group(g, start);
+    unknown_start = mrg_model_counter(CntRptUnknown);
+    leg_report(RptPartial, id, 0, 1000, 1, 0, start + 3);
+    leg_report(RptCancelled, id, 0, 0, 0, 0, start + 9);
+    expect_group(g, 0, "group with reports between its legs", start + 15);
+    wait_cycles(30);
+    counter_delta_expect(CntRptUnknown, unknown_start, 2, "reports between the legs");
+
+    // A cancel that commits before the group finds no order, one after it finds the group
+    if (Lanes > 1) begin
+      id = new_id();
+      g = group_of(id, 2, account);
+      start = cycle + 10;
+      send_group(g, start);
+      sent = submit(order_of(TypeCancel, 0, account, base_instrument, 0, 0, id), start + 3, 1);
+      expect_group(g, 0, "group behind its cancel on lane 1");
+      expect_outcome(sent, ReasonUnknown, "cancel a cycle before the group's last leg");
+      open_buy = mrg_model_open_buy(account);
+      leg_report(RptCancelled, id);
+      exposure_expect(account, open_buy - 20 * base_price *
+                      setup.instrument_records[base_instrument].tick, 0, 50_000,
+                      "group cancelled by the exchange");
+    end
+    id = new_id();
+    g = group_of(id, 2, account);
+    start = cycle + 10;
+    send_group(g, start);
+    sent = submit(order_of(TypeCancel, 0, account, base_instrument, 0, 0, id), start + 12, 0);
+    expect_group(g, 0, "group ahead of its cancel");
+    expect_outcome(sent, 0, "cancel right after the group");
+    open_buy = mrg_model_open_buy(account);
+    leg_report(RptCancelled, id);
+    exposure_expect(account, open_buy - 20 * base_price * setup.instrument_records[base_instrument].tick,
+                    0, 50_000, "group cancelled");
+  endtask
+
+  // Legs and messages that break a three-leg sequence at message at
+  task automatic sequence_case(int kind, int at, string what);
+    mrg_tb_group g = group_of(new_id(), 3, 1, 1);
+    mrg_tb_sent unit[$];
+    mrg_tb_sent strays[$];
+    msg_t breaker = g.legs[at];
+    int nbeats = 4;
+    case (kind)
+      0: breaker[10:9] = 2'(at + 1);
+      1: breaker[13:11] = 4;
+      2: breaker[23:16] = 2;
+      3: breaker[47:32] = 2;
+      4: breaker[191:128] = breaker[191:128] + 1;
+      5: breaker = plain_new(new_id(), 1, 0, 10, 0, -1, 1);
+      6: breaker = order_of(TypeCancel, 0, 1, base_instrument, 0, 0, g.id, 1);
+      7: breaker = order_of(TypeReplace, 0, 1, base_instrument, base_price, 5, g.id, 1);
+      8: breaker = leg_msg(0, 2, 0, 1, 1, base_instrument, base_price, 10, new_id(), new_tag());
+      9: nbeats = 2;
+      10: breaker[13:11] = 5;
+      default: breaker[7:0] = 8'h05;
+    endcase
+    g.legs[at] = breaker;
+    g.nbeats[at] = nbeats;
+    send_group(g);
+    for (int j = 0; j <= at; j++) unit.push_back(g.sent[j]);
+    expect_unit(unit, ReasonLegSequence, what);
+    for (int j = at + 1; j < 3; j++) begin
+      strays.delete();
+      strays.push_back(g.sent[j]);
+      expect_unit(strays, ReasonLegSequence, $sformatf("%s, leg %0d left over", what, j));
+    end
+  endtask
+
+  // legs_sequence: every way to break a sequence, and what follows a broken one
+  task automatic test_legs_sequence();
+    string kinds[] = '{
+        "leg index skipped", "other count", "other session", "other account", "other ID",
+        "new order", "cancel of the group", "replace of the group", "leg 0 of another group",
+        "runt", "count out of range", "unknown type"
+    };
+    mrg_tb_group g;
+    longint previous;
+
+    legs_boot(80000);
+    previous = mrg_model_counter(CntGrpBroken);
+    for (int at = 1; at <= 2; at++)
+      foreach (kinds[k])
+        sequence_case(k, at, $sformatf("%s in place of leg %0d", kinds[k], at));
+    counter_delta_expect(CntGrpBroken, previous, 2 * kinds.size() + kinds.size(),
+                         "broken units and strays");
+
+    // A group right after a broken one, and two groups back to back
+    g = group_of(new_id(), 2, 1, 1);
+    add_message(g, leg_msg(0, 2, 0, 1, 1, base_instrument, base_price, 10, g.id, new_tag()), 1);
+    send_group(g);
+    begin
+      mrg_tb_sent unit[$];
+      mrg_tb_sent second[$];
+      unit.push_back(g.sent[0]);
+      unit.push_back(g.sent[1]);
+      second.push_back(g.sent[2]);
+      expect_unit(unit, ReasonLegSequence, "leg 0 twice");
+      expect_unit(second, ReasonLegSequence, "leg 1 after the break");
+    end
+    for (int n = 2; n <= 4; n++) begin
+      mrg_tb_group a = group_of(new_id(), n, 1, 1);
+      mrg_tb_group b = group_of(new_id(), 6 - n, 1, 1);
+      send_group(a);
+      send_group(b);
+      expect_group(a, 0, $sformatf("%0d legs", n));
+      expect_group(b, 0, $sformatf("%0d legs right behind", 6 - n));
+    end
+  endtask
+
+  // legs_timeout_backpressure: the timeout at its threshold, and under output backpressure
+  task automatic test_legs_timeout_backpressure();
+    int timeout = 24;
+    int values[] = '{0, 2, 4};
+    mrg_tb_group g;
+    mrg_tb_sent unit[$];
+    longint start;
+    longint low_before;
+    longint arrival;
+    mrg_tb_axil_op write;
+
+    legs_boot(120000);
+    strict_latency = 0;
+    write_leg_timeout(timeout);
+
+    // A lone leg 0 times out LEG_TIMEOUT cycles after its arrival
+    g = group_of(new_id(), 2);
+    g.legs.pop_back();
+    g.nbeats.pop_back();
+    g.bad_keep.pop_back();
+    start = cycle + 10;
+    send_group(g, start);
+    expect_group(g, ReasonLegSequence, "lone leg 0", start + 3 + timeout);
+
+    // Leg 1 one cycle before the expiry, in the expiry cycle, one cycle after it
+    for (int late = -1; late <= 1; late++) begin
+      g = group_of(new_id(), 2);
+      start = cycle + 10;
+      send_group(g, start, 0, timeout - 4 + late);
+      if (late <= 0) begin
+        expect_group(g, 0, $sformatf("leg 1 at Ah + LEG_TIMEOUT %s", late < 0 ? "- 1" : ""),
+                     start + 3 + timeout + late);
+      end else begin
+        unit.delete();
+        unit.push_back(g.sent[0]);
+        expect_unit(unit, ReasonLegSequence, "leg 0 timed out before leg 1",
+                    start + 3 + timeout);
+        unit.delete();
+        unit.push_back(g.sent[1]);
+        expect_unit(unit, ReasonLegSequence, "leg 1 a cycle after the expiry, held",
+                    start + 3 + timeout + 4);
+      end
+    end
+
+    // The count restarts at every held leg
+    g = group_of(new_id(), 4);
+    start = cycle + 10;
+    send_group(g, start, 0, timeout - 5);
+    expect_group(g, 0, "four legs each a cycle short of the timeout",
+                 start + 3 + 3 * (timeout - 1));
+
+    // Values below four act as four
+    foreach (values[i]) begin
+      write_leg_timeout(values[i]);
+      g = group_of(new_id(), 2);
+      start = cycle + 10;
+      send_group(g, start);
+      expect_group(g, 0, $sformatf("LEG_TIMEOUT %0d, legs back to back", values[i]),
+                   start + 7);
+      g = group_of(new_id(), 2);
+      start = cycle + 10;
+      send_group(g, start, 0, 1);
+      unit.delete();
+      unit.push_back(g.sent[0]);
+      expect_unit(unit, ReasonLegSequence, $sformatf("LEG_TIMEOUT %0d, one idle cycle",
+                                                      values[i]), start + 7);
+    end
+
+    // A write while the group is open moves the threshold, the count goes on
+    write_leg_timeout(1000);
+    g = group_of(new_id(), 2);
+    g.legs.pop_back();
+    g.nbeats.pop_back();
+    g.bad_keep.pop_back();
+    start = cycle + 10;
+    send_group(g, start);
+    write = reg_write_nb(RegLegTimeout, 40, start + 8);
+    wait_op(write);
+    arrival = start + 3 + 40;
+    if (write.w_cycle + 3 > arrival) arrival = write.w_cycle + 3;
+    expect_group(g, ReasonLegSequence, "LEG_TIMEOUT lowered while the group is open", arrival);
+    write_leg_timeout(timeout);
+
+    // ord_out held low until ord_in_tready drops between legs: the group does not time out
+    low_before = ready_low_credit;
+    ord_ready[0].ready_pct = 0;
+    for (int i = 0; i < 6; i++) void'(submit(plain_new(new_id(), 0, 0, 1)));
+    g = group_of(new_id(), 3);
+    send_group(g);
+    wait_cycles(12 * timeout);
+    if (ready_low_credit - low_before < 3 * timeout)
+      fail("intent", $sformatf("ord_in_tready low for egress room in %0d cycles only",
+                               ready_low_credit - low_before));
+    ord_ready[0].ready_pct = 100;
+    expect_group(g, 0, "three legs sent into a full egress buffer");
+    begin
+      mrg_tb_outcome first = outcome_rec(g.sent[0]);
+      mrg_tb_outcome last = outcome_rec(g.sent[2]);
+      if (first != null && last != null && last.message_arrival - first.message_arrival <=
+          2 * timeout)
+        fail("intent", $sformatf("legs arrived in %0d and %0d, within the timeout",
+                                 first.message_arrival, last.message_arrival));
+    end
+
+    // A timeout whose reject waits for rej_out
+    rej_ready[0].ready_pct = 0;
+    g = group_of(new_id(), 3);
+    g.legs.pop_back();
+    g.nbeats.pop_back();
+    g.bad_keep.pop_back();
+    start = cycle + 10;
+    send_group(g, start);
+    wait_cycles(6 * timeout);
+    rej_ready[0].ready_pct = 100;
+    expect_group(g, ReasonLegSequence, "two legs timed out, rej_out held", start + 7 + timeout);
+    g = group_of(new_id(), 2);
+    send_group(g);
+    expect_group(g, 0, "group after the held timeout");
+  endtask
+
+  // Messages sent right behind a unit of k outcomes arrive at A + 4k
+  task automatic expect_paced(mrg_tb_sent unit_last, mrg_tb_sent behind, int k, string what);
+    mrg_tb_outcome o;
+    longint seen;
+    wait_cycles(30);
+    o = outcome_rec(unit_last);
+    seen = arrival_own(behind);
+    if (o == null || seen < 0) begin
+      fail("intent", $sformatf("%s: no outcome to place", what));
+      return;
+    end
+    if (seen != o.unit_arrival + 4 * k)
+      fail("intent", $sformatf("%s: arrived in %0d, the unit of %0d outcomes in %0d", what, seen,
+                               k, o.unit_arrival));
+    else $display("cycle %0d: %s: arrived at A + %0d as intended", cycle, what, 4 * k);
+  endtask
+
+  // legs_pacing: runts and short messages right behind groups, broken units and timeouts
+  task automatic test_legs_pacing();
+    int timeout = 16;
+    mrg_tb_group g[Lanes];
+    mrg_tb_sent behind[Lanes];
+    longint start;
+
+    legs_boot(120000);
+    write_leg_timeout(timeout);
+
+    // Runts of one to three beats, then a long message, behind groups of every size
+    for (int n = 2; n <= 4; n++) begin
+      for (int beats = 1; beats <= 5; beats++) begin
+        if (beats == 4) continue;
+        start = cycle + 10;
+        for (int l = 0; l < Lanes; l++) begin
+          int count = 2 + (n - 2 + l) % 3;
+          g[l] = group_of(new_id(), count, l % 4, 0);
+          send_group(g[l], start, l);
+          behind[l] = submit(plain_new(new_id(), l % 4), 0, l, beats);
+        end
+        for (int l = 0; l < Lanes; l++) begin
+          int count = 2 + (n - 2 + l) % 3;
+          expect_group(g[l], 0, $sformatf("lane %0d, %0d legs", l, count));
+          expect_outcome(behind[l], ReasonMalformed, $sformatf(
+                         "lane %0d, %0d beats behind %0d legs", l, beats, count));
+          expect_paced(g[l].sent[count-1], behind[l], count, $sformatf(
+                       "lane %0d, %0d beats behind %0d legs", l, beats, count));
+        end
+      end
+    end
+
+    // Behind broken units of two and three outcomes
+    for (int held = 1; held <= 2; held++) begin
+      start = cycle + 10;
+      for (int l = 0; l < Lanes; l++) begin
+        g[l] = group_of(new_id(), 3, l % 4, 0);
+        g[l].legs[held] = plain_new(new_id(), l % 4);
+        while (g[l].legs.size() > held + 1) begin
+          void'(g[l].legs.pop_back());
+          void'(g[l].nbeats.pop_back());
+          void'(g[l].bad_keep.pop_back());
+        end
+        send_group(g[l], start, l);
+        behind[l] = submit(plain_new(new_id(), l % 4), 0, l, 1 + l % 3);
+      end
+      for (int l = 0; l < Lanes; l++) begin
+        expect_group(g[l], ReasonLegSequence, $sformatf("lane %0d, broken after %0d legs", l,
+                                                         held));
+        expect_outcome(behind[l], ReasonMalformed, $sformatf("lane %0d, runt behind the break",
+                                                             l));
+        expect_paced(g[l].sent[held], behind[l], held + 1, $sformatf(
+                     "lane %0d, runt behind a broken unit of %0d", l, held + 1));
+      end
+    end
+
+    // Behind timeouts of one to three held legs, the runt's beat in the expiry cycle + 1
+    for (int held = 1; held <= 3; held++) begin
+      longint expiry;
+      start = cycle + 10;
+      expiry = start + 3 + 4 * (held - 1) + timeout;
+      for (int l = 0; l < Lanes; l++) begin
+        g[l] = group_of(new_id(), 4, l % 4, 0);
+        while (g[l].legs.size() > held) begin
+          void'(g[l].legs.pop_back());
+          void'(g[l].nbeats.pop_back());
+          void'(g[l].bad_keep.pop_back());
+        end
+        send_group(g[l], start, l);
+        behind[l] = submit(plain_new(new_id(), l % 4), expiry + 1 - l % 3, l, 1 + l % 3);
+      end
+      for (int l = 0; l < Lanes; l++) begin
+        expect_group(g[l], ReasonLegSequence, $sformatf("lane %0d, %0d legs timed out", l, held),
+                     expiry);
+        expect_outcome(behind[l], ReasonMalformed, $sformatf("lane %0d, runt behind the timeout",
+                                                             l));
+        expect_paced(g[l].sent[held-1], behind[l], held, $sformatf(
+                     "lane %0d, runt behind a timeout of %0d", l, held));
+      end
+    end
+  endtask
+
+  // Groups of two legs, pushed straight into the lanes' sources
+  task automatic fill_records(int groups, int account);
+    longint accepted = mrg_model_counter(CntGrpAccepted);
+    int lane = 0;
+    log_outcomes = 0;
+    $display("cycle %0d: %0d groups to take the leg records", cycle, groups);
+    for (int i = 0; i < groups; i++) begin
+      longint unsigned id = new_id();
+      for (int j = 0; j < 2; j++)
+        ord_src[lane].push(make_frame(leg_msg(j, 2, 0, 0, account, base_instrument, base_price, 1,
+                                              id, new_tag())));
+      lane = (lane + 1) % Lanes;
+    end
+    wait_inputs_idle();
+    wait_cycles(40);
+    log_outcomes = 1;
+    counter_delta_expect(CntGrpAccepted, accepted, groups, "groups taking leg records");
+  endtask
+
+  // legs_free_list: every leg record taken, GROUP_FULL, and records freed around a commit
+  task automatic test_legs_free_list();
+    mrg_tb_group g[Lanes];
+    mrg_tb_group held[$];
+    longint start;
+    longint report;
+
+    legs_boot(Build ? 120000 : 60000);
+
+    // Four lanes complete groups in one cycle with records to spare
+    start = cycle + 10;
+    for (int l = 0; l < Lanes; l++) begin
+      g[l] = group_of(new_id(), 2 + l % 3, 0);
+      send_group(g[l], start + 4 * (l % 3 == 0 ? 2 : l % 3 == 1 ? 1 : 0), l);
+    end
+    for (int l = 0; l < Lanes; l++)
+      expect_group(g[l], 0, $sformatf("lane %0d completes with the others", l), start + 15);
+    for (int l = 0; l < Lanes; l++) held.push_back(g[l]);
+
+    // Take every record but two
+    fill_records(LegRecords - Lanes - 2, 0);
+    leg_free_expect(0, 2, "two records left");
+
+    // Groups completing on every lane in one cycle: two take the last records
+    start = cycle + 10;
+    for (int l = 0; l < Lanes; l++) begin
+      g[l] = group_of(new_id(), 2, 0);
+      send_group(g[l], start, l);
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      expect_group(g[l], l < 2 ? 0 : ReasonGroupFull, $sformatf("lane %0d with two records left",
+                                                                 l));
+      if (l < 2) held.push_back(g[l]);
+    end
+    if (Lanes == 1) begin
+      g[0] = group_of(new_id(), 3, 0);
+      send_group(g[0]);
+      expect_group(g[0], 0, "group taking the last record");
+      held.push_back(g[0]);
+      g[0] = group_of(new_id(), 4, 0);
+      send_group(g[0]);
+      expect_group(g[0], ReasonGroupFull, "GROUP_FULL with every record taken");
+    end
+    leg_free_expect(0, 0, "every record taken");
+
+    // A record freed at merge R is seen by commits from R + 12: C = R + 11 is still full
+    for (int late = 0; late <= 1; late++) begin
+      mrg_tb_group victim = held.pop_front();
+      start = cycle + 20;
+      report = start + 7 - 5 - late;
+      leg_report(RptCancelled, victim.id, 0, 0, 0, 0, report);
+      g[0] = group_of(new_id(), 2, 0);
+      send_group(g[0], start);
+      expect_group(g[0], late ? 0 : ReasonGroupFull, $sformatf(
+                   "group committing in R + %0d of the freeing report", 11 + late), start + 7);
+      if (late == 0) begin
+        g[0] = group_of(new_id(), 2, 0);
+        send_group(g[0]);
+        expect_group(g[0], 0, "the freed record taken");
+      end
+      held.push_back(g[0]);
+    end
+    leg_free_expect(0, 0, "every record taken again");
+    g[0] = group_of(new_id(), 2, 0);
+    send_group(g[0]);
+    expect_group(g[0], ReasonGroupFull, "GROUP_FULL again");
+
+    // Recovery: release every held group, then groups are accepted again
+    foreach (held[i]) leg_report(RptRejected, held[i].id, 0, 0, 0, 8'd1);
+    wait_cycles(40);
+    for (int l = 0; l < Lanes; l++) begin
+      g[l] = group_of(new_id(), 4, 0);
+      send_group(g[l], 0, l);
+    end
+    for (int l = 0; l < Lanes; l++) expect_group(g[l], 0, $sformatf("lane %0d after release", l));
+  endtask
+
+  // legs_kill: the kill state at any leg's arrival
+  task automatic test_legs_kill();
+    mrg_tb_group g;
+    mrg_tb_sent sent;
+    longint start;
+
+    legs_boot(60000);
+    for (int leg = 0; leg < 3; leg++) begin
+      g = group_of(new_id(), 3);
+      start = cycle + 10;
+      kill_pulse[start+3+4*leg] = 1;
+      send_group(g, start);
+      expect_group(g, ReasonKill, $sformatf("kill_i in the arrival of leg %0d", leg));
+    end
+    g = group_of(new_id(), 3);
+    start = cycle + 10;
+    kill_pulse[start+4] = 1;
+    kill_pulse[start+6] = 1;
+    kill_pulse[start+8] = 1;
+    kill_pulse[start+10] = 1;
+    send_group(g, start);
+    expect_group(g, 0, "kill_i between the arrivals of the legs");
+    g = group_of(new_id(), 3);
+    set_leg(g, 2, 0, base_instrument, 0, 0);
+    start = cycle + 10;
+    kill_pulse[start+7] = 1;
+    send_group(g, start);
+    expect_group(g, ReasonField, "FIELD on leg 2 before KILL at leg 1");
+    g = group_of(new_id(), 3);
+    g.legs[2] = plain_new(new_id());
+    start = cycle + 10;
+    kill_pulse[start+7] = 1;
+    kill_pulse[start+11] = 1;
+    send_group(g, start);
+    expect_group(g, ReasonLegSequence, "kill_i during a broken sequence");
+
+    // CTRL.KILL from W + 3, legs on each side of it
+    g = group_of(new_id(), 2);
+    send_group(g, cycle + 10, 0, 12);
+    wait_cycles(12);
+    set_kill_reg(1);
+    expect_group(g, ReasonKill, "CTRL.KILL set between the legs");
+    g = group_of(new_id(), 2);
+    send_group(g);
+    expect_group(g, ReasonKill, "group under CTRL.KILL");
+    set_kill_reg(0);
+    g = group_of(new_id(), 2);
+    send_group(g);
+    expect_group(g, 0, "group after CTRL.KILL cleared");
+    set_kill_reg(1);
+    order_case(order_of(TypeCancel, 0, 0, base_instrument, 0, 0, g.id), 0,
+               "cancel of a group under CTRL.KILL");
+    set_kill_reg(0);
+  endtask
+
+  // legs_reset: reset with legs held, and accesses in the first cycle after it
+  task automatic test_legs_reset();
+    mrg_tb_group g;
+    mrg_tb_axil_op read_free;
+    mrg_tb_sent first_leg;
+    mrg_tb_sent second_leg;
+    int length;
+    longint first;
+    longint start;
+
+    legs_boot(80000);
+    length = int'(init_done_cycle - leave_cycle);
+    write_leg_timeout(300);
+
+    // Two of three legs held, the third mid-message at the reset
+    g = group_of(new_id(), 3);
+    start = cycle + 10;
+    send_group(g, start);
+    wait_until(start + 9);
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(4);
+    rst_n = 1'b1;
+    first = cycle + 1 + length;
+    wait_cycles(4);
+    $display("cycle %0d: reset with two legs held, first cycle after initialization %0d", cycle,
+             first);
+    read_free = reg_read_nb(RegLegFree, first);
+    first_leg = submit(leg_msg(0, 2, 0, 0, 0, base_instrument, base_price, 10, new_id(),
+                               new_tag()), 0, 0);
+    second_leg = submit(leg_msg(1, 2, 0, 0, 0, base_instrument, base_price, 10,
+                                msg_id(first_leg.received), new_tag()));
+    wait_init();
+    wait_op(read_free);
+    if (read_free.accept_cycle != first)
+      fail("intent", $sformatf("LEG_FREE read accepted in %0d, planned %0d",
+                               read_free.accept_cycle, first));
+    if (read_free.rdata != LegRecords)
+      fail("register", $sformatf("LEG_FREE 0x%08h in the first cycle after initialization",
+                                 read_free.rdata));
+    group_open_expect(first + 5, first + 3, first + 7, "leg 0 taken in the first cycle");
+    reg_expect(RegLegTimeout, LegTimeoutReset, "LEG_TIMEOUT after the reset");
+
+    // Leg 0 taken in the first cycle opens a group, and its leg 1 completes it
+    begin
+      mrg_tb_sent unit[$];
+      unit.push_back(first_leg);
+      unit.push_back(second_leg);
+      expect_unit(unit, ReasonInstrument, "group opened in the first cycle, its instrument cleared",
+                  first + 7);
+    end
+    setup_standard();
+    pick_base();
+
+    // The last leg of the lost group is a stray, and new groups run
+    begin
+      mrg_tb_sent stray = submit(g.legs[2]);
+      expect_outcome(stray, ReasonLegSequence, "last leg of the group lost in the reset");
+    end
+    g = group_of(new_id(), 4);
+    send_group(g);
+    expect_group(g, 0, "four legs after the reset");
+    leg_free_expect(0, LegRecords - 1, "one group since the reset");
+  endtask
+
+  // Session or account bucket as the specification runs it
+  longint throttle_tat;
+
+  // legs_throttle: buckets at their limit with groups of two to four legs among single orders
+  task automatic test_legs_throttle();
+    int unsigned interval = 2000;
+    int unsigned burst = 6000;
+    int conformed;
+    int refused;
+    int near_edge;
+
+    legs_boot(200000);
+    config_session(6, interval, burst);
+    config_account(19, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50);
+    config_session(7, 0, 0);
+    config_account(20, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50, interval, burst);
+
+    for (int bucket = 0; bucket < 2; bucket++) begin
+      int session = bucket ? 7 : 6;
+      int account = bucket ? 20 : 19;
+      int reason = bucket ? ReasonThrAccount : ReasonThrSession;
+      longint last_arrival = cycle;
+      int last_outcomes = 1;
+      throttle_tat = 0;
+      for (int round = 0; round < 40; round++) begin
+        int tokens = round % 5 == 4 ? 1 : 2 + rnd(3);
+        longint bucket_edge = throttle_tat + longint'(tokens - 1) * interval - burst;
+        longint target = cycle_at_time(bucket_edge) + (round % 3 == 0 ? -1 : round % 3 == 1 ? 0 : 2);
+        longint earliest = cycle + 12 + 4 * (tokens - 1);
+        longint start;
+        longint t;
+        int seen;
+        longint arrival;
+        mrg_tb_group g;
+        mrg_tb_sent unit[$];
+        bit conform;
+        if (earliest < last_arrival + 4 * last_outcomes + 4 * (tokens - 1))
+          earliest = last_arrival + 4 * last_outcomes + 4 * (tokens - 1);
+        if (target < earliest) target = earliest;
+        start = target - 3 - 4 * (tokens - 1);
+        if (tokens == 1) begin
+          unit.push_back(submit(plain_new(new_id(), account, 0, 10, 0, -1, session), start));
+        end else begin
+          g = group_of(new_id(), tokens, account, session);
+          send_group(g, start);
+          unit = g.sent;
+        end
+        wait_until(target);
+        outcome_of(unit[0], seen, arrival);
+        begin
+          mrg_tb_outcome o = outcome_rec(unit[0]);
+          if (o == null) begin
+            fail("intent", $sformatf("bucket %0d round %0d: no outcome", bucket, round));
+            continue;
+          end
+          arrival = o.unit_arrival;
+        end
+        t = time_at(arrival);
+        conform = throttle_tat + longint'(tokens - 1) * interval <= t + burst;
+        if (arrival - cycle_at_time(bucket_edge) >= -1 && arrival - cycle_at_time(bucket_edge) <= 0) near_edge++;
+        expect_unit(unit, conform ? 0 : reason, $sformatf(
+                    "%s bucket, %0d tokens at t %0d, TAT %0d", bucket ? "account" : "session",
+                    tokens, t, throttle_tat));
+        if (conform) begin
+          throttle_tat = (throttle_tat > t ? throttle_tat : t) + longint'(tokens) * interval;
+          conformed++;
+        end else begin
+          refused++;
+        end
+        last_arrival = arrival;
+        last_outcomes = tokens;
+      end
+    end
+    $display("cycle %0d: throttle rounds: %0d conformed, %0d refused, %0d at the edge", cycle,
+             conformed, refused, near_edge);
+    if (conformed == 0 || refused == 0 || near_edge < 10)
+      fail("intent", "the rounds did not reach both sides of the bucket limit");
+
+    // Mixed traffic on a throttled session with groups
+    foreach (strategy[l]) begin
+      strategy[l].pct_group = 30;
+      strategy[l].setup.session_list.delete();
+      strategy[l].setup.session_list.push_back(3);
+    end
+    exchange.enabled = 1;
+    start_traffic(plus_orders(1500), 80, 200, 30);
+    wait_traffic();
+  endtask
+
+  // legs_lanes_large: one account, one ID and four groups across lanes in one cycle
+  task automatic test_legs_lanes_large();
+    int f = scaled(45);
+    int account = 21;
+    mrg_tb_group g;
+    mrg_tb_group other;
+    mrg_tb_sent single[Lanes];
+    longint start;
+    longint unsigned x;
+
+    need_large();
+    legs_boot(80000);
+    flat_instrument(f);
+
+    // A group and single orders on one account in one cycle: lane order decides
+    for (int group_lane = 0; group_lane < Lanes; group_lane++) begin
+      account = 21 + group_lane;
+      config_account(account, 1_000_000, 1_000_000, 64'd1 << 50, 64'd1 << 50);
+      start = cycle + 10;
+      g = group_of(new_id(), 2, account);
+      set_leg(g, 0, 0, f, 1000, 300);
+      set_leg(g, 1, 0, f, 1000, 300);
+      send_group(g, start - 4, group_lane);
+      for (int l = 0; l < Lanes; l++)
+        if (l != group_lane) single[l] = submit(plain_new(new_id(), account, 0, 300, 1000, f), start,
+                                                l);
+      begin
+        longint used = 0;
+        for (int l = 0; l < Lanes; l++) begin
+          longint amount = l == group_lane ? 600_000 : 300_000;
+          int reason = used + amount <= 1_000_000 ? 0 : ReasonOpenBuy;
+          if (reason == 0) used += amount;
+          if (l == group_lane) expect_group(g, reason, $sformatf("group on lane %0d", l), start + 3);
+          else expect_outcome(single[l], reason, $sformatf("single order on lane %0d beside the group on lane %0d", l, group_lane));
+        end
+      end
+    end
+
+    // Two groups with one ID on two lanes in one cycle, and a single order beside them
+    for (int pair = 0; pair < 3; pair++) begin
+      x = new_id();
+      start = cycle + 10;
+      g = group_of(x, 2 + pair, 0);
+      other = group_of(x, 4 - pair, 1);
+      send_group(g, start - 4 * (1 + pair), pair);
+      send_group(other, start - 4 * (3 - pair), 3);
+      if (pair < 2) single[pair+1] = submit(plain_new(x, 2), start, pair + 1);
+      expect_group(g, 0, $sformatf("ID on lane %0d", pair), start + 3);
+      if (pair < 2)
+        expect_outcome(single[pair+1], ReasonDuplicate, $sformatf(
+                       "single order with the ID on lane %0d, same cycle", pair + 1));
+      expect_group(other, ReasonDuplicate, "same ID on lane 3", start + 3);
+    end
+    x = new_id();
+    start = cycle + 10;
+    g = group_of(x, 3, 0);
+    other = group_of(x, 2, 1);
+    send_group(g, start - 8, 2);
+    send_group(other, start - 3, 1);
+    expect_group(g, 0, "ID completing a cycle earlier on the higher lane", start + 3);
+    expect_group(other, ReasonDuplicate, "ID completing a cycle later on the lower lane",
+                 start + 4);
+
+    // Four groups complete in one cycle
+    start = cycle + 10;
+    for (int l = 0; l < Lanes; l++) begin
+      mrg_tb_group four = group_of(new_id(), 4, l);
+      send_group(four, start, l);
+      expect_group(four, 0, $sformatf("lane %0d, four groups in one cycle", l), start + 15);
+    end
+  endtask
+
+  // legs_random: groups among single orders, cancels, replaces, reports and market data
+  task automatic test_legs_random();
+    longint orders = plus_orders(5000);
+    longint groups = 0;
+    longint broken = 0;
+    cycle_limit = 80 * orders + 80000;
+    strict_latency = 0;
+    expect_credit_lows = 1;
+    log_outcomes = 0;
+    group_counters = 1;
+    boot();
+    setup_standard();
+    write_leg_timeout(8 + rnd(40));
+    foreach (strategy[l]) begin
+      strategy[l].pct_group = 20;
+      strategy[l].pct_group_break = 10;
+      strategy[l].pct_field = 2;
+      strategy[l].pct_malformed = 2;
+      strategy[l].pct_outside = 10;
+    end
+    foreach (feed[m]) feed[m].pct_malformed = 2;
+    exchange.per_mille_unknown = 10;
+    exchange.per_mille_unexpected = 10;
+    exchange.latency_min = 1 + rnd(20);
+    exchange.latency_max = exchange.latency_min + rnd(300);
+    start_traffic(orders, 60 + rnd(40), orders, 30 + rnd(50));
+    while (orders_left > 0) begin
+      wait_cycles(200 + rnd(400));
+      case (rnd(6))
+        0: for (int i = 0; i < 3; i++) kill_pulse[cycle+2+rnd(30)] = 1;
+        1: reg_write(RegLegTimeout, 4 + rnd(60));
+        2, 3:
+        foreach (ord_ready[l]) begin
+          ord_ready[l].ready_pct = chance(40) ? 100 : 20 + rnd(80);
+          rej_ready[l].ready_pct = chance(40) ? 100 : 20 + rnd(80);
+        end
+        4: time_offset += rnd(20000);
+        default: order_rate_pct = 40 + rnd(61);
+      endcase
+    end
+    wait_traffic();
+    foreach (strategy[l]) begin
+      groups += strategy[l].groups_started;
+      broken += strategy[l].groups_broken;
+    end
+    $display("cycle %0d: %0d groups started, %0d sent broken, %0d held legs scored", cycle, groups,
+             broken, held_legs);
+    if (groups == 0 || mrg_model_counter(CntGrpAccepted) == 0 ||
+        mrg_model_counter(CntGrpBroken) == 0)
+      fail("intent", "the random traffic accepted or broke no group");
+  endtask
+
+  // legs_throughput_large: every lane at full rate with groups, latency of every outcome
+  task automatic test_legs_throughput_large();
+    longint orders = plus_orders(40000);
+    longint first_cycle;
+    longint arrivals_before;
+    longint hold_before;
+
+    need_large();
+    cycle_limit = 12 * orders / Lanes + 120000;
+    log_outcomes = 0;
+    group_counters = 1;
+    boot();
+    setup_standard();
+    foreach (strategy[l]) strategy[l].pct_group = 15;
+    exchange.enabled = 1;
+    exchange.pct_filler = 100;
+    exchange.latency_min = 20;
+    exchange.latency_max = 400;
+    first_cycle = cycle;
+    arrivals_before = orders_in;
+    hold_before = group_hold_cycles;
+    start_traffic(orders, 100, 64'd1 << 40, 100);
+    while (orders_left > 0) @(negedge clk);
+    md_left = 0;
+    exchange.pct_filler = 0;
+    wait_inputs_idle();
+    $display("cycle %0d: %0d messages in %0d cycles, %0.3f per cycle on %0d lanes", cycle,
+             orders_in - arrivals_before, cycle - first_cycle,
+             real'(orders_in - arrivals_before) / real'(cycle - first_cycle), Lanes);
+    $display("cycle %0d: %0d held legs; groups held ingress for %0d lane cycles, %0.2f%% of the run",
+             cycle, held_legs, group_hold_cycles - hold_before,
+             100.0 * real'(group_hold_cycles - hold_before) / real'((cycle - first_cycle) * Lanes));
+    if (held_legs == 0) fail("intent", "no group in the throughput run");
+  endtask
+
+  function automatic bit known_legs_test(string name);
+    string both[] = '{
+        "legs_registers", "legs_band", "legs_reasons", "legs_release", "legs_reports",
+        "legs_sequence", "legs_timeout_backpressure", "legs_pacing", "legs_free_list", "legs_kill",
+        "legs_reset", "legs_throttle", "legs_random"
+    };
+    string large_only[] = '{"legs_lanes_large", "legs_throughput_large"};
+    string base = base_name(name);
+    foreach (large_only[i]) if (large_only[i] == name) return 1;
+    if (base != name && !Build) return 0;
+    foreach (both[i]) if (both[i] == base) return 1;
+    return 0;
+  endfunction
+
+  initial begin : run_legs
+    wait (test_started);
+    case (base_test)
+      "legs_registers": test_legs_registers();
+      "legs_band": test_legs_band();
+      "legs_reasons": test_legs_reasons();
+      "legs_release": test_legs_release();
+      "legs_reports": test_legs_reports();
+      "legs_sequence": test_legs_sequence();
+      "legs_timeout_backpressure": test_legs_timeout_backpressure();
+      "legs_pacing": test_legs_pacing();
+      "legs_free_list": test_legs_free_list();
+      "legs_kill": test_legs_kill();
+      "legs_reset": test_legs_reset();
+      "legs_throttle": test_legs_throttle();
+      "legs_random": test_legs_random();
+      default:
+      case (test_name)
+        "legs_lanes_large": test_legs_lanes_large();
+        "legs_throughput_large": test_legs_throughput_large();
+        default: ;
+      endcase
+    endcase
+    if (known_legs_test(test_name)) test_done = 1;
+  end
