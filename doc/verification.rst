@@ -55,7 +55,9 @@ The model follows the leg sequence of every order lane itself. It classifies eac
 
 Two lane inputs come from the testbench. The leg timeout counts only cycles in which the lane holds ``ord_in_tready`` high, so the testbench must pass the order-lane readies of every cycle with ``mrg_model_order_ready``. Without that call every cycle is counted, which is exact only while both outputs of every lane are ready. The arrival of a held ``tlast`` depends on the outcomes of the previous unit, so the testbench must take it from ``mrg_model_order_hold`` rather than adding four cycles to the previous arrival. The call rules are in ``dv/model/mrg_model.h``.
 
-The top-level testbench does not drive groups yet, so the multi-leg rules are checked only by the model self-test, whose expected values were worked out by hand from the interface specification. Its random generator can still draw type ``0x04`` as a bad type, which the model now scores as a leg (a lone leg 0 with a count outside 2 to 4 is a ``FIELD`` reject with type byte ``0x84``).
+The top-level testbench passes every order message to the model, legs included, calls ``mrg_model_order_ready`` in every cycle with the lanes' ``ord_in_tready``, and takes the arrival of a held ``tlast`` from ``mrg_model_order_hold``. Before it pops an outcome it reads ``mrg_model_expect_info``, which gives the unit's arrival, the message's own arrival and the outcome index, and it checks that the popped arrival is ``A + 4i``. The random generators no longer draw type ``0x04`` as a bad type, because it is the leg type.
+
+The model's author resolved six readings of the specification, and the tests take them as given: a stray leg is a broken unit of its own and counts in ``GRP_BROKEN``, ``GRP_REJECTED`` counts only complete groups, a side of a group that has a leg is checked even when its total is zero, a replace of a group is checked against the throttles with one token and takes none, a timeout can expire while a message is part way in, and a lone leg 0 with a count outside 2 to 4 is a ``FIELD`` reject with type byte ``0x84``.
 
 Running a test
 --------------
@@ -90,7 +92,7 @@ The top-level testbench draws all of its stimulus from its own generator (xorshi
    * - ``+MAXPRINT=N``
      - Errors printed per kind, 6 by default
 
-To add a top-level test, you write a task ``test_NAME`` and an ``initial`` block ``run_NAME`` in ``dv/tb/tb_mrg_tests.svh``, next to the tests of the same feature, add the name to ``known_test``, and list ``NAME.SEED`` in ``TB_TESTS``. Tests that need the four lanes of the large build go in ``dv/tb/tb_mrg_tests_lanes.svh`` and ``known_lanes_test``.
+To add a top-level test, you write a task ``test_NAME`` and an ``initial`` block ``run_NAME`` in ``dv/tb/tb_mrg_tests.svh``, next to the tests of the same feature, add the name to ``known_test``, and list ``NAME.SEED`` in ``TB_TESTS``. Tests that need the four lanes of the large build go in ``dv/tb/tb_mrg_tests_lanes.svh`` and ``known_lanes_test``. Tests of multi-leg orders go in ``dv/tb/tb_mrg_tests_legs.svh``, are dispatched from its ``run_legs`` block and are named in ``known_legs_test``.
 
 Ingress readiness
 -----------------
@@ -98,12 +100,12 @@ Ingress readiness
 The testbench predicts ``ord_in_tready`` of every lane on every cycle from the rules of the interface specification (Streams) and from what it sees at the ports, and fails with an ``ord_in_tready`` error in the first cycle where the port differs. The prediction is low in three cases:
 
 * While the block is in reset or initializing, up to the cycle in which ``rpt_in_tready`` and ``md_in_tready`` rise.
-* From the cycle after a ``tlast`` beat that was taken fewer than four cycles after the lane's previous arrival, up to and including its arrival cycle.
+* From the cycle after a ``tlast`` beat that was taken before the end of the lane's hold, up to and including its arrival cycle. The hold ends in ``Ap + 4k`` after the lane's previous arrival ``Ap`` (a message or a timeout expiry), with ``k`` the outcomes of the unit that ``Ap`` completed, or 1 after a leg that left its group open. The testbench takes ``Ap + 4k`` from ``mrg_model_order_hold`` in the cycle of the ``tlast``.
 * At a message boundary, when in the previous cycle the ``ord_out`` or the ``rej_out`` buffer of the lane had fewer than its messages in flight plus three free entries.
 
-For the third case the testbench keeps the state of the egress buffers itself. Every arrival of the lane is in flight from cycle ``A + 2`` to ``A + 18``. Its outcome, on the output that the model gives it, takes an entry of that buffer (eight entries) from cycle ``A + 19`` and frees it in the cycle in which its first beat is first presented, however long ``tready`` held it back. A message counts as at a boundary when no beat of it has been taken.
+For the third case the testbench keeps the state of the egress buffers itself. Every message of the lane is in flight from cycle ``Am + 2``, with ``Am`` its own arrival, up to the cycle in which its outcome is written, ``A + 18 + 4i`` for outcome ``i`` of a unit with arrival ``A``. A leg held for its group therefore stays in flight until its unit has an outcome, and the testbench learns its end from ``mrg_model_expect_info`` when the model gives that outcome. The outcome takes an entry of its buffer (eight entries) from cycle ``A + 19 + 4i`` and frees it in the cycle in which its first beat is first presented, however long ``tready`` held it back. A message counts as at a boundary when no beat of it has been taken.
 
-At the end of a run the testbench prints the cycles it checked and the lane cycles in which it predicted a low ``tready``, split by case. The tests that hold the output ``tready`` low at random are ``backpressure``, ``random`` and their large-build copies, ``top_random_start_6``, and ``reset`` and ``reset_large`` in some of their rounds. All but the reset tests fail with an ``intent`` error if their backpressure never left the egress buffers short of room.
+At the end of a run the testbench prints the cycles it checked and the lane cycles in which it predicted a low ``tready``, split by case, and the lane cycles of hold beyond the four cycles that a single message needs, which only units of several outcomes cause. The tests that hold the output ``tready`` low at random are ``backpressure``, ``random`` and their large-build copies, ``top_random_start_6``, and ``reset`` and ``reset_large`` in some of their rounds. All but the reset tests fail with an ``intent`` error if their backpressure never left the egress buffers short of room.
 
 Cover points
 ------------
@@ -312,8 +314,90 @@ Large-build directed cases
      - ``commits_rate_large``
      - ``cp_commits_back_to_back``
 
+Multi-leg tests
+~~~~~~~~~~~~~~~
+
+The group tests are in ``dv/tb/tb_mrg_tests_legs.svh``. Each runs on the small build and again as ``NAME_large``, except ``legs_lanes_large`` and ``legs_throughput_large``, which need four lanes. Until the multi-leg RTL is merged these tests fail against the design, because the single-order RTL rejects type ``0x04`` as a ``FIELD`` error, does not widen the held-``tlast`` rule and does not map ``LEG_RECORDS``, ``LEG_TIMEOUT``, ``LEG_FREE`` and ``REJECT_21`` to ``REJECT_23``.
+
+The stimulus is a group object with its legs as messages, the framing of each leg (beats, ``tkeep``) and the submitted messages, from which the outcomes are found. ``group_of`` builds ``n`` legs with one session, account and ID, ``set_leg`` sets a leg's side, instrument, price and quantity with fresh user data, and ``add_message`` puts any message among the legs. ``send_group`` sends them back to back on a lane, from a given cycle and with a given number of idle cycles between messages, so that the arrival of every leg is known in advance. A broken sequence is built by replacing or changing one message, and a stray leg by sending a leg with an index other than 0 on an idle lane. ``leg_report`` sends a report with the leg index in beat 0. In the random tests the strategy engine starts a group in ``pct_group`` percent of its messages and breaks ``pct_group_break`` percent of them, and the TCP engine acknowledges, fills leg by leg (partial, overfilled, full, short full and on done or missing legs), cancels and rejects groups.
+
+Every directed group case states its outcome per the specification. ``expect_group`` checks the reason of every leg and that the legs are outcomes 0 to ``n - 1`` of one unit on one output, with outcome ``i`` due at ``A + 20 + 4i`` and ``A`` the planned arrival of the last leg or of the timeout. The release tests compare the model's open buy, open sell and position with the specification's arithmetic after every report, then place orders exactly at the limits that the releases left, so that the design's exposure is checked through its outcomes. ``LEG_FREE`` and ``STATUS.GROUP_OPEN`` are read at planned cycles and compared with the model and with the cycle rules. The group tests also read ``REJECT_21`` to ``REJECT_23`` in the final counter check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 18 24
+
+   * - Feature or rule
+     - Tests
+     - Large build
+     - Cover points
+   * - ``VERSION``, ``LEG_RECORDS``, ``LEG_TIMEOUT`` (reset, mask, values below 4), ``LEG_FREE`` around a commit and at ``R + 11`` and ``R + 13`` of a freeing report, ``STATUS.GROUP_OPEN`` from the cycle after leg 0 to the last leg
+     - ``legs_registers``
+     - ``legs_registers_large``
+     -
+   * - Groups of two to four legs in band, one leg out of band on one of four instruments
+     - ``legs_band``
+     - ``legs_band_large``
+     - ``cp_order_leg``, ``cp_accept_leg``
+   * - Every lane check failing on one leg alone, framing faults that keep the sequence, lowest reason among legs and group checks, ``DUPLICATE`` both ways, totals past 2^63, ``n`` tokens from an empty burst, exposure on each side, ``TABLE_FULL``, a lone leg 0 with a bad count, a stray leg
+     - ``legs_reasons``
+     - ``legs_reasons_large``
+     - ``cp_reject_leg_sequence``, ``cp_reject_group_replace``
+   * - Fills of single legs, overfills and short full fills, fills on done and missing legs, releases and position, orders at the limits left
+     - ``legs_release``
+     - ``legs_release_large``
+     - ``cp_legs_release``
+   * - Cancel of a partly filled group, ``PENDING``, ``GROUP_REPLACE``, rejected new and cancel requests, reports before and in the group's commit, a cancel that commits before the group
+     - ``legs_reports``
+     - ``legs_reports_large``
+     - ``cp_reject_group_replace``
+   * - Every way to break a sequence at leg 1 and at leg 2, the legs left over as strays, ``GRP_BROKEN``
+     - ``legs_sequence``
+     - ``legs_sequence_large``
+     - ``cp_reject_leg_sequence``
+   * - Timeout one cycle before, in and after the expiry cycle, the count restarted by each leg, values below 4, a write while a group is open, ``ord_in_tready`` low between legs for egress room, a timeout whose reject waits for ``rej_out``
+     - ``legs_timeout_backpressure``
+     - ``legs_timeout_backpressure_large``
+     - ``cp_legs_timeout_backpressure``
+   * - Runts and long messages right after groups, broken units and timeouts, held until ``A + 4k``, on every lane at once
+     - ``legs_pacing``
+     - ``legs_pacing_large``
+     - ``cp_legs_pacing``
+   * - Every leg record taken, ``GROUP_FULL``, a record freed for commits in ``R + 11`` and ``R + 12``, recovery, four lanes completing groups in one cycle with two records left
+     - ``legs_free_list``
+     - ``legs_free_list_large``
+     - ``cp_reject_group_full``, ``cp_legs_free_list``
+   * - Kill state at each leg's arrival, between arrivals, under a lower reason and in a broken sequence, ``CTRL.KILL`` between legs
+     - ``legs_kill``
+     - ``legs_kill_large``
+     - ``cp_reject_kill``
+   * - Reset with legs held and a leg part way in, accesses and a leg 0 in the first cycle after the initialization
+     - ``legs_reset``
+     - ``legs_reset_large``
+     - ``cp_reset_mid_message``, ``cp_first_cycle_ord_in``
+   * - Session and account buckets at their limit with groups of two to four legs among single orders, each outcome computed from the bucket
+     - ``legs_throttle``
+     - ``legs_throttle_large``
+     - ``cp_legs_throttle``
+   * - A group and single orders on one account, two groups with one ID, and four groups completing in one cycle
+     -
+     - ``legs_lanes_large``
+     - ``cp_lanes_exhaust_account``, ``cp_same_id_two_lanes``, ``cp_legs_free_list``
+   * - Groups, broken groups, cancels, replaces, reports and market data under random output backpressure
+     - ``legs_random`` (seeds 1 and 2)
+     - ``legs_random_large``
+     - every multi-leg point
+   * - Throughput with groups, the latency of every outcome at ``A + 20 + 4i`` and the ingress hold that groups cause
+     -
+     - ``legs_throughput_large``
+     -
+
+The five findings on multi-leg orders in the design review each have a test of the same name and a cover point. ``cp_legs_pacing`` needs ``ord_in_tready`` low for four cycles after a ``tlast`` with both outputs ready, which only a unit of several outcomes causes. ``cp_legs_release`` needs a partial fill above a leg's remainder or a full fill below it. ``cp_legs_timeout_backpressure`` needs ``ord_in_tready`` low at a boundary between two legs of an open group while an output holds a message. ``cp_legs_throttle`` needs a leg rejected with ``THR_SESSION`` or ``THR_ACCOUNT``. ``cp_legs_free_list`` needs the last legs of groups on all four lanes in one cycle.
+
 Results
 -------
+
+With the testbench at interface version 1.1 and the single-order RTL, ``make -j3 tb`` over the 60 entries that ``TB_TESTS`` held before the group tests gave 60 passed and 0 failed, and ``throughput_large`` still took 200,000 orders in 200,036 cycles with every outcome at a latency of 20. The 29 group entries fail on that RTL as expected. Their intent checks agree with the model wherever the single-order RTL does not upset the lane sequence. That was seen in ``legs_release``, ``legs_reports``, ``legs_throttle`` and the timeouts of ``legs_timeout_backpressure`` as they stand, and in ``legs_reasons``, ``legs_band``, ``legs_kill`` and ``legs_reset`` in a run with 24 idle cycles added after every unit, a change that was not kept, because the single-order RTL does not hold the ``tlast`` that follows a group. The group tests have not yet run against the multi-leg RTL, and ``make coverage`` has not been run with the new cover points.
 
 In the last run of ``make coverage``, over 67 unit and top-level runs under Verilator, all 95 cover points were hit. The small build has 89 points and the large build all 95. That run came before the large build's top-level tests moved to the behavioural memories and before ``cp_lanes_exhaust_account``, ``cp_throttle_lanes`` and ``cp_cancel_under_kill`` were tied to the outcome as it leaves.
 
