@@ -1277,6 +1277,7 @@
     int account = 21;
     mrg_tb_group g;
     mrg_tb_group other;
+    mrg_tb_group fours[Lanes];
     mrg_tb_sent single[Lanes];
     longint start;
     longint unsigned x;
@@ -1289,7 +1290,7 @@
     for (int group_lane = 0; group_lane < Lanes; group_lane++) begin
       account = 21 + group_lane;
       config_account(account, 1_000_000, 1_000_000, 64'd1 << 50, 64'd1 << 50);
-      start = cycle + 10;
+      start = cycle + 24;
       g = group_of(new_id(), 2, account);
       set_leg(g, 0, 0, f, 1000, 300);
       set_leg(g, 1, 0, f, 1000, 300);
@@ -1312,7 +1313,7 @@
     // Two groups with one ID on two lanes in one cycle, and a single order beside them
     for (int pair = 0; pair < 3; pair++) begin
       x = new_id();
-      start = cycle + 10;
+      start = cycle + 24;
       g = group_of(x, 2 + pair, 0);
       other = group_of(x, 4 - pair, 1);
       send_group(g, start - 4 * (1 + pair), pair);
@@ -1325,7 +1326,7 @@
       expect_group(other, ReasonDuplicate, "same ID on lane 3", start + 3);
     end
     x = new_id();
-    start = cycle + 10;
+    start = cycle + 24;
     g = group_of(x, 3, 0);
     other = group_of(x, 2, 1);
     send_group(g, start - 8, 2);
@@ -1335,12 +1336,13 @@
                  start + 4);
 
     // Four groups complete in one cycle
-    start = cycle + 10;
+    start = cycle + 24;
     for (int l = 0; l < Lanes; l++) begin
-      mrg_tb_group four = group_of(new_id(), 4, l);
-      send_group(four, start, l);
-      expect_group(four, 0, $sformatf("lane %0d, four groups in one cycle", l), start + 15);
+      fours[l] = group_of(new_id(), 4, l);
+      send_group(fours[l], start, l);
     end
+    for (int l = 0; l < Lanes; l++)
+      expect_group(fours[l], 0, $sformatf("lane %0d, four groups in one cycle", l), start + 15);
   endtask
 
   // legs_random: groups among single orders, cancels, replaces, reports and market data
