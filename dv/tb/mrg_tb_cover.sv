@@ -77,14 +77,19 @@ module mrg_tb_cover
     CpRejectLong,
     CpRejectShort,
     CpRejectTableFull,
+    CpRejectLegSequence,
+    CpRejectGroupFull,
+    CpRejectGroupReplace,
     // Accepted messages on ord_out
     CpAcceptNew,
     CpAcceptCancel,
     CpAcceptReplace,
+    CpAcceptLeg,
     // Order inputs
     CpOrderNew,
     CpOrderCancel,
     CpOrderReplace,
+    CpOrderLeg,
     CpOrderBadType,
     CpOrderRunt,
     CpOrderLong,
@@ -163,6 +168,12 @@ module mrg_tb_cover
     CpAxilReadSlverr,
     CpStatusSweepBusy,
     CpCounterHighNonzero,
+    // Multi-leg findings of the design review
+    CpLegsPacing,
+    CpLegsRelease,
+    CpLegsTimeoutBackpressure,
+    CpLegsThrottle,
+    CpLegsFreeList,
     PointCount
   } point_e;
 
@@ -187,12 +198,17 @@ module mrg_tb_cover
       "cp_reject_long",
       "cp_reject_short",
       "cp_reject_table_full",
+      "cp_reject_leg_sequence",
+      "cp_reject_group_full",
+      "cp_reject_group_replace",
       "cp_accept_new",
       "cp_accept_cancel",
       "cp_accept_replace",
+      "cp_accept_leg",
       "cp_order_new",
       "cp_order_cancel",
       "cp_order_replace",
+      "cp_order_leg",
       "cp_order_bad_type",
       "cp_order_runt",
       "cp_order_long",
@@ -261,27 +277,35 @@ module mrg_tb_cover
       "cp_axil_write_slverr",
       "cp_axil_read_slverr",
       "cp_status_sweep_busy",
-      "cp_counter_high_nonzero"
+      "cp_counter_high_nonzero",
+      "cp_legs_pacing",
+      "cp_legs_release",
+      "cp_legs_timeout_backpressure",
+      "cp_legs_throttle",
+      "cp_legs_free_list"
   };
 
   // Cycles between a commit and an order still counted as close, and between two commits in a row
   localparam int CommitWindow = 8;
   localparam int CommitGap = 3;
 
-  // Arrival of an order message, kept until its outcome is due
+  // Arrival of an order message, kept for the pass latency
   typedef struct {
     bit valid;
     bit [63:0] head;
     bit [63:0] id;
-    bit kill;
   } arrival_t;
 
-  // Arrivals of one cycle on every lane, and whether they form a group on one account or throttle
+  typedef struct {arrival_t lane[Lanes];} arrival_cycle_t;
+
+  // Whole order message waiting for its outcome, with the group its arrival cycle formed on one
+  // account or throttle and the kill state of that cycle
   typedef struct {
-    arrival_t lane[Lanes];
+    bit [255:0] beats;
     bit one_account;
     bit one_bucket;
-  } arrival_cycle_t;
+    bit kill;
+  } waiting_t;
 
   // Volatility bookkeeping per instrument
   typedef struct {
@@ -313,9 +337,26 @@ module mrg_tb_cover
   bit [63:0] md_prices[MdLanes];
   bit md_keep_ok[MdLanes];
 
-  // Egress beat counts
+  // Groups as the lanes take them: the count of the open group, the legs taken, and cycles
+  // that ord_in_tready has stayed low since the last tlast
+  int group_count[Lanes];
+  int group_taken[Lanes];
+  int held_after_tlast[Lanes];
+
+  // Remaining quantity and done flag of each accepted leg, by group ID
+  int unsigned leg_remaining[bit [63:0]][4];
+  bit leg_done[bit [63:0]][4];
+
+  // Egress beat counts and the beats that have left
   int ord_out_beat[Lanes];
   int rej_out_beat[Lanes];
+  bit [255:0] ord_out_msg[Lanes];
+  bit [255:0] rej_out_msg[Lanes];
+
+  // Whole messages received, oldest first, until their outcome has left
+  localparam int WaitingLimit = 64;
+  bit [255:0] ord_msg[Lanes];
+  waiting_t waiting[Lanes][$];
 
   // Arrivals up to the pass latency ago, newest first
   arrival_cycle_t recent[PassLatency];
@@ -376,10 +417,23 @@ module mrg_tb_cover
     return kind == TypeCancel || kind == TypeReplace;
   endfunction
 
+  // Oldest waiting message of a lane that an outcome repeats, -1 if none. A reject changes the
+  // type and reason bytes of beat 0.
+  function automatic int waiting_index(int lane, bit [255:0] outcome, bit reject);
+    foreach (waiting[lane][i]) begin
+      bit [255:0] sent = waiting[lane][i].beats;
+      if (reject ? outcome[255:32] == sent[255:32] && outcome[23:8] == sent[23:8] :
+          outcome == sent)
+        return i;
+    end
+    return -1;
+  endfunction
+
   // Cover points that need more lanes than the build has
   function automatic bit applies(int point);
     case (point)
       CpLanesExhaustAccount, CpSameIdTwoLanes, CpThrottleLanes: return Lanes > 1;
+      CpLegsFreeList: return Lanes == 4;
       CpTargetRace: return Lanes > 2;
       CpMdLanesOneInstrument: return MdLanes > 1;
       CpReportLanesOneOrder: return ReportLanes > 1;
@@ -389,13 +443,22 @@ module mrg_tb_cover
 
   // Clear the bookkeeping that the block's reset clears
   function automatic void clear_state();
+    leg_remaining.delete();
+    leg_done.delete();
     foreach (ord_beat[l]) begin
+      group_count[l] = 0;
+      group_taken[l] = 0;
+      held_after_tlast[l] = -1;
       ord_beat[l] = 0;
       ord_keep_ok[l] = 1;
       ord_id[l] = '0;
       ord_since_arrival[l] = 100;
       ord_out_beat[l] = 0;
       rej_out_beat[l] = 0;
+      ord_out_msg[l] = '0;
+      rej_out_msg[l] = '0;
+      ord_msg[l] = '0;
+      waiting[l].delete();
     end
     foreach (rpt_beat[p]) begin
       rpt_beat[p] = 0;
@@ -410,8 +473,6 @@ module mrg_tb_cover
     end
     for (int i = 0; i < PassLatency; i++) begin
       for (int l = 0; l < Lanes; l++) recent[i].lane[l].valid = 0;
-      recent[i].one_account = 0;
-      recent[i].one_bucket = 0;
     end
     aw_done = 0;
     w_done = 0;
@@ -471,10 +532,11 @@ module mrg_tb_cover
       bit [63:0] md_beat1[MdLanes];
       bit md_good[MdLanes];
       bit any_order;
+      bit one_account;
+      bit one_bucket;
       bit b_first;
       int commit_kind;
       arrival_cycle_t now;
-      arrival_cycle_t due;
 
       if (reset_traffic) hit[CpResetMidTraffic] = 1;
       if (reset_message) hit[CpResetMidMessage] = 1;
@@ -627,7 +689,6 @@ module mrg_tb_cover
         now.lane[l].valid = ord_whole[l];
         now.lane[l].head = ord_beat0[l];
         now.lane[l].id = ord_beat2[l];
-        now.lane[l].kill = kill_now;
         if (!ord_done[l]) continue;
         any_order = 1;
         if (ord_beat[l] < 3) hit[CpOrderRunt] = 1;
@@ -636,21 +697,61 @@ module mrg_tb_cover
         else if (kind == TypeNew) hit[CpOrderNew] = 1;
         else if (kind == TypeCancel) hit[CpOrderCancel] = 1;
         else if (kind == TypeReplace) hit[CpOrderReplace] = 1;
+        else if (kind == TypeLeg) hit[CpOrderLeg] = 1;
         else hit[CpOrderBadType] = 1;
       end
 
+      // Lane sequence from the received fields, a timeout left to the next message
+      begin
+        int completed = 0;
+        for (int l = 0; l < Lanes; l++) begin
+          automatic bit [63:0] head = ord_beat0[l];
+          automatic bit leg = head[7:0] == TypeLeg;
+          automatic int index = int'(head[10:9]);
+          automatic int count = int'(head[13:11]);
+          if (!ord_done[l]) continue;
+          if (group_count[l] != 0 && leg && index == group_taken[l] && count == group_count[l]) begin
+            group_taken[l]++;
+            if (group_taken[l] == group_count[l]) begin
+              group_count[l] = 0;
+              completed++;
+            end
+          end else if (leg && index == 0 && count >= 2 && count <= 4) begin
+            group_count[l] = count;
+            group_taken[l] = 1;
+          end else begin
+            group_count[l] = 0;
+          end
+        end
+        if (Lanes == 4 && completed == 4) hit[CpLegsFreeList] = 1;
+      end
+
+      // A tlast held past four cycles with both outputs ready follows a unit of several outcomes,
+      // and a lane short of egress room between two legs must not time its group out
+      for (int l = 0; l < Lanes; l++) begin
+        if (ord_in_tvalid[l] && ord_in_tready[l] && ord_in_tlast[l]) held_after_tlast[l] = 0;
+        else if (!ord_in_tready[l] && ord_out_tready[l] && rej_out_tready[l] &&
+                 held_after_tlast[l] >= 0)
+          held_after_tlast[l]++;
+        else held_after_tlast[l] = -1;
+        if (held_after_tlast[l] == 4) hit[CpLegsPacing] = 1;
+        if (group_count[l] != 0 && ord_beat[l] == 0 && !ord_in_tready[l] &&
+            ((ord_out_tvalid[l] && !ord_out_tready[l]) || (rej_out_tvalid[l] && !rej_out_tready[l])))
+          hit[CpLegsTimeoutBackpressure] = 1;
+      end
+
       // Lanes in one cycle
-      now.one_account = Lanes > 1;
-      now.one_bucket = Lanes > 1;
+      one_account = Lanes > 1;
+      one_bucket = Lanes > 1;
       for (int l = 0; l < Lanes; l++) begin
         automatic bit order = ord_whole[l] && is_order_kind(ord_beat0[l][7:0]);
-        now.one_account &= order && ord_beat0[l][47:32] == ord_beat0[0][47:32];
-        now.one_bucket &= order && ord_beat0[l][23:16] == ord_beat0[0][23:16];
+        one_account &= order && ord_beat0[l][47:32] == ord_beat0[0][47:32];
+        one_bucket &= order && ord_beat0[l][23:16] == ord_beat0[0][23:16];
         for (int other = l + 1; other < Lanes; other++)
           if (ord_whole[l] && ord_whole[other] && ord_beat2[l] == ord_beat2[other])
             hit[CpSameIdTwoLanes] = 1;
       end
-      now.one_bucket |= now.one_account;
+      one_bucket |= one_account;
       if (Lanes > 2 && ord_whole[0] && ord_beat0[0][7:0] == TypeNew) begin
         automatic bit race = 1;
         for (int l = 1; l <= 2 && l < Lanes; l++)
@@ -658,30 +759,56 @@ module mrg_tb_cover
         if (race) hit[CpTargetRace] = 1;
       end
 
-      // Outcomes due now, joined to their arrivals by the fixed pass latency
-      due = recent[PassLatency-1];
+      // Whole messages wait for their outcomes
       for (int l = 0; l < Lanes; l++) begin
-        automatic bit [63:0] head = due.lane[l].head;
-        if (!due.lane[l].valid) continue;
-        if (rej_out_tvalid[l] && rej_out_beat[l] == 0 && rej_out_tdata[l][63:32] == head[63:32] &&
-            rej_out_tdata[l][23:8] == head[23:8]) begin
-          automatic int reason = int'(rej_out_tdata[l][31:24]);
-          if (due.one_account && reason >= ReasonOpenBuy && reason <= ReasonShort)
-            hit[CpLanesExhaustAccount] = 1;
-          if (due.one_bucket && (reason == ReasonThrSession || reason == ReasonThrAccount))
-            hit[CpThrottleLanes] = 1;
+        if (!ord_whole[l]) continue;
+        if (waiting[l].size() == WaitingLimit) void'(waiting[l].pop_front());
+        waiting[l].push_back('{
+            beats: {ord_in_tdata[l], ord_msg[l][191:0]},
+            one_account: one_account,
+            one_bucket: one_bucket,
+            kill: kill_now
+        });
+      end
+
+      // Outcomes joined to their arrivals as their last beat leaves, however long they were held
+      for (int l = 0; l < Lanes; l++) begin
+        if (rej_out_tvalid[l] && rej_out_tready[l] && rej_out_beat[l] == 3) begin
+          automatic bit [255:0] outcome = {rej_out_tdata[l], rej_out_msg[l][191:0]};
+          automatic int i = waiting_index(l, outcome, 1);
+          if (i >= 0) begin
+            automatic int reason = int'(outcome[31:24]);
+            if (waiting[l][i].one_account && reason >= ReasonOpenBuy && reason <= ReasonShort)
+              hit[CpLanesExhaustAccount] = 1;
+            if (waiting[l][i].one_bucket &&
+                (reason == ReasonThrSession || reason == ReasonThrAccount))
+              hit[CpThrottleLanes] = 1;
+            waiting[l].delete(i);
+          end
         end
-        if (ord_out_tvalid[l] && ord_out_beat[l] == 0 && ord_out_tdata[l] == head &&
-            head[7:0] == TypeCancel && due.lane[l].kill)
-          hit[CpCancelUnderKill] = 1;
+        if (ord_out_tvalid[l] && ord_out_tready[l] && ord_out_beat[l] == 3) begin
+          automatic bit [255:0] outcome = {ord_out_tdata[l], ord_out_msg[l][191:0]};
+          automatic int i = waiting_index(l, outcome, 0);
+          if (outcome[7:0] == TypeLeg) begin
+            leg_remaining[outcome[191:128]][outcome[10:9]] = outcome[127:96];
+            leg_done[outcome[191:128]][outcome[10:9]] = 0;
+          end
+          if (i >= 0) begin
+            if (outcome[7:0] == TypeCancel && waiting[l][i].kill) hit[CpCancelUnderKill] = 1;
+            waiting[l].delete(i);
+          end
+        end
       end
 
       // Outputs
       for (int l = 0; l < Lanes; l++) begin
         if (rej_out_tvalid[l] && rej_out_tready[l] && rej_out_beat[l] == 0) begin
           automatic int reason = int'(rej_out_tdata[l][31:24]);
-          if (reason >= ReasonMalformed && reason <= ReasonTableFull)
+          if (reason >= ReasonMalformed && reason <= ReasonGroupReplace)
             hit[CpRejectMalformed+reason-ReasonMalformed] = 1;
+          if (rej_out_tdata[l][7:0] == (8'h80 | TypeLeg) &&
+              (reason == ReasonThrSession || reason == ReasonThrAccount))
+            hit[CpLegsThrottle] = 1;
           if (reason >= ReasonOpenBuy && reason <= ReasonShort &&
               lowered.exists(int'(rej_out_tdata[l][47:32])))
             hit[CpLimitLoweredReject] = 1;
@@ -691,6 +818,7 @@ module mrg_tb_cover
             TypeNew: hit[CpAcceptNew] = 1;
             TypeCancel: hit[CpAcceptCancel] = 1;
             TypeReplace: hit[CpAcceptReplace] = 1;
+            TypeLeg: hit[CpAcceptLeg] = 1;
             default: ;
           endcase
         end
@@ -722,6 +850,20 @@ module mrg_tb_cover
                 recent[age].lane[l].id == rpt_beat2[p])
               in_pipeline = 1;
         if (in_pipeline) hit[CpReportInPipeline] = 1;
+
+        // Overfills and short full fills of a leg
+        if ((kind == RptPartial || kind == RptFull) && leg_remaining.exists(rpt_beat2[p]) &&
+            rpt_beat0[p][23:16] < 4) begin
+          automatic int j = int'(rpt_beat0[p][23:16]);
+          automatic int unsigned qty = rpt_beat1[p][63:32];
+          automatic int unsigned remaining = leg_remaining[rpt_beat2[p]][j];
+          if (!leg_done[rpt_beat2[p]][j]) begin
+            if ((kind == RptPartial && qty > remaining) || (kind == RptFull && qty < remaining))
+              hit[CpLegsRelease] = 1;
+            leg_remaining[rpt_beat2[p]][j] = qty >= remaining ? 0 : remaining - qty;
+            if (kind == RptFull) leg_done[rpt_beat2[p]][j] = 1;
+          end
+        end
         if (in_pipeline && (kind == RptPartial || kind == RptFull)) hit[CpFillInPipeline] = 1;
       end
       if (ReportLanes > 1) begin
@@ -799,17 +941,25 @@ module mrg_tb_cover
         if (ord_in_tvalid[l] && ord_in_tready[l]) begin
           if (ord_beat[l] == 0) ord_head[l] = ord_in_tdata[l];
           if (ord_beat[l] == 2) ord_id[l] = ord_in_tdata[l];
+          if (ord_beat[l] < 4) ord_msg[l][64*ord_beat[l]+:64] = ord_in_tdata[l];
           ord_keep_ok[l] &= ord_in_tkeep[l] == 8'hFF;
           ord_beat[l]++;
           if (ord_in_tlast[l]) begin
             ord_beat[l] = 0;
             ord_keep_ok[l] = 1;
             ord_id[l] = '0;
+            ord_msg[l] = '0;
             ord_since_arrival[l] = since < 4 ? since - 3 : 1;
           end
         end
-        if (ord_out_tvalid[l] && ord_out_tready[l]) ord_out_beat[l] = (ord_out_beat[l] + 1) % 4;
-        if (rej_out_tvalid[l] && rej_out_tready[l]) rej_out_beat[l] = (rej_out_beat[l] + 1) % 4;
+        if (ord_out_tvalid[l] && ord_out_tready[l]) begin
+          ord_out_msg[l][64*ord_out_beat[l]+:64] = ord_out_tdata[l];
+          ord_out_beat[l] = (ord_out_beat[l] + 1) % 4;
+        end
+        if (rej_out_tvalid[l] && rej_out_tready[l]) begin
+          rej_out_msg[l][64*rej_out_beat[l]+:64] = rej_out_tdata[l];
+          rej_out_beat[l] = (rej_out_beat[l] + 1) % 4;
+        end
       end
       for (int p = 0; p < ReportLanes; p++) begin
         if (rpt_in_tvalid[p] && rpt_in_tready[p]) begin
@@ -911,16 +1061,21 @@ module mrg_tb_cover
   cp_reject_long: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectLong]);
   cp_reject_short: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectShort]);
   cp_reject_table_full: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectTableFull]);
+  cp_reject_leg_sequence: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectLegSequence]);
+  cp_reject_group_full: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectGroupFull]);
+  cp_reject_group_replace: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectGroupReplace]);
 
   // Accepted messages on ord_out
   cp_accept_new: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpAcceptNew]);
   cp_accept_cancel: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpAcceptCancel]);
   cp_accept_replace: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpAcceptReplace]);
+  cp_accept_leg: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpAcceptLeg]);
 
   // Order inputs
   cp_order_new: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOrderNew]);
   cp_order_cancel: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOrderCancel]);
   cp_order_replace: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOrderReplace]);
+  cp_order_leg: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOrderLeg]);
   cp_order_bad_type: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOrderBadType]);
   cp_order_runt: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOrderRunt]);
   cp_order_long: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOrderLong]);
@@ -1008,4 +1163,11 @@ module mrg_tb_cover
   cp_axil_read_slverr: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpAxilReadSlverr]);
   cp_status_sweep_busy: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpStatusSweepBusy]);
   cp_counter_high_nonzero: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpCounterHighNonzero]);
+
+  // Multi-leg findings of the design review
+  cp_legs_pacing: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpLegsPacing]);
+  cp_legs_release: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpLegsRelease]);
+  cp_legs_timeout_backpressure: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpLegsTimeoutBackpressure]);
+  cp_legs_throttle: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpLegsThrottle]);
+  cp_legs_free_list: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpLegsFreeList]);
 endmodule
