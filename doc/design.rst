@@ -223,7 +223,11 @@ Interfaces
    * - ``unit``
      - ``mrg_leg`` lane part to ``mrg_dec``
      - ``A + 1``, combinational
-     - ``leg_unit_t``: the arrival completes a unit, its kind and ``k``
+     - ``leg_unit_t``: the arrival completes a unit, its kind and ``k``, and beside it the bank of a group (``unit_bank``)
+   * - ``bank_rd``
+     - ``mrg_dec`` to ``mrg_leg`` lane part of the issuing lane, for the shared part
+     - ``C``, combinational both ways
+     - ``leg_bank_rd_t`` (lane and ``leg_bank_req_t``) with a valid, answered by ``leg_bank_rsp_t``: the terms of held legs 0 to ``n - 2``
    * - ``grp_lane``
      - ``mrg_leg`` lane part to ``mrg_dec``, then to ``mrg_expo``
      - ``A + 6``, then ``I + 4``
@@ -273,7 +277,14 @@ The lane part keeps the group header (open flag, count, index expected, session,
 
 Held legs are written into one of two banks per lane. A bank is taken by a group at its leg 0 and released after its commit, and the next group uses the other bank, so a bank is never rewritten before the commit that reads it (the group after next cannot write before ``A + 22``, and the commit is at most ``A + 14``). Each held leg stores its side and quantity from ``msg`` in ``A + 1`` and its tick size, unit notional, notional and lane reason from ``lane_res`` in ``A + 6``. In ``A + 7`` the bank's lowest reason and the buy or sell held total are updated, with a 65-bit add.
 
-For the unit's last message the lane part passes the collar's ``lane_res`` to ``mrg_dec`` in ``A + 6`` with the reason replaced by the lowest of the held reason and its own, and with ``grp_lane`` from the bank. Leg ``n - 2`` arrives by ``A - 4``, so its result is in the bank by ``A + 3``, before the last leg's result is passed on. For a broken sequence the lane part forces the reason to ``LEG_SEQUENCE``, and for a timeout it produces the lane result itself in ``E + 6`` from a short delay line.
+For the unit's last message the lane part passes the collar's ``lane_res`` to ``mrg_dec`` in ``A + 6`` with the reason replaced by the lowest of the held reason and its own, and with ``grp_lane`` from the bank. Leg ``n - 2`` arrives by ``A - 4``, so its result is in the bank by ``A + 3``, before the last leg's result is passed on. For a broken sequence the lane part forces the reason to ``LEG_SEQUENCE``, and for a timeout it produces the lane result itself in ``E + 6`` from a short delay line. The collar's results of held legs go only into the bank, so ``mrg_dec`` receives one lane result per unit. ``grp_lane`` carries the sides present among the held legs and their totals only; the last leg's side and notional are in the unit's own ``lane_res``.
+
+A tag line of five registers carries each arrival from ``A + 1`` to ``A + 6``: whether the message is held and in which bank and leg slot, or passed on as the last message of a single, group, broken or timeout unit. The banks alternate at every leg 0 that opens a group, whether the group later completes, breaks or times out. The lane part also gives ``open`` for ``STATUS.GROUP_OPEN``: the next state of its open flag, which is high exactly in the cycles from ``A + 1`` of leg 0 up to and including the arrival of the unit, so ``mrg_cfg`` registers it as the state of the cycle in which a read address is accepted.
+
+Bank read port
+^^^^^^^^^^^^^^
+
+The shared part reads the held legs of a group from the lane part at the commit. ``mrg_dec`` carries the bank of the group (``unit_bank`` in ``A + 1``) in its track record to ``C`` and drives ``bank_rd_valid`` with ``bank_rd`` (``leg_bank_rd_t``: the issuing lane and a ``leg_bank_req_t`` naming the bank) in ``C`` for every group unit, accepted or not. ``mrg_top`` routes the request to the lane part of that lane (``bank_rd_valid_i`` is the valid ANDed with the lane match) and returns that lane's ``leg_bank_rsp_t`` as ``leg_bank_rsp``: ``legs[j]`` holds side, tick size, unit notional and quantity of held leg ``j``, valid for ``j`` from 0 to ``n - 2`` with ``n`` from ``grp_iss.tokens``. The read is combinational from the bank registers in ``C`` (the response is zero without the valid), so the shared part can take it straight into its RAM write at the end of ``C`` with the last leg's terms. The bank holds its contents until the group after next on that lane writes leg 0, no earlier than ``A + 22``. The types are in ``mrg_leg_lane_pkg`` and are type parameters of ``mrg_leg_lane`` (``bank_req_t``, ``bank_rsp_t``) and of ``mrg_dec`` (``bank_rd_t``).
 
 Serializer and release
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -283,6 +294,8 @@ Serializer and release
 Every message, held legs included, is written into the lane's raw buffer in ``A + 1``, and the slot pointer advances per message. A unit's messages therefore occupy consecutive slots, and the track record carries the first slot and ``k``. The pad line is unchanged and brings each unit's outcome to ``A + 17``. There a per-lane release counter reads slot ``first + i`` in ``A + 17 + 4i`` and pushes outcome ``i`` into the egress FIFO in ``A + 18 + 4i``, with the unit's accept and reason. The counter is free again before the next unit reaches ``A' + 17``, since ``A' >= A + 4k``. At most five messages of a lane sit between ``msg`` and the push, so the eight raw slots and eight egress entries are enough.
 
 The flight counter already counts from ``msg`` to the push, so held legs count as in flight with no change, and ``credit_ok`` keeps its threshold of three.
+
+The serializer's unit record keeps the first slot (the slot of the unit's last message minus ``k - 1``, or the next free slot minus ``k`` for a timeout, which has no message), ``k``, the group, broken and timeout flags and the bank. The release counter of a lane loads from the pad line's last stage in ``A + 17`` with the slot after the first, ``k - 1`` outcomes to go and a wait of three cycles, and reads the next slot each time the wait runs out, so the raw read and the push of outcome ``i`` fall in ``A + 17 + 4i`` and ``A + 18 + 4i``. Every outcome of a unit carries the unit's accept and reason.
 
 At the commit, ``commit_accept`` becomes the registered lane pass ANDed with four unit reasons being zero, the fourth being ``leg_reason``. The reason path drops the exposure reason when the open-order reason is ``GROUP_REPLACE``, because ``mrg_expo`` checks a replace against terms that a group entry does not have. The counter event adds ``cnt_grp_ev_t`` with ``k`` and the group flags.
 

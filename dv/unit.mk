@@ -55,3 +55,17 @@ check-model:
 		echo failed > $(TEST_DIR)/model.status; tail -n 20 $(TEST_DIR)/model.log; \
 		echo "check model: FAILED"; \
 	fi
+
+TESTS += tb_mrg_leg_lane
+
+tb_mrg_leg_lane_TOP := tb_mrg_leg_lane
+tb_mrg_leg_lane_LISTS := dv/unit/tb_mrg_leg_lane.f
+tb_mrg_leg_lane_SEED := 1
+tb_mrg_leg_lane_OPTIONS := +SEED=$(tb_mrg_leg_lane_SEED)
+
+# Multi-leg smoke of the whole block, with a directed bench of its own
+TESTS += tb_mrg_leg_top
+
+tb_mrg_leg_top_TOP := tb_mrg_leg_top
+tb_mrg_leg_top_LISTS := dv/unit/tb_mrg_leg_top.f
+tb_mrg_leg_top_SEED := 1

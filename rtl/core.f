@@ -1,6 +1,7 @@
 // Package, library, units and top level
 rtl/mrg_pkg.sv
 rtl/mrg_oid_pkg.sv
+rtl/mrg_leg_lane_pkg.sv
 
 // Library
 -f rtl/lib.f
@@ -9,6 +10,7 @@ rtl/mrg_oid_pkg.sv
 rtl/mrg_ord_rx.sv
 rtl/mrg_ref.sv
 rtl/mrg_collar.sv
+rtl/mrg_leg_lane.sv
 rtl/mrg_vol_rx.sv
 rtl/mrg_vol_merge.sv
 rtl/mrg_vol_state.sv

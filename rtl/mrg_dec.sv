@@ -2,11 +2,17 @@
 
 module mrg_dec
   import mrg_pkg::*;
+  import mrg_leg_lane_pkg::*;
 #(
     parameter mrg_cfg_t CFG = CFG_SMALL,
     parameter type msg_t = ord_msg_t,
     parameter type res_t = lane_res_t,
     parameter type iss_t = ord_iss_t,
+    parameter type unit_t = leg_unit_t,
+    parameter type grp_t = grp_lane_t,
+    parameter type giss_t = grp_iss_t,
+    parameter type bank_rd_t = leg_bank_rd_t,
+    parameter type cnt_grp_t = cnt_grp_ev_t,
     localparam int unsigned L = CFG.ord_lanes
 ) (
     input logic clk,
@@ -17,16 +23,30 @@ module mrg_dec
     input logic [L-1:0] lane_res_valid_i,
     input res_t [L-1:0] lane_res_i,
 
-    output logic iss_valid_o,
-    output iss_t iss_o,
-    output logic iss_lane_valid_o,
-    output res_t iss_lane_o,
+    // Units from the lane parts of mrg_leg in A + 1, with the bank of a group, and the
+    // group part of the lane result beside lane_res in A + 6
+    input logic  [L-1:0] unit_valid_i,
+    input unit_t [L-1:0] unit_i,
+    input logic  [L-1:0] unit_bank_i,
+    input grp_t  [L-1:0] grp_lane_i,
+
+    output logic  iss_valid_o,
+    output iss_t  iss_o,
+    output giss_t grp_iss_o,
+    output logic  iss_lane_valid_o,
+    output res_t  iss_lane_o,
+    output grp_t  iss_grp_lane_o,
 
     input  logic [ReasonWidth-1:0] oid_reason_i,
     input  logic [ReasonWidth-1:0] thr_reason_i,
     input  logic [ReasonWidth-1:0] expo_reason_i,
+    input  logic [ReasonWidth-1:0] leg_reason_i,
     output logic                   commit_valid_o,
     output logic                   commit_accept_o,
+
+    // Bank read of a group commit in C, to the lane part of the issuing lane
+    output logic     bank_rd_valid_o,
+    output bank_rd_t bank_rd_o,
 
     output logic [L-1:0] credit_ok_o,
 
@@ -43,7 +63,8 @@ module mrg_dec
     output logic [L-1:0]                rej_out_tlast,
 
     output logic                   cnt_valid_o,
-    output logic [ReasonWidth-1:0] cnt_reason_o
+    output logic [ReasonWidth-1:0] cnt_reason_o,
+    output cnt_grp_t               cnt_grp_o
 );
 
   // Lane and queue sizes
@@ -93,20 +114,37 @@ module mrg_dec
     $error("mrg_dec: pass latency too short for the release pipeline");
   end
 
-  // Issue-stage tracking record
+  // Issue-stage tracking record. A unit's messages sit in consecutive raw slots from slot.
   typedef struct packed {
-    logic [LaneSelWidth-1:0] lane;
-    logic [SlotWidth-1:0]    slot;
-    logic [WaitWidth-1:0]    wait_cycles;
-    logic [ReasonWidth-1:0]  reason;
+    logic [LaneSelWidth-1:0]  lane;
+    logic [SlotWidth-1:0]     slot;
+    logic [WaitWidth-1:0]     wait_cycles;
+    logic [ReasonWidth-1:0]   reason;
+    logic [LegCountWidth-1:0] outcomes;
+    logic                     group;
+    logic                     broken;
+    logic                     timeout;
+    logic                     bank;
   } track_t;
 
-  // Commit outcome waiting for release
+  // Commit outcome of a unit waiting for release
   typedef struct packed {
-    logic                   accept;
-    logic [ReasonWidth-1:0] reason;
-    logic [SlotWidth-1:0]   slot;
+    logic                     accept;
+    logic [ReasonWidth-1:0]   reason;
+    logic [SlotWidth-1:0]     slot;
+    logic [LegCountWidth-1:0] outcomes;
   } outcome_t;
+
+  // Issue record of a unit before the serializer, beside its ord_iss_t
+  typedef struct packed {
+    logic [SlotWidth-1:0] slot;
+    logic [ReasonWidth-1:0] reason;
+    logic [LegCountWidth-1:0] outcomes;
+    logic group;
+    logic broken;
+    logic timeout;
+    logic bank;
+  } unit_rec_t;
 
   // Lowest nonzero reason
   function automatic logic [ReasonWidth-1:0] lowest_reason(input logic [ReasonWidth-1:0] a,
@@ -123,7 +161,8 @@ module mrg_dec
     logic [ByteWidth-1:0] msg_type;
     beats = raw;
     msg_type = raw[TypeLsb+:ByteWidth];
-    if (msg_type == ORD_NEW || msg_type == ORD_CANCEL || msg_type == ORD_REPLACE) begin
+    if (msg_type == ORD_NEW || msg_type == ORD_CANCEL || msg_type == ORD_REPLACE ||
+        msg_type == ORD_LEG) begin
       beats[TypeLsb+:ByteWidth] = ByteWidth'(ORD_REJECT) | msg_type;
     end else begin
       beats[TypeLsb+:ByteWidth] = ByteWidth'(ORD_REJECT);
@@ -134,17 +173,33 @@ module mrg_dec
 
   // Lane capture
 
-  logic [  SlotWidth-1:0] write_slot_q [L];
-  iss_t                   arrival_iss  [L];
-  iss_t                   lane_iss_q   [L];
-  logic [  SlotWidth-1:0] lane_slot_q  [L];
-  logic [ReasonWidth-1:0] lane_reason_q[L];
+  logic      [SlotWidth-1:0] write_slot_q[L];
+  iss_t                      arrival_iss [L];
+  unit_rec_t                 arrival_unit[L];
+  iss_t                      lane_iss_q  [L];
+  unit_rec_t                 lane_unit_q [L];
 
-  // Build the issue record of each arrival
+  // Build the issue record of each unit. A group issues from its last leg, and a broken or
+  // timeout unit issues with kind none and LEG_SEQUENCE.
   always_comb begin
     for (int lane = 0; lane < L; lane++) begin
+      arrival_unit[lane] = '0;
+      arrival_unit[lane].outcomes = unit_i[lane].outcomes;
+      arrival_unit[lane].group = unit_i[lane].group;
+      arrival_unit[lane].broken = unit_i[lane].broken;
+      arrival_unit[lane].timeout = unit_i[lane].timeout;
+      arrival_unit[lane].bank = unit_bank_i[lane];
+      // The unit's last message is in the slot written now, a timeout has none
+      arrival_unit[lane].slot = write_slot_q[lane] - SlotWidth'(unit_i[lane].outcomes) +
+          SlotWidth'(!unit_i[lane].timeout);
+      if (unit_i[lane].broken || unit_i[lane].timeout) begin
+        arrival_unit[lane].reason = RSN_LEG_SEQUENCE;
+      end else begin
+        arrival_unit[lane].reason = msg_i[lane].reason;
+      end
+
       arrival_iss[lane] = '0;
-      arrival_iss[lane].kind = (msg_i[lane].reason != '0) ? KIND_NONE : msg_i[lane].kind;
+      arrival_iss[lane].kind = (arrival_unit[lane].reason != '0) ? KIND_NONE : msg_i[lane].kind;
       arrival_iss[lane].lane = LaneWidth'(lane);
       arrival_iss[lane].sell = msg_i[lane].sell;
       arrival_iss[lane].session = msg_i[lane].session;
@@ -172,13 +227,12 @@ module mrg_dec
     end
   end
 
-  // Hold each lane's last message until it issues
+  // Hold each lane's last unit until it issues
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < L; lane++) begin
-      if (msg_valid_i[lane]) begin
-        lane_iss_q[lane] <= arrival_iss[lane];
-        lane_slot_q[lane] <= write_slot_q[lane];
-        lane_reason_q[lane] <= msg_i[lane].reason;
+      if (unit_valid_i[lane]) begin
+        lane_iss_q[lane]  <= arrival_iss[lane];
+        lane_unit_q[lane] <= arrival_unit[lane];
       end
     end
   end
@@ -198,6 +252,8 @@ module mrg_dec
   logic   [   LaneSelWidth-1:0] next_lane;
   logic   [       AgeWidth-1:0] next_age;
   iss_t                         next_iss;
+  unit_rec_t                    next_unit;
+  giss_t                        next_grp;
   track_t                       next_track;
 
   logic   [   LaneSelWidth-1:0] queue_lane_d  [QueueDepth];
@@ -217,7 +273,7 @@ module mrg_dec
     end
     position = 32'(queue_count_q);
     for (int lane = 0; lane < L; lane++) begin
-      if (msg_valid_i[lane]) begin
+      if (unit_valid_i[lane]) begin
         cand_lane[position] = LaneSelWidth'(lane);
         cand_age[position] = '0;
         position = position + 1;
@@ -234,16 +290,27 @@ module mrg_dec
 
   always_comb begin
     if (next_queued) begin
-      next_iss = lane_iss_q[next_lane];
-      next_track.slot = lane_slot_q[next_lane];
-      next_track.reason = lane_reason_q[next_lane];
+      next_iss  = lane_iss_q[next_lane];
+      next_unit = lane_unit_q[next_lane];
     end else begin
-      next_iss = arrival_iss[next_lane];
-      next_track.slot = write_slot_q[next_lane];
-      next_track.reason = msg_i[next_lane].reason;
+      next_iss  = arrival_iss[next_lane];
+      next_unit = arrival_unit[next_lane];
     end
+    next_track = '0;
+    next_track.slot = next_unit.slot;
+    next_track.reason = next_unit.reason;
+    next_track.outcomes = next_unit.outcomes;
+    next_track.group = next_unit.group;
+    next_track.broken = next_unit.broken;
+    next_track.timeout = next_unit.timeout;
+    next_track.bank = next_unit.bank;
     next_track.lane = next_lane;
     next_track.wait_cycles = WaitWidth'(next_age);
+
+    // A group takes one token per leg
+    next_grp = '0;
+    next_grp.group = next_unit.group;
+    next_grp.tokens = next_unit.group ? next_unit.outcomes : LegCountWidth'(1);
   end
 
   // Keep the rest, one cycle older
@@ -277,6 +344,7 @@ module mrg_dec
   logic   [CommitOffset:0] track_valid_q;
   track_t                  track_q       [CommitOffset+1];
   iss_t                    iss_q;
+  giss_t                   grp_iss_q;
   logic                    commit_pass_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -292,6 +360,7 @@ module mrg_dec
   // Fold the lane result into the reason when it is presented
   always_ff @(posedge clk) begin
     iss_q <= next_iss;
+    grp_iss_q <= next_grp;
     track_q[0] <= next_track;
     for (int stage = 1; stage <= CommitOffset; stage++) begin
       track_q[stage] <= track_q[stage-1];
@@ -303,11 +372,14 @@ module mrg_dec
 
   assign iss_valid_o = track_valid_q[0];
   assign iss_o = iss_q;
+  assign grp_iss_o = grp_iss_q;
 
   // Lane results
 
   res_t [L-1:0] lane_res_q;
   res_t [L-1:0] lane_res_now;
+  grp_t [L-1:0] grp_lane_q;
+  grp_t [L-1:0] grp_lane_now;
   logic [L-1:0] lane_res_held_q;
   logic [L-1:0] lane_res_take;
 
@@ -315,6 +387,7 @@ module mrg_dec
     for (int lane = 0; lane < L; lane++) begin
       if (lane_res_valid_i[lane]) begin
         lane_res_q[lane] <= lane_res_i[lane];
+        grp_lane_q[lane] <= grp_lane_i[lane];
       end
     end
   end
@@ -323,6 +396,7 @@ module mrg_dec
   always_comb begin
     for (int lane = 0; lane < L; lane++) begin
       lane_res_now[lane] = lane_res_valid_i[lane] ? lane_res_i[lane] : lane_res_q[lane];
+      grp_lane_now[lane] = lane_res_valid_i[lane] ? grp_lane_i[lane] : grp_lane_q[lane];
       lane_res_take[lane] = track_valid_q[LaneResultOffset] &&
           (track_q[LaneResultOffset].lane == LaneSelWidth'(lane));
     end
@@ -339,11 +413,13 @@ module mrg_dec
 
   assign iss_lane_valid_o = track_valid_q[LaneResultOffset];
   assign iss_lane_o = lane_res_now[track_q[LaneResultOffset].lane];
+  assign iss_grp_lane_o = grp_lane_now[track_q[LaneResultOffset].lane];
 
   // Commit
 
   track_t                   commit_track;
   logic   [ReasonWidth-1:0] commit_reason;
+  logic   [ReasonWidth-1:0] commit_expo_reason;
 
   assign commit_track = track_q[CommitOffset];
   assign commit_valid_o = track_valid_q[CommitOffset];
@@ -351,14 +427,36 @@ module mrg_dec
   // Accept is the block's critical loop, so it takes the registered lane pass and the
   // unit reasons only
   assign commit_accept_o = commit_pass_q && (oid_reason_i == '0) && (thr_reason_i == '0) &&
-      (expo_reason_i == '0);
+      (expo_reason_i == '0) && (leg_reason_i == '0);
+
+  // A replace of a group is not checked for exposure
+  assign commit_expo_reason = (oid_reason_i == RSN_GROUP_REPLACE) ? RSN_NONE : expo_reason_i;
 
   assign commit_reason = lowest_reason(
-      lowest_reason(commit_track.reason, oid_reason_i), lowest_reason(thr_reason_i, expo_reason_i)
+      lowest_reason(commit_track.reason, oid_reason_i),
+      lowest_reason(thr_reason_i, lowest_reason(commit_expo_reason, leg_reason_i))
   );
 
   assign cnt_valid_o = commit_valid_o;
   assign cnt_reason_o = commit_reason;
+
+  always_comb begin
+    cnt_grp_o = '0;
+    cnt_grp_o.outcomes = commit_track.outcomes;
+    cnt_grp_o.grp_accepted = commit_valid_o && commit_track.group && commit_accept_o;
+    cnt_grp_o.grp_rejected = commit_valid_o && commit_track.group && !commit_accept_o;
+    cnt_grp_o.grp_broken = commit_valid_o && (commit_track.broken || commit_track.timeout);
+    cnt_grp_o.grp_timeout = commit_valid_o && commit_track.timeout;
+  end
+
+  // The shared part of mrg_leg reads legs 0 to n - 2 of a group from its lane's bank
+  always_comb begin
+    bank_rd_o = '0;
+    bank_rd_o.lane = LaneWidth'(commit_track.lane);
+    bank_rd_o.req.bank = commit_track.bank;
+  end
+
+  assign bank_rd_valid_o = commit_valid_o && commit_track.group;
 
   // Pad to fixed latency
 
@@ -371,6 +469,7 @@ module mrg_dec
   assign commit_outcome.accept = commit_accept_o;
   assign commit_outcome.reason = commit_reason;
   assign commit_outcome.slot = commit_track.slot;
+  assign commit_outcome.outcomes = commit_track.outcomes;
   assign pad_entry = PadIndexWidth'(commit_track.wait_cycles);
 
   always_comb begin
@@ -424,14 +523,59 @@ module mrg_dec
     assign release_valid   = pad_valid_q[lane][PadLast];
     assign release_outcome = pad_q[lane][PadLast];
 
+    // Release counter: outcome i of a unit is read in A + 17 + 4i and pushed in A + 18 + 4i
+    localparam int unsigned RelWaitWidth = $clog2(LegSpacing);
+
+    logic [LegCountWidth-1:0] rel_left_q;
+    logic [ RelWaitWidth-1:0] rel_wait_q;
+    logic [    SlotWidth-1:0] rel_slot_q;
+    logic                     rel_accept_q;
+    logic [  ReasonWidth-1:0] rel_reason_q;
+    logic                     read_valid;
+    logic [    SlotWidth-1:0] read_slot;
+    logic                     read_accept;
+    logic [  ReasonWidth-1:0] read_reason;
+    logic                     rel_next;
+
+    assign rel_next = rel_left_q != '0 && rel_wait_q == '0;
+    assign read_valid = release_valid || rel_next;
+    assign read_slot = release_valid ? release_outcome.slot : rel_slot_q;
+    assign read_accept = release_valid ? release_outcome.accept : rel_accept_q;
+    assign read_reason = release_valid ? release_outcome.reason : rel_reason_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rel_left_q <= '0;
+        rel_wait_q <= '0;
+      end else if (release_valid) begin
+        rel_left_q <= release_outcome.outcomes - 1'b1;
+        rel_wait_q <= RelWaitWidth'(LegSpacing - 1);
+      end else if (rel_next) begin
+        rel_left_q <= rel_left_q - 1'b1;
+        rel_wait_q <= RelWaitWidth'(LegSpacing - 1);
+      end else if (rel_left_q != '0) begin
+        rel_wait_q <= rel_wait_q - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (release_valid) begin
+        rel_slot_q   <= release_outcome.slot + 1'b1;
+        rel_accept_q <= release_outcome.accept;
+        rel_reason_q <= release_outcome.reason;
+      end else if (rel_next) begin
+        rel_slot_q <= rel_slot_q + 1'b1;
+      end
+    end
+
     mrg_ram_1r1w #(
         .DEPTH(SlotCount),
         .WIDTH(MsgWidth)
     ) u_raw (
         .clk    (clk),
         .rst_n  (rst_n),
-        .rd_en  (release_valid),
-        .rd_addr(release_outcome.slot),
+        .rd_en  (read_valid),
+        .rd_addr(read_slot),
         .rd_data(raw_rd_data[lane]),
         .wr_en  (msg_valid_i[lane]),
         .wr_addr(write_slot_q[lane]),
@@ -443,14 +587,20 @@ module mrg_dec
       if (!rst_n) begin
         push_valid_q[lane] <= 1'b0;
       end else begin
-        push_valid_q[lane] <= release_valid;
+        push_valid_q[lane] <= read_valid;
       end
     end
 
     always_ff @(posedge clk) begin
-      push_accept_q[lane] <= release_outcome.accept;
-      push_reason_q[lane] <= release_outcome.reason;
+      push_accept_q[lane] <= read_accept;
+      push_reason_q[lane] <= read_reason;
     end
+
+`ifndef SYNTHESIS
+    // The counter is free before the next unit of the lane is released
+    assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> rel_left_q == '0)
+    else $error("mrg_dec: lane %0d release while a unit is still being released", lane);
+`endif
 
     // Forward unchanged or rewrite as a reject
     assign push_data[lane] = push_accept_q[lane] ? raw_rd_data[lane] : reject_of(
@@ -542,24 +692,21 @@ module mrg_dec
         msg_valid_i[lane] |-> flight_q[lane] < FlightWidth'(SlotCount))
     else $error("mrg_dec: lane %0d raw buffer overrun", lane);
 
-    // One outcome per message at a fixed cycle after msg
+    // Outcome 0 of every unit at a fixed cycle after the unit, and a single message's
+    // outcome at that cycle after the message
     assert property (@(posedge clk) disable iff (!rst_n)
-        msg_valid_i[lane] |-> ##(PushOffset) push_valid_q[lane])
+        unit_valid_i[lane] |-> ##(PushOffset) push_valid_q[lane])
+    else $error("mrg_dec: lane %0d unit without its outcome", lane);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        unit_valid_i[lane] && unit_i[lane].outcomes == LegCountWidth'(1) && msg_valid_i[lane]
+        |-> ##(PushOffset) push_valid_q[lane])
     else $error("mrg_dec: lane %0d message without its outcome", lane);
 
-    logic [PushOffset-1:0] msg_history_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        msg_history_q <= '0;
-      end else begin
-        msg_history_q <= {msg_history_q[PushOffset-2:0], msg_valid_i[lane]};
-      end
-    end
-
     assert property (@(posedge clk) disable iff (!rst_n)
-        push_valid_q[lane] |-> msg_history_q[PushOffset-1])
-    else $error("mrg_dec: lane %0d outcome without a message", lane);
+        unit_valid_i[lane] |-> unit_i[lane].outcomes != '0 &&
+        unit_i[lane].outcomes <= LegCountWidth'(LegMax))
+    else $error("mrg_dec: lane %0d unit with no outcome", lane);
 
     assert property (@(posedge clk) disable iff (!rst_n)
         push_valid_q[lane] |-> flight_q[lane] != '0)

@@ -6,7 +6,9 @@ module mrg_ord_rx
     parameter mrg_cfg_t CFG = CFG_SMALL,
     parameter int unsigned LANE = 0,
     parameter type msg_t = ord_msg_t,
-    parameter type early_t = ord_early_t
+    parameter type early_t = ord_early_t,
+    parameter type leg_t = ord_leg_t,
+    parameter type pace_t = leg_pace_t
 ) (
     input logic clk,
     // The assertions also read the reset in their disable condition.
@@ -17,6 +19,8 @@ module mrg_ord_rx
     input logic [TimeWidth-1:0] time_ns_i,
     input logic kill_i,
     input logic credit_ok_i,
+    // LEG_TIMEOUT as in force in this cycle
+    input logic [LegTimeoutWidth-1:0] leg_timeout_i,
 
     input  logic                   s_tvalid_i,
     output logic                   s_tready_o,
@@ -27,12 +31,20 @@ module mrg_ord_rx
     output logic   early_valid_o,
     output early_t early_o,
     output logic   msg_valid_o,
-    output msg_t   msg_o
+    output msg_t   msg_o,
+    output leg_t   leg_o,
+
+    // Pacing from the lane part of mrg_leg in A + 2, and the timeout expiry in E + 1
+    input  logic  pace_valid_i,
+    input  pace_t pace_i,
+    output logic  timeout_o
 );
 
   localparam int unsigned BeatCountWidth = $clog2(MsgBeats + 1);
   localparam int unsigned TlastSpacing = MsgBeats;
-  localparam int unsigned HoldWidth = $clog2(TlastSpacing);
+  // A tlast is held until A + 4k, k up to LegMax
+  localparam int unsigned HoldMax = TlastSpacing * LegMax - 1;
+  localparam int unsigned HoldWidth = $clog2(HoldMax + 1);
 
   // Field positions
   localparam int unsigned TypeLsb = 0;
@@ -43,6 +55,7 @@ module mrg_ord_rx
   localparam int unsigned InstrLsb = 48;
   localparam int unsigned PriceLsb = 0;
   localparam int unsigned QtyLsb = 32;
+  localparam int unsigned TimeoutWidth = LegTimeoutWidth;
 
   localparam logic [BeatCountWidth-1:0] LastBeatIndex = BeatCountWidth'(MsgBeats - 1);
   localparam logic [BeatCountWidth-1:0] CountFull = BeatCountWidth'(MsgBeats);
@@ -64,6 +77,8 @@ module mrg_ord_rx
   logic last_xfer;
   logic first_beat;
   logic pace_hold;
+  logic expire;
+  logic arrive;
 
   // Input register, which holds a tlast beat that comes too early
   logic                 ready_q;
@@ -124,6 +139,8 @@ module mrg_ord_rx
   logic [InstrWidth-1:0] instrument;
   logic [PriceWidth-1:0] price;
   logic [  QtyWidth-1:0] qty;
+  logic [LegIndexWidth-1:0] leg_index;
+  logic [LegCountWidth-1:0] leg_count;
 
   assign msg_type = beat_q[0][TypeLsb+:TypeWidth];
   assign session = beat_q[0][SessLsb+:SessWidth];
@@ -131,12 +148,15 @@ module mrg_ord_rx
   assign instrument = beat_q[0][InstrLsb+:InstrWidth];
   assign price = beat_q[1][PriceLsb+:PriceWidth];
   assign qty = beat_q[1][QtyLsb+:QtyWidth];
+  assign leg_index = beat_q[0][LegIndexLsb+:LegIndexWidth];
+  assign leg_count = beat_q[0][LegCountLsb+:LegCountWidth];
 
   // Check framing and fields at tlast
   logic framing_bad;
   logic type_ok;
   logic priced;
   logic range_bad;
+  logic count_bad;
   logic field_bad;
   ord_kind_e kind;
 
@@ -156,13 +176,55 @@ module mrg_ord_rx
         kind   = KIND_REPLACE;
         priced = 1'b1;
       end
+      // A leg is checked in the lane as a new order
+      TypeWidth'(ORD_LEG): begin
+        kind   = KIND_NEW;
+        priced = 1'b1;
+      end
       default: type_ok = 1'b0;
     endcase
   end
 
   assign range_bad = 32'(session) >= CFG.sessions || 32'(account) >= CFG.accounts ||
       32'(instrument) >= CFG.instruments;
-  assign field_bad = !type_ok || range_bad || (priced && (price == '0 || qty == '0));
+  // Leg 0 with a count outside 2 to 4, which would open a group
+  assign count_bad = msg_type == TypeWidth'(ORD_LEG) && leg_index == '0 &&
+      (leg_count < LegCountWidth'(LegMin) || leg_count > LegCountWidth'(LegMax));
+  assign field_bad = !type_ok || range_bad || count_bad || (priced && (price == '0 || qty == '0));
+
+  // Hold extension of the held-tlast rule, 4(k - 1)
+  logic [HoldWidth-1:0] hold_extend;
+
+  always_comb begin
+    if (pace_i.outcomes == '0) hold_extend = '0;
+    else hold_extend = HoldWidth'(pace_i.outcomes - 1'b1) << $clog2(TlastSpacing);
+  end
+
+  // Leg timeout: counts cycles with the tready register high since the last arrival, and
+  // expires with a group open in a cycle with no tlast transfer once the count with this
+  // cycle reaches max(LEG_TIMEOUT, 4)
+  logic [TimeoutWidth-1:0] timeout_count_q;
+  logic [TimeoutWidth-1:0] timeout_limit;
+  logic                    timeout_q;
+
+  assign timeout_limit = (leg_timeout_i < TimeoutWidth'(LegTimeoutMin)) ?
+      TimeoutWidth'(LegTimeoutMin) : leg_timeout_i;
+  assign expire = pace_i.open && ready_q && !last_xfer &&
+      ({1'b0, timeout_count_q} + 1'b1 >= {1'b0, timeout_limit});
+  assign arrive = last_xfer || expire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_count_q <= '0;
+      timeout_q <= 1'b0;
+    end else begin
+      timeout_q <= expire;
+      if (arrive) timeout_count_q <= '0;
+      else if (ready_q && timeout_count_q != '1) timeout_count_q <= timeout_count_q + 1'b1;
+    end
+  end
+
+  assign timeout_o = timeout_q;
 
   // Framing state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -179,7 +241,9 @@ module mrg_ord_rx
         keep_bad_q <= keep_bad_q || !in_keep_ok;
       end
 
-      if (last_xfer) hold_q <= HoldStart;
+      // Load at every arrival, and extend by 4(k - 1) when k comes in A + 2
+      if (arrive) hold_q <= HoldStart;
+      else if (pace_valid_i) hold_q <= hold_q - 1'b1 + hold_extend;
       else if (hold_q != '0) hold_q <= hold_q - 1'b1;
     end
   end
@@ -250,24 +314,38 @@ module mrg_ord_rx
     msg_o.kill = kill_q;
   end
 
+  // Leg fields beside the message, from the received type whether or not it is malformed
+  always_comb begin
+    leg_o = '0;
+    leg_o.leg = msg_type == TypeWidth'(ORD_LEG);
+    leg_o.index = leg_index;
+    leg_o.count = leg_count;
+  end
+
   assign early_valid_o = early_valid_q;
   assign msg_valid_o   = msg_valid_q;
 
 `ifndef SYNTHESIS
   // Assertions
-  logic [TlastSpacing-2:0] last_history_q;
+  logic                    last_xfer_q;
+  logic [TlastSpacing-2:0] arrive_history_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) last_history_q <= '0;
-    else last_history_q <= {last_history_q[TlastSpacing-3:0], last_xfer};
+    if (!rst_n) begin
+      last_xfer_q <= 1'b0;
+      arrive_history_q <= '0;
+    end else begin
+      last_xfer_q <= last_xfer;
+      arrive_history_q <= {arrive_history_q[TlastSpacing-3:0], arrive};
+    end
   end
 
   a_tlast_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) last_xfer |-> last_history_q == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) arrive |-> arrive_history_q == '0)
   else $error("lane %0d: tlast transfers closer than %0d cycles", LANE, TlastSpacing);
 
   a_one_msg_per_tlast :
-  assert property (@(posedge clk) disable iff (!rst_n) msg_valid_o == last_history_q[0])
+  assert property (@(posedge clk) disable iff (!rst_n) msg_valid_o == last_xfer_q)
   else $error("lane %0d: msg_valid_o does not follow a tlast transfer", LANE);
 
   a_ready_in_init :
@@ -313,8 +391,14 @@ module mrg_ord_rx
   // A held beat leaves on the fourth cycle after the previous tlast
   a_skid_release :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(skid_valid_q) |-> ##[0:TlastSpacing-2] last_xfer)
+      $rose(skid_valid_q) |-> ##[0:HoldMax-1] last_xfer)
   else $error("lane %0d: held beat released late", LANE);
+
+  // k comes in A + 2 of every arrival, while the counter still holds the beat
+  a_pace_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pace_valid_i |-> arrive_history_q[1] && hold_q == HoldWidth'(HoldStart - 1))
+  else $error("lane %0d: pace not in A + 2 of an arrival", LANE);
 
   a_early_follows_beat1 :
   assert property (@(posedge clk) disable iff (!rst_n) early_valid_o |-> $past(

@@ -2,6 +2,7 @@
 
 module mrg_top
   import mrg_pkg::*;
+  import mrg_leg_lane_pkg::*;
 #(
     parameter mrg_cfg_t CFG = CFG_SMALL,
     localparam int unsigned L = CFG.ord_lanes,
@@ -120,6 +121,12 @@ module mrg_top
 
   assign kill_state = kill_i | kill_reg_q2;
 
+  // LEG_TIMEOUT as in force in each cycle (W + 3 of its write). The register belongs to
+  // mrg_cfg; until it has the port, the value is tied to the reset value.
+  logic [LegTimeoutWidth-1:0] leg_timeout;
+
+  assign leg_timeout = LegTimeoutWidth'(LegTimeoutReset);
+
   // Order lanes
   logic       [L-1:0] credit_ok;
   logic       [L-1:0] early_valid;
@@ -130,6 +137,29 @@ module mrg_top
   ref_rsp_t   [L-1:0] ref_rsp;
   logic       [L-1:0] lane_res_valid;
   lane_res_t  [L-1:0] lane_res;
+
+  // Lane parts of mrg_leg
+  ord_leg_t   [L-1:0] leg;
+  logic       [L-1:0] pace_valid;
+  leg_pace_t  [L-1:0] pace;
+  logic       [L-1:0] leg_timeout_exp;
+  logic       [L-1:0] unit_valid;
+  leg_unit_t  [L-1:0] unit;
+  logic       [L-1:0] unit_bank;
+  logic       [L-1:0] unit_res_valid;
+  lane_res_t  [L-1:0] unit_res;
+  grp_lane_t  [L-1:0] unit_grp;
+  logic           bank_rd_valid;
+  leg_bank_rd_t   bank_rd;
+  logic          [L-1:0] lane_bank_rd_valid;
+  leg_bank_rsp_t [L-1:0] lane_bank_rsp;
+
+  // Read by the shared part of mrg_leg and by mrg_cfg (STATUS.GROUP_OPEN), which do not
+  // take them yet
+  // verilator lint_off UNUSEDSIGNAL
+  logic          [L-1:0] grp_open;
+  leg_bank_rsp_t         leg_bank_rsp;
+  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar lane = 0; lane < L; lane++) begin : g_lane
     mrg_ord_rx #(
@@ -144,6 +174,7 @@ module mrg_top
         .time_ns_i    (time_ns),
         .kill_i       (kill_state),
         .credit_ok_i  (credit_ok[lane]),
+        .leg_timeout_i(leg_timeout),
         .s_tvalid_i   (ord_in_tvalid[lane]),
         .s_tready_o   (ord_in_tready[lane]),
         .s_tdata_i    (ord_in_tdata[lane]),
@@ -152,7 +183,11 @@ module mrg_top
         .early_valid_o(early_valid[lane]),
         .early_o      (early[lane]),
         .msg_valid_o  (msg_valid[lane]),
-        .msg_o        (msg[lane])
+        .msg_o        (msg[lane]),
+        .leg_o        (leg[lane]),
+        .pace_valid_i (pace_valid[lane]),
+        .pace_i       (pace[lane]),
+        .timeout_o    (leg_timeout_exp[lane])
     );
 
     assign ref_req[lane].instrument = msg[lane].instrument;
@@ -174,6 +209,48 @@ module mrg_top
         .res_valid_o  (lane_res_valid[lane]),
         .res_o        (lane_res[lane])
     );
+
+    assign lane_bank_rd_valid[lane] = bank_rd_valid && bank_rd.lane == LaneWidth'(lane);
+
+    mrg_leg_lane #(
+        .LANE      (lane),
+        .msg_t     (ord_msg_t),
+        .leg_t     (ord_leg_t),
+        .res_t     (lane_res_t),
+        .pace_t    (leg_pace_t),
+        .unit_t    (leg_unit_t),
+        .grp_t     (grp_lane_t),
+        .bank_req_t(leg_bank_req_t),
+        .bank_rsp_t(leg_bank_rsp_t)
+    ) u_leg_lane (
+        .clk            (clk),
+        .rst_n          (rst_sync_n),
+        .msg_valid_i    (msg_valid[lane]),
+        .msg_i          (msg[lane]),
+        .leg_i          (leg[lane]),
+        .timeout_i      (leg_timeout_exp[lane]),
+        .unit_valid_o   (unit_valid[lane]),
+        .unit_o         (unit[lane]),
+        .unit_bank_o    (unit_bank[lane]),
+        .pace_valid_o   (pace_valid[lane]),
+        .pace_o         (pace[lane]),
+        .open_o         (grp_open[lane]),
+        .res_valid_i    (lane_res_valid[lane]),
+        .res_i          (lane_res[lane]),
+        .res_valid_o    (unit_res_valid[lane]),
+        .res_o          (unit_res[lane]),
+        .grp_o          (unit_grp[lane]),
+        .bank_rd_valid_i(lane_bank_rd_valid[lane]),
+        .bank_rd_i      (bank_rd.req),
+        .bank_rd_o      (lane_bank_rsp[lane])
+    );
+  end
+
+  // Bank of the issuing lane at a group commit, for the shared part of mrg_leg
+  if (L > 1) begin : g_bank_mux
+    assign leg_bank_rsp = lane_bank_rsp[bank_rd.lane[$clog2(L)-1:0]];
+  end else begin : g_bank_one
+    assign leg_bank_rsp = lane_bank_rsp[0];
   end
 
   // Instrument table
@@ -215,28 +292,52 @@ module mrg_top
   logic [ReasonWidth-1:0] expo_reason;
   logic                   commit_valid;
   logic                   commit_accept;
+  logic [ReasonWidth-1:0] leg_reason;
+
+  // GROUP_FULL comes from the shared part of mrg_leg, and the group fields go to mrg_oid,
+  // mrg_thr, mrg_expo and mrg_cfg, none of which take them yet
+  assign leg_reason = RSN_NONE;
+  // verilator lint_off UNUSEDSIGNAL
+  grp_iss_t               grp_iss;
+  grp_lane_t              iss_grp_lane;
+  cnt_grp_ev_t            cnt_grp_ev;
+  // verilator lint_on UNUSEDSIGNAL
 
   mrg_dec #(
       .CFG  (CFG),
       .msg_t(ord_msg_t),
       .res_t(lane_res_t),
-      .iss_t(ord_iss_t)
+      .iss_t(ord_iss_t),
+      .unit_t(leg_unit_t),
+      .grp_t(grp_lane_t),
+      .giss_t(grp_iss_t),
+      .bank_rd_t(leg_bank_rd_t),
+      .cnt_grp_t(cnt_grp_ev_t)
   ) u_dec (
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .msg_valid_i     (msg_valid),
       .msg_i           (msg),
-      .lane_res_valid_i(lane_res_valid),
-      .lane_res_i      (lane_res),
+      .lane_res_valid_i(unit_res_valid),
+      .lane_res_i      (unit_res),
+      .unit_valid_i    (unit_valid),
+      .unit_i          (unit),
+      .unit_bank_i     (unit_bank),
+      .grp_lane_i      (unit_grp),
       .iss_valid_o     (iss_valid),
       .iss_o           (iss),
+      .grp_iss_o       (grp_iss),
       .iss_lane_valid_o(iss_lane_valid),
       .iss_lane_o      (iss_lane),
+      .iss_grp_lane_o  (iss_grp_lane),
       .oid_reason_i    (oid_reason),
       .thr_reason_i    (thr_reason),
       .expo_reason_i   (expo_reason),
+      .leg_reason_i    (leg_reason),
       .commit_valid_o  (commit_valid),
       .commit_accept_o (commit_accept),
+      .bank_rd_valid_o (bank_rd_valid),
+      .bank_rd_o       (bank_rd),
       .credit_ok_o     (credit_ok),
       .ord_out_tvalid  (ord_out_tvalid),
       .ord_out_tready  (ord_out_tready),
@@ -249,7 +350,8 @@ module mrg_top
       .rej_out_tkeep   (rej_out_tkeep),
       .rej_out_tlast   (rej_out_tlast),
       .cnt_valid_o     (cnt_ev.ord_valid),
-      .cnt_reason_o    (cnt_ev.ord_reason)
+      .cnt_reason_o    (cnt_ev.ord_reason),
+      .cnt_grp_o       (cnt_grp_ev)
   );
 
   // Open-order table

@@ -100,7 +100,7 @@ module mrg_fv_dec
     beats = raw;
     if (reason != '0) begin
       msg_type = raw[7:0];
-      beats[7:0] = (msg_type >= 8'h01 && msg_type <= 8'h03) ? (8'h80 | msg_type) : 8'h80;
+      beats[7:0] = (msg_type >= 8'h01 && msg_type <= 8'h04) ? (8'h80 | msg_type) : 8'h80;
       beats[31:24] = reason;
     end
     return beats;

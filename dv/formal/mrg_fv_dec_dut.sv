@@ -56,6 +56,16 @@ module mrg_fv_dec_dut
     output logic [L-1:0][1:0][MsgWidth-1:0] egress_data_o
 );
 
+  // Single messages only: every message is a unit of one outcome, with no group
+  leg_unit_t [L-1:0] unit;
+
+  always_comb begin
+    for (int lane = 0; lane < L; lane++) begin
+      unit[lane] = '0;
+      unit[lane].outcomes = LegCountWidth'(1);
+    end
+  end
+
   mrg_dec #(
       .CFG  (CFG),
       .msg_t(ord_msg_t),
@@ -68,15 +78,24 @@ module mrg_fv_dec_dut
       .msg_i           (msg_i),
       .lane_res_valid_i(lane_res_valid_i),
       .lane_res_i      (lane_res_i),
+      .unit_valid_i    (msg_valid_i),
+      .unit_i          (unit),
+      .unit_bank_i     ('0),
+      .grp_lane_i      ('0),
       .iss_valid_o     (iss_valid_o),
       .iss_o           (iss_o),
+      .grp_iss_o       (),
       .iss_lane_valid_o(iss_lane_valid_o),
       .iss_lane_o      (iss_lane_o),
+      .iss_grp_lane_o  (),
       .oid_reason_i    (oid_reason_i),
       .thr_reason_i    (thr_reason_i),
       .expo_reason_i   (expo_reason_i),
+      .leg_reason_i    ('0),
       .commit_valid_o  (commit_valid_o),
       .commit_accept_o (commit_accept_o),
+      .bank_rd_valid_o (),
+      .bank_rd_o       (),
       .credit_ok_o     (credit_ok_o),
       .ord_out_tvalid  (ord_out_tvalid),
       .ord_out_tready  (ord_out_tready),
@@ -89,7 +108,8 @@ module mrg_fv_dec_dut
       .rej_out_tkeep   (rej_out_tkeep),
       .rej_out_tlast   (rej_out_tlast),
       .cnt_valid_o     (cnt_valid_o),
-      .cnt_reason_o    (cnt_reason_o)
+      .cnt_reason_o    (cnt_reason_o),
+      .cnt_grp_o       ()
   );
 
   // Bring out the push and the buffer counts

@@ -1,0 +1,356 @@
+// Lane part of the multi-leg unit
+//
+// Classifies every arrival of its lane in A + 1 (leg of the open group, new group, broken
+// sequence, timeout, single message), holds legs 0 to n - 2 of a group in one of two banks
+// with their lane results, and passes one lane result per unit to mrg_dec in A + 6.
+
+module mrg_leg_lane
+  import mrg_pkg::*;
+  import mrg_leg_lane_pkg::*;
+#(
+    parameter int unsigned LANE = 0,
+    parameter type msg_t = ord_msg_t,
+    parameter type leg_t = ord_leg_t,
+    parameter type res_t = lane_res_t,
+    parameter type pace_t = leg_pace_t,
+    parameter type unit_t = leg_unit_t,
+    parameter type grp_t = grp_lane_t,
+    parameter type bank_req_t = leg_bank_req_t,
+    parameter type bank_rsp_t = leg_bank_rsp_t
+) (
+    input logic clk,
+    // The assertions also read the reset in their disable condition.
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    // Arrival, in A + 1 for a message and E + 1 for a timeout expiry in E
+    input logic msg_valid_i,
+    // Only the header fields, side and quantity of the message are used here.
+    // verilator lint_off UNUSEDSIGNAL
+    input msg_t msg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input leg_t leg_i,
+    input logic timeout_i,
+
+    // Unit to the serializer, combinational in A + 1, with the bank of a group
+    output logic  unit_valid_o,
+    output unit_t unit_o,
+    output logic  unit_bank_o,
+
+    // Pacing to the receiver, registered into A + 2
+    output logic  pace_valid_o,
+    output pace_t pace_o,
+
+    // A group is open in this cycle, as STATUS.GROUP_OPEN states it: from A + 1 of its leg 0
+    // up to and including the arrival of its unit. This is the next state of the open flag,
+    // for a register in mrg_cfg.
+    output logic  open_o,
+
+    // Lane result from the collar in A + 6, one per message
+    input logic res_valid_i,
+    input res_t res_i,
+
+    // Lane result of each unit to mrg_dec in A + 6
+    output logic res_valid_o,
+    output res_t res_o,
+    output grp_t grp_o,
+
+    // Bank read of the group commit in C, combinational
+    input  logic      bank_rd_valid_i,
+    input  bank_req_t bank_rd_i,
+    output bank_rsp_t bank_rd_o
+);
+
+  localparam int unsigned Banks = 2;
+  localparam int unsigned TagStages = CollarResultOffset - 1;
+
+  // Lowest nonzero reason
+  function automatic logic [ReasonWidth-1:0] lowest_reason(input logic [ReasonWidth-1:0] a,
+                                                           input logic [ReasonWidth-1:0] b);
+    if (a == '0) lowest_reason = b;
+    else if (b == '0) lowest_reason = a;
+    else lowest_reason = (a < b) ? a : b;
+  endfunction
+
+  // One held leg
+  typedef struct packed {
+    logic                   sell;
+    logic [QtyWidth-1:0]    qty;
+    logic [TickWidth-1:0]   tick;
+    logic [UnitWidth-1:0]   unit_notional;
+    logic [AmountWidth-1:0] notional;
+    logic [ReasonWidth-1:0] reason;
+  } held_t;
+
+  // Group summary of one bank, over the legs whose results have come in
+  typedef struct packed {
+    logic [ReasonWidth-1:0]     reason;
+    logic                       buy_legs;
+    logic                       sell_legs;
+    logic [GroupTotalWidth-1:0] buy_held;
+    logic [GroupTotalWidth-1:0] sell_held;
+  } summary_t;
+
+  // Arrival tag, carried from A + 1 to the lane result in A + 6
+  typedef struct packed {
+    logic                     held;     // a leg held in its bank
+    logic                     passed;   // the last message of a unit
+    logic                     group;    // a group's last leg
+    logic                     forced;   // broken sequence: reason LEG_SEQUENCE
+    logic                     timeout;  // timeout expiry: no message, no collar result
+    logic                     bank;
+    logic [LegIndexWidth-1:0] index;
+  } tag_t;
+
+  // Group header
+  logic                     open_q;
+  logic [LegCountWidth-1:0] count_q;
+  logic [LegCountWidth-1:0] held_q;
+  logic [SessWidth-1:0]     session_q;
+  logic [AcctWidth-1:0]     account_q;
+  logic [IdWidth-1:0]       id_q;
+  logic                     bank_q;
+
+  // Classification in A + 1
+  logic                     count_ok;
+  logic                     fits;
+  logic                     last;
+  logic                     opens;
+  logic                     stray;
+  logic                     hold;
+  logic                     completes;
+  logic                     breaks;
+  logic                     arrive;
+  logic [LegCountWidth-1:0] outcomes;
+  logic                     hold_bank;
+  logic [LegIndexWidth-1:0] hold_index;
+
+  assign count_ok = leg_i.count >= LegCountWidth'(LegMin) && leg_i.count <= LegCountWidth'(LegMax);
+  assign fits = leg_i.leg && LegCountWidth'(leg_i.index) == held_q && leg_i.count == count_q &&
+      msg_i.session == session_q && msg_i.account == account_q && msg_i.id == id_q;
+  assign last = held_q == count_q - 1'b1;
+
+  assign opens = msg_valid_i && !open_q && leg_i.leg && leg_i.index == '0 && count_ok;
+  assign stray = msg_valid_i && !open_q && leg_i.leg && leg_i.index != '0;
+  assign completes = msg_valid_i && open_q && fits && last;
+  assign breaks = msg_valid_i && open_q && !fits;
+  assign hold = opens || (msg_valid_i && open_q && fits && !last);
+  assign arrive = msg_valid_i || timeout_i;
+
+  always_comb begin
+    if (completes) outcomes = count_q;
+    else if (breaks) outcomes = held_q + 1'b1;
+    else if (timeout_i) outcomes = held_q;
+    else outcomes = LegCountWidth'(1);
+  end
+
+  assign hold_bank = opens ? !bank_q : bank_q;
+  assign hold_index = opens ? '0 : LegIndexWidth'(held_q);
+
+  // Unit strobe
+  always_comb begin
+    unit_o = '0;
+    unit_o.group = completes;
+    unit_o.broken = breaks || stray;
+    unit_o.timeout = timeout_i;
+    unit_o.outcomes = outcomes;
+  end
+
+  assign unit_valid_o = (msg_valid_i && !hold) || timeout_i;
+  assign unit_bank_o = bank_q;
+
+  // Header and pacing
+  logic  pace_valid_q;
+  pace_t pace_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+      held_q <= '0;
+      bank_q <= 1'b0;
+      pace_valid_q <= 1'b0;
+      pace_q <= '0;
+    end else begin
+      pace_valid_q <= arrive;
+      if (arrive) begin
+        pace_q.open <= hold;
+        pace_q.outcomes <= hold ? LegCountWidth'(1) : outcomes;
+      end
+      if (opens) begin
+        open_q <= 1'b1;
+        held_q <= LegCountWidth'(1);
+        bank_q <= !bank_q;
+      end else if (hold) begin
+        held_q <= held_q + 1'b1;
+      end else if (arrive) begin
+        open_q <= 1'b0;
+        held_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (opens) begin
+      count_q   <= leg_i.count;
+      session_q <= msg_i.session;
+      account_q <= msg_i.account;
+      id_q      <= msg_i.id;
+    end
+  end
+
+  assign pace_valid_o = pace_valid_q;
+  assign pace_o = pace_q;
+  assign open_o = opens || (open_q && !(arrive && !hold));
+
+  // Tag line from A + 1 to A + 6
+  tag_t                 tag_d;
+  tag_t [TagStages-1:0] tag_q;
+  logic [TagStages-1:0] tag_valid_q;
+  tag_t                 tag_res;
+  logic                 tag_res_valid;
+
+  always_comb begin
+    tag_d = '0;
+    tag_d.held = hold;
+    tag_d.passed = !hold;
+    tag_d.group = completes;
+    tag_d.forced = breaks || stray || timeout_i;
+    tag_d.timeout = timeout_i;
+    tag_d.bank = hold ? hold_bank : bank_q;
+    tag_d.index = hold_index;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tag_valid_q <= '0;
+    else tag_valid_q <= {tag_valid_q[TagStages-2:0], arrive};
+  end
+
+  always_ff @(posedge clk) begin
+    tag_q <= {tag_q[TagStages-2:0], tag_d};
+  end
+
+  assign tag_res = tag_q[TagStages-1];
+  assign tag_res_valid = tag_valid_q[TagStages-1];
+
+  // Banks
+  held_t    [Banks-1:0][HeldMax-1:0] held_bank_q;
+  summary_t [Banks-1:0]              summary_q;
+
+  // Result of a held leg, added to its bank summary in A + 7
+  logic                   add_valid_q;
+  logic                   add_bank_q;
+  logic                   add_sell_q;
+  logic [AmountWidth-1:0] add_notional_q;
+  logic [ReasonWidth-1:0] add_reason_q;
+  logic                   res_held;
+
+  assign res_held = tag_res_valid && !tag_res.timeout && tag_res.held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) add_valid_q <= 1'b0;
+    else add_valid_q <= res_held;
+  end
+
+  always_ff @(posedge clk) begin
+    // Side and quantity of a held leg in A + 1
+    if (hold) begin
+      held_bank_q[hold_bank][hold_index].sell <= msg_i.sell;
+      held_bank_q[hold_bank][hold_index].qty  <= msg_i.qty;
+    end
+    // Its collar result in A + 6
+    if (res_held) begin
+      held_bank_q[tag_res.bank][tag_res.index].tick <= res_i.tick;
+      held_bank_q[tag_res.bank][tag_res.index].unit_notional <= res_i.unit_notional;
+      held_bank_q[tag_res.bank][tag_res.index].notional <= res_i.notional;
+      held_bank_q[tag_res.bank][tag_res.index].reason <= res_i.reason;
+      add_bank_q <= tag_res.bank;
+      add_sell_q <= held_bank_q[tag_res.bank][tag_res.index].sell;
+      add_notional_q <= res_i.notional;
+      add_reason_q <= res_i.reason;
+    end
+  end
+
+  // Summary: cleared at leg 0, one reason and one 65-bit add per held leg in A + 7
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      summary_q <= '0;
+    end else begin
+      if (add_valid_q) begin
+        summary_q[add_bank_q].reason <= lowest_reason(summary_q[add_bank_q].reason, add_reason_q);
+        if (add_sell_q) begin
+          summary_q[add_bank_q].sell_legs <= 1'b1;
+          summary_q[add_bank_q].sell_held <=
+              summary_q[add_bank_q].sell_held + GroupTotalWidth'(add_notional_q);
+        end else begin
+          summary_q[add_bank_q].buy_legs <= 1'b1;
+          summary_q[add_bank_q].buy_held <=
+              summary_q[add_bank_q].buy_held + GroupTotalWidth'(add_notional_q);
+        end
+      end
+      if (opens) summary_q[hold_bank] <= '0;
+    end
+  end
+
+  // Lane result of the unit in A + 6 (E + 6 for a timeout, which has no collar result)
+  summary_t res_summary;
+
+  assign res_summary = summary_q[tag_res.bank];
+  assign res_valid_o = tag_res_valid && tag_res.passed;
+
+  always_comb begin
+    res_o = res_i;
+    grp_o = '0;
+    if (tag_res.timeout) begin
+      res_o = '0;
+      res_o.reason = RSN_LEG_SEQUENCE;
+    end else if (tag_res.forced) begin
+      res_o.reason = RSN_LEG_SEQUENCE;
+    end else if (tag_res.group) begin
+      res_o.reason = lowest_reason(res_summary.reason, res_i.reason);
+      grp_o.buy_legs = res_summary.buy_legs;
+      grp_o.sell_legs = res_summary.sell_legs;
+      grp_o.buy_held = res_summary.buy_held;
+      grp_o.sell_held = res_summary.sell_held;
+    end
+  end
+
+  // Bank read of the group commit
+  always_comb begin
+    bank_rd_o = '0;
+    for (int unsigned leg = 0; leg < HeldMax; leg++) begin
+      if (bank_rd_valid_i) begin
+        bank_rd_o.legs[leg].sell = held_bank_q[bank_rd_i.bank][leg].sell;
+        bank_rd_o.legs[leg].tick = held_bank_q[bank_rd_i.bank][leg].tick;
+        bank_rd_o.legs[leg].unit_notional = held_bank_q[bank_rd_i.bank][leg].unit_notional;
+        bank_rd_o.legs[leg].qty = held_bank_q[bank_rd_i.bank][leg].qty;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // A timeout comes only while a group is open, never with a message
+  a_timeout_open :
+  assert property (@(posedge clk) disable iff (!rst_n) timeout_i |-> open_q && !msg_valid_i)
+  else $error("lane %0d: timeout with no group open or with a message", LANE);
+
+  // One collar result per message, five cycles after it
+  a_result_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid_i == (tag_res_valid && !tag_res.timeout))
+  else $error("lane %0d: collar result not at A + 6 of its message", LANE);
+
+  // At most one unit per four cycles
+  a_unit_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arrive |=> !arrive [* (LegSpacing - 1)])
+  else $error("lane %0d: arrivals closer than %0d cycles", LANE, LegSpacing);
+
+  // The last held leg's result is in its bank before the group's result is passed on
+  a_summary_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_res_valid && tag_res.group |-> !add_valid_q && !res_held)
+  else $error("lane %0d: group result before its held legs", LANE);
+`endif
+
+endmodule
