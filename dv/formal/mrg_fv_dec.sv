@@ -357,7 +357,8 @@ module mrg_fv_dec
           rx_reason_q[commit_lane][commit_tag], lane_reason_q[commit_lane][commit_tag]
       ),
       fv_lowest(
-          oid_reason_i, fv_lowest(thr_reason_i, expo_reason_i))
+          oid_reason_i, fv_lowest(thr_reason_i, (oid_reason_i == RSN_GROUP_REPLACE) ?
+          RSN_NONE : expo_reason_i))
   );
 
   always_ff @(posedge clk) begin

@@ -7,6 +7,7 @@ module mrg_sva_dec
     parameter type msg_t = ord_msg_t,
     parameter type res_t = lane_res_t,
     parameter type iss_t = ord_iss_t,
+    parameter type unit_t = leg_unit_t,
     localparam int unsigned L = CFG.ord_lanes,
     localparam int unsigned FreeWidth = 4,
     localparam int unsigned FlightWidth = 4
@@ -18,6 +19,8 @@ module mrg_sva_dec
     input msg_t [L-1:0] msg_i,
     input logic [L-1:0] lane_res_valid_i,
     input res_t [L-1:0] lane_res_i,
+    input logic  [L-1:0] unit_valid_i,
+    input unit_t [L-1:0] unit_i,
 
     input logic iss_valid_o,
     input iss_t iss_o,
@@ -27,6 +30,7 @@ module mrg_sva_dec
     input logic [ReasonWidth-1:0] oid_reason_i,
     input logic [ReasonWidth-1:0] thr_reason_i,
     input logic [ReasonWidth-1:0] expo_reason_i,
+    input logic [ReasonWidth-1:0] leg_reason_i,
     input logic                   commit_valid_o,
     input logic                   commit_accept_o,
     input logic [ReasonWidth-1:0] cnt_reason_o,
@@ -79,14 +83,24 @@ module mrg_sva_dec
     return (a < b) ? a : b;
   endfunction
 
-  // Model of every message from msg_valid to its push
+  // Model of every unit from its strobe to its commit, and of every message from msg_valid
+  // to its push. A unit is a single message, a group, a broken sequence or a timeout, whose
+  // messages are the last k messages of its lane (k held legs for a timeout).
 
   typedef struct {
     msg_t                   msg;
-    res_t                   lane_res;
-    bit                     has_lane_res;
     logic [ReasonWidth-1:0] final_reason;
   } record_t;
+
+  typedef struct {
+    msg_t                   msg;
+    bit                     timeout;
+    bit                     forced;
+    int unsigned            first;
+    int unsigned            k;
+    res_t                   lane_res;
+    bit                     has_lane_res;
+  } unit_rec_t;
 
   typedef struct {
     int unsigned lane;
@@ -94,6 +108,10 @@ module mrg_sva_dec
   } ref_t;
 
   record_t records[L][int unsigned];
+  unit_rec_t units[L][int unsigned];
+  int unsigned unit_count[L];
+  int unsigned push_due[L][$];
+  longint unsigned now;
   int unsigned arrived[L];
   int unsigned resulted[L];
   int unsigned pushed[L];
@@ -107,6 +125,8 @@ module mrg_sva_dec
   // Expected values for the cycle in progress, set by the model at the edge that starts it
   logic exp_issue_valid;
   iss_t exp_issue;
+  logic exp_issue_timeout;
+  logic [L-1:0] exp_push_valid;
   logic exp_look_valid;
   logic exp_look_stored;
   res_t exp_look;
@@ -128,10 +148,16 @@ module mrg_sva_dec
   logic [L-1:0][Streams-1:0][BeatWidth-1:0] out_data;
   logic [L-1:0][Streams-1:0][7:0] out_keep;
 
-  function automatic iss_t issue_of(input int unsigned lane, input msg_t msg);
+  function automatic logic [ReasonWidth-1:0] unit_reason(input unit_rec_t u);
+    return (u.forced || u.timeout) ? RSN_LEG_SEQUENCE : u.msg.reason;
+  endfunction
+
+  function automatic iss_t issue_of(input int unsigned lane, input unit_rec_t u);
     iss_t iss;
+    msg_t msg;
+    msg = u.msg;
     iss = '0;
-    iss.kind = (msg.reason != '0) ? KIND_NONE : msg.kind;
+    iss.kind = (unit_reason(u) != '0) ? KIND_NONE : msg.kind;
     iss.lane = LaneWidth'(lane);
     iss.sell = msg.sell;
     iss.session = msg.session;
@@ -158,12 +184,15 @@ module mrg_sva_dec
   task automatic expect_next();
     ref_t at;
     record_t record;
+    unit_rec_t unit;
 
     exp_issue_valid = stage_valid[0];
     exp_issue = '0;
-    if (stage_valid[0] && records[stage_ref[0].lane].exists(stage_ref[0].seq)) begin
+    exp_issue_timeout = 1'b0;
+    if (stage_valid[0] && units[stage_ref[0].lane].exists(stage_ref[0].seq)) begin
       at = stage_ref[0];
-      exp_issue = issue_of(at.lane, records[at.lane][at.seq].msg);
+      exp_issue = issue_of(at.lane, units[at.lane][at.seq]);
+      exp_issue_timeout = units[at.lane][at.seq].timeout;
     end
 
     // A lane result arriving in the cycle it is presented is compared with the input
@@ -172,22 +201,23 @@ module mrg_sva_dec
     exp_look = '0;
     exp_look_lane = 0;
     at = stage_ref[LaneResultOffset];
-    if (stage_valid[LaneResultOffset] && records[at.lane].exists(at.seq)) begin
-      record = records[at.lane][at.seq];
+    if (stage_valid[LaneResultOffset] && units[at.lane].exists(at.seq)) begin
+      unit = units[at.lane][at.seq];
       exp_look_lane = at.lane;
-      exp_look_stored = record.has_lane_res;
-      exp_look = record.lane_res;
+      exp_look_stored = unit.has_lane_res;
+      exp_look = unit.lane_res;
     end
 
     exp_commit_valid = stage_valid[CommitOffset];
     exp_commit_base = '0;
     at = stage_ref[CommitOffset];
-    if (stage_valid[CommitOffset] && records[at.lane].exists(at.seq)) begin
-      record = records[at.lane][at.seq];
-      exp_commit_base = lowest(record.msg.reason, record.lane_res.reason);
+    if (stage_valid[CommitOffset] && units[at.lane].exists(at.seq)) begin
+      unit = units[at.lane][at.seq];
+      exp_commit_base = lowest(unit_reason(unit), unit.lane_res.reason);
     end
 
     for (int unsigned lane = 0; lane < L; lane++) begin
+      exp_push_valid[lane] = push_due[lane].size() != 0 && push_due[lane][0] == now + 1;
       exp_push_accept[lane] = 1'b0;
       exp_push_data[lane]   = '0;
       if (records[lane].exists(pushed[lane])) begin
@@ -212,6 +242,9 @@ module mrg_sva_dec
     if (!rst_n) begin
       for (int unsigned lane = 0; lane < L; lane++) begin
         records[lane].delete();
+        units[lane].delete();
+        unit_count[lane] = 0;
+        push_due[lane].delete();
         arrived[lane]  = 0;
         resulted[lane] = 0;
         pushed[lane]   = 0;
@@ -221,6 +254,7 @@ module mrg_sva_dec
         end
       end
       waiting.delete();
+      now = 0;
       stage_valid = '0;
       checked = 0;
       out_due = '0;
@@ -229,6 +263,9 @@ module mrg_sva_dec
       ref_t at;
       int unsigned ahead;
       logic leaving;
+      logic [ReasonWidth-1:0] final_reason;
+
+      now++;
 
       // A push into an output with nothing ahead of it, or with only a message whose last
       // beat leaves now, is presented in the cycle after next
@@ -242,18 +279,24 @@ module mrg_sva_dec
         end
       end
 
-      // Record the commit outcome
+      // Record the commit outcome on every message of the unit
       at = stage_ref[CommitOffset];
-      if (stage_valid[CommitOffset] && records[at.lane].exists(at.seq)) begin
-        records[at.lane][at.seq].final_reason =
-            lowest(exp_commit_base, lowest(oid_reason_i, lowest(thr_reason_i, expo_reason_i)));
+      if (stage_valid[CommitOffset] && units[at.lane].exists(at.seq)) begin
+        final_reason = commit_reason_of(exp_commit_base, oid_reason_i, thr_reason_i,
+                                        expo_reason_i, leg_reason_i);
+        for (int unsigned m = 0; m < units[at.lane][at.seq].k; m++) begin
+          if (records[at.lane].exists(units[at.lane][at.seq].first + m)) begin
+            records[at.lane][units[at.lane][at.seq].first + m].final_reason = final_reason;
+          end
+        end
+        units[at.lane].delete(at.seq);
       end
 
       for (int unsigned lane = 0; lane < L; lane++) begin
-        // Take lane results in arrival order
-        if (lane_res_valid_i[lane] && records[lane].exists(resulted[lane])) begin
-          records[lane][resulted[lane]].lane_res = lane_res_i[lane];
-          records[lane][resulted[lane]].has_lane_res = 1'b1;
+        // Take lane results in unit order
+        if (lane_res_valid_i[lane] && units[lane].exists(resulted[lane])) begin
+          units[lane][resulted[lane]].lane_res = lane_res_i[lane];
+          units[lane][resulted[lane]].has_lane_res = 1'b1;
           resulted[lane]++;
         end
 
@@ -270,6 +313,7 @@ module mrg_sva_dec
         end
 
         // Queue each push on its output and retire the message
+        if (push_due[lane].size() != 0 && push_due[lane][0] == now) void'(push_due[lane].pop_front());
         if (push_valid_q[lane]) begin
           sent[lane][push_accept_q[lane]?0 : 1].push_back(push_data[lane]);
           records[lane].delete(pushed[lane]);
@@ -278,17 +322,28 @@ module mrg_sva_dec
         end
       end
 
-      // Serial order: waiting messages first, then this cycle's arrivals by lane index
+      // Serial order: waiting units first, then this cycle's units by lane index. Outcome i
+      // of a unit is pushed 17 + 4i cycles after its strobe.
       for (int unsigned lane = 0; lane < L; lane++) begin
         if (msg_valid_i[lane]) begin
-          records[lane][arrived[lane]] = '{
-              msg: msg_i[lane],
-              lane_res: '0,
-              has_lane_res: 1'b0,
-              final_reason: '0
-          };
-          waiting.push_back('{lane: lane, seq: arrived[lane]});
+          records[lane][arrived[lane]] = '{msg: msg_i[lane], final_reason: '0};
           arrived[lane]++;
+        end
+        if (unit_valid_i[lane]) begin
+          units[lane][unit_count[lane]] = '{
+              msg: msg_i[lane],
+              timeout: unit_i[lane].timeout,
+              forced: unit_i[lane].broken,
+              first: arrived[lane] - 32'(unit_i[lane].outcomes),
+              k: 32'(unit_i[lane].outcomes),
+              lane_res: '0,
+              has_lane_res: 1'b0
+          };
+          for (int unsigned i = 0; i < 32'(unit_i[lane].outcomes); i++) begin
+            push_due[lane].push_back(now + PushDelay + LegSpacing * i);
+          end
+          waiting.push_back('{lane: lane, seq: unit_count[lane]});
+          unit_count[lane]++;
         end
       end
       for (int stage = Stages - 1; stage > 0; stage--) begin
@@ -300,6 +355,17 @@ module mrg_sva_dec
     expect_next();
   end
 
+  // Commit reason: the lowest failing reason, with the exposure reason dropped for a
+  // replace of a group. The unit reasons are arguments, so an assertion passes sampled values.
+  function automatic logic [ReasonWidth-1:0] commit_reason_of(
+      input logic [ReasonWidth-1:0] base, input logic [ReasonWidth-1:0] oid,
+      input logic [ReasonWidth-1:0] thr, input logic [ReasonWidth-1:0] expo,
+      input logic [ReasonWidth-1:0] leg);
+    logic [ReasonWidth-1:0] expo_kept;
+    expo_kept = (oid == RSN_GROUP_REPLACE) ? RSN_NONE : expo;
+    return lowest(lowest(base, oid), lowest(thr, lowest(expo_kept, leg)));
+  endfunction
+
   // Report how much was checked
   final $display("mrg_sva_dec: %0d outcomes followed from arrival to output", checked);
 
@@ -309,7 +375,8 @@ module mrg_sva_dec
   else $error("mrg_sva_dec: issue out of serial order");
 
   a_issue_message :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_valid_o |-> iss_o == exp_issue)
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid_o |-> exp_issue_timeout ?
+      iss_o.kind == KIND_NONE && iss_o.lane == exp_issue.lane : iss_o == exp_issue)
   else $error("mrg_sva_dec: issued record is not the next message in serial order");
 
   a_lane_result :
@@ -336,23 +403,24 @@ module mrg_sva_dec
   else $error("mrg_sva_dec: commit without an issue");
 
   a_commit_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_valid_o |-> cnt_reason_o == lowest(
-      exp_commit_base, lowest(oid_reason_i, lowest(thr_reason_i, expo_reason_i))
-  ) && commit_accept_o == (cnt_reason_o == '0))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid_o |-> cnt_reason_o == commit_reason_of(
+      exp_commit_base, oid_reason_i, thr_reason_i, expo_reason_i, leg_reason_i) &&
+      commit_accept_o == (cnt_reason_o == '0))
   else $error("mrg_sva_dec: commit outcome is not the lowest failing reason");
 
   for (genvar lane = 0; lane < L; lane++) begin : g_lane
-    // Exactly one push per message at msg_valid + 17, in arrival order
+    // Exactly one push per message, outcome i of a unit at its strobe + 17 + 4i, in arrival
+    // order. A single message's push is at msg_valid + 17.
     a_push_once :
     assert property (@(posedge clk) disable iff (!rst_n)
-        msg_valid_i[lane] |-> ##(PushDelay) push_valid_q[lane])
+        msg_valid_i[lane] && unit_valid_i[lane] && unit_i[lane].outcomes == 1 |->
+        ##(PushDelay) push_valid_q[lane])
     else $error("mrg_sva_dec: lane %0d message without its push", lane);
 
     a_push_cause :
-    assert property (@(posedge clk) disable iff (!rst_n) push_valid_q[lane] |-> $past(
-        msg_valid_i[lane], PushDelay
-    ))
-    else $error("mrg_sva_dec: lane %0d push without a message", lane);
+    assert property (@(posedge clk) disable iff (!rst_n) push_valid_q[lane] == exp_push_valid[lane])
+    else $error("mrg_sva_dec: lane %0d push not in A + 18 + 4i of its unit", lane);
 
     a_push_outcome :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,4 +1,4 @@
-// Multi-leg smoke test of the whole block, small build
+// Multi-leg smoke test of the whole block, small build, with the checkers of dv/formal bound
 //
 // A directed bench with no dependence on dv/tb: it configures two instruments and one
 // account over AXI4-Lite, sets their bands with one trade each, and sends on order lane 0
