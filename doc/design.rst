@@ -224,10 +224,6 @@ Interfaces
      - ``mrg_leg`` lane part to ``mrg_dec``
      - ``A + 1``, combinational
      - ``leg_unit_t``: the arrival completes a unit, its kind and ``k``, and beside it the bank of a group (``unit_bank``)
-   * - ``bank_rd``
-     - ``mrg_dec`` to ``mrg_leg`` lane part of the issuing lane, for the shared part
-     - ``C``, combinational both ways
-     - ``leg_bank_rd_t`` (lane and ``leg_bank_req_t``) with a valid, answered by ``leg_bank_rsp_t``: the terms of held legs 0 to ``n - 2``
    * - ``grp_lane``
      - ``mrg_leg`` lane part to ``mrg_dec``, then to ``mrg_expo``
      - ``A + 6``, then ``I + 4``
@@ -237,13 +233,13 @@ Interfaces
      - ``I``
      - ``grp_iss_t``: group flag, tokens (``n``, or 1 for a single order) and the bank of the held legs
    * - ``leg_bank_req``
-     - ``mrg_leg`` shared part to lane part
+     - ``mrg_leg`` shared part to every lane part
      - ``C - 1``
-     - ``leg_bank_req_t``: issuing lane and bank of the group that commits next
+     - ``leg_bank_req_t``: valid, issuing lane and bank of the group that commits next
    * - ``leg_bank_rsp``
      - lane part to ``mrg_leg`` shared part
      - ``C``, registered
-     - ``leg_bank_rsp_t``: terms of legs 0 to ``n - 2``
+     - ``leg_bank_rsp_t``: terms of held legs 0 to ``n - 2``, zero from every other lane
    * - ``leg_alloc``, ``leg_reason``
      - ``mrg_leg`` to ``mrg_oid``, ``mrg_dec``
      - ``C``
@@ -300,7 +296,7 @@ A tag line of five registers carries each arrival from ``A + 1`` to ``A + 6``: w
 Bank read port
 ^^^^^^^^^^^^^^
 
-The shared part reads the held legs of a group from the lane part at the commit. ``mrg_dec`` carries the bank of the group (``unit_bank`` in ``A + 1``) in its track record to ``C`` and drives ``bank_rd_valid`` with ``bank_rd`` (``leg_bank_rd_t``: the issuing lane and a ``leg_bank_req_t`` naming the bank) in ``C`` for every group unit, accepted or not. ``mrg_top`` routes the request to the lane part of that lane (``bank_rd_valid_i`` is the valid ANDed with the lane match) and returns that lane's ``leg_bank_rsp_t`` as ``leg_bank_rsp``: ``legs[j]`` holds side, tick size, unit notional and quantity of held leg ``j``, valid for ``j`` from 0 to ``n - 2`` with ``n`` from ``grp_iss.tokens``. The read is combinational from the bank registers in ``C`` (the response is zero without the valid), so the shared part can take it straight into its RAM write at the end of ``C`` with the last leg's terms. The bank holds its contents until the group after next on that lane writes leg 0, no earlier than ``A + 22``. The types are in ``mrg_leg_lane_pkg`` and are type parameters of ``mrg_leg_lane`` (``bank_req_t``, ``bank_rsp_t``) and of ``mrg_dec`` (``bank_rd_t``).
+The shared part reads the held legs of a group from the lane part one cycle ahead of the commit. ``mrg_dec`` takes the bank of the group from ``unit_bank`` in ``A + 1`` and issues it in ``grp_iss.bank``. ``mrg_leg`` carries it with the issuing lane to ``C - 1`` and drives ``leg_bank_req`` (``leg_bank_req_t``: valid, lane and bank) to every lane part. The lane part whose number matches registers the terms of its held legs into ``leg_bank_rsp`` (``leg_bank_rsp_t``), and every other lane part registers zero, so ``mrg_top`` combines the lanes with an OR. In ``C``, ``legs[j]`` holds side, tick size, unit notional and quantity of held leg ``j``, valid for ``j`` from 0 to ``n - 2`` with ``n`` from ``grp_iss.tokens``. The response leaves a register, so the path into the leg record write at the end of ``C`` is the OR of the lanes and the leg select, and nothing is added to the commit loop. The bank holds its contents until the group after next on that lane writes leg 0, no earlier than ``A + 22``. Both types are in ``mrg_pkg`` and are type parameters of ``mrg_leg`` and ``mrg_leg_lane`` (``bank_req_t``, ``bank_rsp_t``).
 
 Serializer and release
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -26,7 +26,7 @@ Environment
      - The model's own directed cases, compiled with warnings as errors.
    * - Unit testbenches
      - ``dv/unit``
-     - ``tb_mrg_expo``: the exposure unit against a bench reference, with totals carried past 2^64, multi-leg groups checked on both sides beside single orders, and the report amounts with one multiplier per leg. ``tb_mrg_thr``: the throttle unit with one to four tokens per unit against a bench reference. ``tb_mrg_oid``: the open-order table against ``tb_mrg_oid_ref``, lifecycle, forwarding, ``BUSY``, collisions and a fill to the committed count. ``tb_mrg_vol_band``: the volatility and band units of both builds against the C model. ``tb_mrg_band_sqrt``: the square root against an independent check of every root. ``tb_mrg_leg_lane``: the lane part of ``mrg_leg`` against a bench model of the lane sequence, with groups, broken sequences of every kind, stray legs and timeouts, checking unit strobes and ``k``, pacing, the unit's lane reason, the exact held totals past 2^63 and the bank read at the commit. ``tb_mrg_leg_top``: a directed multi-leg smoke of the small build with a bench of its own and the ``dv/formal`` checkers bound, covering an accepted two- and four-leg group, a message held behind a group, a broken sequence, a group rejected for one leg's reason, a stray leg, a leg 0 with a bad count and a timeout, each outcome at ``A + 20 + 4i``.
+     - ``tb_mrg_expo``: the exposure unit against a bench reference, with totals carried past 2^64, multi-leg groups checked on both sides beside single orders, and the report amounts with one multiplier per leg. ``tb_mrg_thr``: the throttle unit with one to four tokens per unit against a bench reference. ``tb_mrg_oid``: the open-order table against ``tb_mrg_oid_ref``, lifecycle, forwarding, ``BUSY``, collisions and a fill to the committed count. ``tb_mrg_vol_band``: the volatility and band units of both builds against the C model. ``tb_mrg_band_sqrt``: the square root against an independent check of every root. ``tb_mrg_leg_lane``: the lane part of ``mrg_leg`` against a bench model of the lane sequence, with groups, broken sequences of every kind, stray legs and timeouts, checking unit strobes and ``k``, pacing, the unit's lane reason, the exact held totals past 2^63 and the bank read requested in the cycle before the commit. ``tb_mrg_leg_top``: a directed multi-leg smoke of the small build with a bench of its own and the ``dv/formal`` checkers bound, covering an accepted two- and four-leg group, a message held behind a group, a broken sequence, a group rejected for one leg's reason, a stray leg, a leg 0 with a bad count and a timeout, each outcome at ``A + 20 + 4i``.
    * - Library tests
      - ``dv/lib``
      - ``lib``, ``lib_behavioural`` and ``lib_random_start``: every mapping of the RAM wrapper, the FIFO, the reciprocal ROM and the reset synchronizer.

@@ -1,7 +1,6 @@
 // Package, library, units and top level
 rtl/mrg_pkg.sv
 rtl/mrg_oid_pkg.sv
-rtl/mrg_leg_lane_pkg.sv
 
 // Library
 -f rtl/lib.f

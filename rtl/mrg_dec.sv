@@ -2,7 +2,6 @@
 
 module mrg_dec
   import mrg_pkg::*;
-  import mrg_leg_lane_pkg::*;
 #(
     parameter mrg_cfg_t CFG = CFG_SMALL,
     parameter type msg_t = ord_msg_t,
@@ -11,7 +10,6 @@ module mrg_dec
     parameter type unit_t = leg_unit_t,
     parameter type grp_t = grp_lane_t,
     parameter type giss_t = grp_iss_t,
-    parameter type bank_rd_t = leg_bank_rd_t,
     parameter type cnt_grp_t = cnt_grp_ev_t,
     localparam int unsigned L = CFG.ord_lanes
 ) (
@@ -43,10 +41,6 @@ module mrg_dec
     input  logic [ReasonWidth-1:0] leg_reason_i,
     output logic                   commit_valid_o,
     output logic                   commit_accept_o,
-
-    // Bank read of a group commit in C, to the lane part of the issuing lane
-    output logic     bank_rd_valid_o,
-    output bank_rd_t bank_rd_o,
 
     output logic [L-1:0] credit_ok_o,
 
@@ -124,7 +118,6 @@ module mrg_dec
     logic                     group;
     logic                     broken;
     logic                     timeout;
-    logic                     bank;
   } track_t;
 
   // Commit outcome of a unit waiting for release
@@ -303,7 +296,6 @@ module mrg_dec
     next_track.group = next_unit.group;
     next_track.broken = next_unit.broken;
     next_track.timeout = next_unit.timeout;
-    next_track.bank = next_unit.bank;
     next_track.lane = next_lane;
     next_track.wait_cycles = WaitWidth'(next_age);
 
@@ -311,6 +303,7 @@ module mrg_dec
     next_grp = '0;
     next_grp.group = next_unit.group;
     next_grp.tokens = next_unit.group ? next_unit.outcomes : LegCountWidth'(1);
+    next_grp.bank = next_unit.bank;
   end
 
   // Keep the rest, one cycle older
@@ -448,15 +441,6 @@ module mrg_dec
     cnt_grp_o.grp_broken = commit_valid_o && (commit_track.broken || commit_track.timeout);
     cnt_grp_o.grp_timeout = commit_valid_o && commit_track.timeout;
   end
-
-  // The shared part of mrg_leg reads legs 0 to n - 2 of a group from its lane's bank
-  always_comb begin
-    bank_rd_o = '0;
-    bank_rd_o.lane = LaneWidth'(commit_track.lane);
-    bank_rd_o.req.bank = commit_track.bank;
-  end
-
-  assign bank_rd_valid_o = commit_valid_o && commit_track.group;
 
   // Pad to fixed latency
 

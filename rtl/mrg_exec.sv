@@ -23,8 +23,9 @@ module mrg_exec
     input  logic [P-1:0][KeepWidth-1:0] s_tkeep_i,
     input  logic [P-1:0]                s_tlast_i,
 
-    output logic rpt_valid_o,
-    output rpt_t rpt_o,
+    output logic                   rpt_valid_o,
+    output rpt_t                   rpt_o,
+    output logic [RptLegWidth-1:0] rpt_leg_o,
 
     input logic     rpt_res_valid_i,
     input rpt_res_t rpt_res_i,
@@ -40,8 +41,15 @@ module mrg_exec
     output logic         [P-1:0] cnt_malformed_o
 );
 
-  logic [P-1:0] lane_valid;
-  rpt_t [P-1:0] lane_msg;
+  // Report with the leg index of a fill, merged as one
+  typedef struct packed {
+    logic [RptLegWidth-1:0] leg;
+    rpt_t                   rpt;
+  } leg_rpt_t;
+
+  logic     [P-1:0] lane_valid;
+  leg_rpt_t [P-1:0] lane_msg;
+  leg_rpt_t         merged;
 
   // Deframe each lane
   for (genvar lane = 0; lane < P; lane++) begin : g_lane
@@ -57,7 +65,8 @@ module mrg_exec
         .s_tkeep_i  (s_tkeep_i[lane]),
         .s_tlast_i  (s_tlast_i[lane]),
         .msg_valid_o(lane_valid[lane]),
-        .msg_o      (lane_msg[lane]),
+        .msg_o      (lane_msg[lane].rpt),
+        .leg_o      (lane_msg[lane].leg),
         .malformed_o(cnt_malformed_o[lane])
     );
   end
@@ -65,15 +74,18 @@ module mrg_exec
   // Merge into one stream
   mrg_exec_merge #(
       .LANES(P),
-      .rpt_t(rpt_t)
+      .rpt_t(leg_rpt_t)
   ) u_merge (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid_i (lane_valid),
       .in_i       (lane_msg),
       .out_valid_o(rpt_valid_o),
-      .out_o      (rpt_o)
+      .out_o      (merged)
   );
+
+  assign rpt_o = merged.rpt;
+  assign rpt_leg_o = merged.leg;
 
   // Count every report outcome
   assign cnt_valid_o   = rpt_res_valid_i;

@@ -17,9 +17,10 @@ module mrg_exec_rx
     input  logic [KeepWidth-1:0] s_tkeep_i,
     input  logic                 s_tlast_i,
 
-    output logic msg_valid_o,
-    output rpt_t msg_o,
-    output logic malformed_o
+    output logic                   msg_valid_o,
+    output rpt_t                   msg_o,
+    output logic [RptLegWidth-1:0] leg_o,
+    output logic                   malformed_o
 );
 
   localparam int unsigned BeatIndexWidth = 3;
@@ -119,6 +120,7 @@ module mrg_exec_rx
     if (fire && (beat_q == FirstBeat)) begin
       msg_o.rtype    <= rpt_type_e'(beat_type);
       msg_o.rej_kind <= is_rejected ? request_kind : KIND_NONE;
+      leg_o          <= is_fill ? s_tdata_i[RptLegLsb+:RptLegWidth] : '0;
     end
 
     if (fire && (beat_q == PriceBeat)) begin

@@ -6,7 +6,6 @@
 
 module mrg_leg_lane
   import mrg_pkg::*;
-  import mrg_leg_lane_pkg::*;
 #(
     parameter int unsigned LANE = 0,
     parameter type msg_t = ord_msg_t,
@@ -56,13 +55,13 @@ module mrg_leg_lane
     output res_t res_o,
     output grp_t grp_o,
 
-    // Bank read of the group commit in C, combinational
-    input  logic      bank_rd_valid_i,
-    input  bank_req_t bank_rd_i,
-    output bank_rsp_t bank_rd_o
+    // Bank read of a group commit: request in C - 1, registered response in C
+    input  bank_req_t bank_req_i,
+    output bank_rsp_t bank_rsp_o
 );
 
   localparam int unsigned Banks = 2;
+  localparam int unsigned HeldMax = LegMax - 1;
   localparam int unsigned TagStages = CollarResultOffset - 1;
 
   // Lowest nonzero reason
@@ -315,18 +314,32 @@ module mrg_leg_lane
     end
   end
 
-  // Bank read of the group commit
+  // Bank read of a group commit on this lane. The response is a register, so the commit
+  // takes it straight into the leg record write.
+  logic      bank_req_own;
+  bank_rsp_t bank_rsp_d;
+  bank_rsp_t bank_rsp_q;
+
+  assign bank_req_own = bank_req_i.valid && bank_req_i.lane == LaneWidth'(LANE);
+
   always_comb begin
-    bank_rd_o = '0;
+    bank_rsp_d = '0;
     for (int unsigned leg = 0; leg < HeldMax; leg++) begin
-      if (bank_rd_valid_i) begin
-        bank_rd_o.legs[leg].sell = held_bank_q[bank_rd_i.bank][leg].sell;
-        bank_rd_o.legs[leg].tick = held_bank_q[bank_rd_i.bank][leg].tick;
-        bank_rd_o.legs[leg].unit_notional = held_bank_q[bank_rd_i.bank][leg].unit_notional;
-        bank_rd_o.legs[leg].qty = held_bank_q[bank_rd_i.bank][leg].qty;
+      if (bank_req_own) begin
+        bank_rsp_d.legs[leg].sell = held_bank_q[bank_req_i.bank][leg].sell;
+        bank_rsp_d.legs[leg].tick = held_bank_q[bank_req_i.bank][leg].tick;
+        bank_rsp_d.legs[leg].unit_notional = held_bank_q[bank_req_i.bank][leg].unit_notional;
+        bank_rsp_d.legs[leg].qty = held_bank_q[bank_req_i.bank][leg].qty;
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bank_rsp_q <= '0;
+    else bank_rsp_q <= bank_rsp_d;
+  end
+
+  assign bank_rsp_o = bank_rsp_q;
 
 `ifndef SYNTHESIS
   // A timeout comes only while a group is open, never with a message

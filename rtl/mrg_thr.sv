@@ -21,7 +21,10 @@ module mrg_thr
 
     input logic     iss_valid_i,
     input iss_t     iss_i,
+    // The bank of a group's held legs belongs to the leg table.
+    // verilator lint_off UNUSEDSIGNAL
     input grp_iss_t grp_iss_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     output logic [ReasonWidth-1:0] reason_o,
 

@@ -2,7 +2,6 @@
 
 module mrg_top
   import mrg_pkg::*;
-  import mrg_leg_lane_pkg::*;
 #(
     parameter mrg_cfg_t CFG = CFG_SMALL,
     localparam int unsigned L = CFG.ord_lanes,
@@ -112,20 +111,7 @@ module mrg_top
   cnt_grp_ev_t                          cnt_grp_ev;
   logic                                 group_open;
   logic [LegRecordWidthMax:0]           leg_free;
-  // The order lanes take the timeout once they hold groups
-  // verilator lint_off UNUSEDSIGNAL
   logic [LegTimeoutWidth-1:0]           leg_timeout;
-  // verilator lint_on UNUSEDSIGNAL
-
-  // Leg table state, held at its idle values until the leg table drives it
-  localparam cnt_grp_ev_t CntGrpSingle = '{outcomes: LegCountWidth'(1), default: 1'b0};
-  localparam logic [LegRecordWidthMax:0] LegFreeIdle = (LegRecordWidthMax + 1)'(CFG.leg_records);
-  localparam logic LegInitIdle = 1'b1;
-
-  assign leg_init_done = LegInitIdle;
-  assign cnt_grp_ev = CntGrpSingle;
-  assign group_open = 1'b0;
-  assign leg_free = LegFreeIdle;
 
   // Delay the kill bit so it takes effect three cycles after its write
   always_ff @(posedge clk or negedge rst_sync_n) begin
@@ -139,12 +125,6 @@ module mrg_top
   end
 
   assign kill_state = kill_i | kill_reg_q2;
-
-  // LEG_TIMEOUT as in force in each cycle (W + 3 of its write). The register belongs to
-  // mrg_cfg; until it has the port, the value is tied to the reset value.
-  logic [LegTimeoutWidth-1:0] leg_timeout;
-
-  assign leg_timeout = LegTimeoutWidth'(LegTimeoutReset);
 
   // Order lanes
   logic       [L-1:0] credit_ok;
@@ -168,17 +148,10 @@ module mrg_top
   logic       [L-1:0] unit_res_valid;
   lane_res_t  [L-1:0] unit_res;
   grp_lane_t  [L-1:0] unit_grp;
-  logic           bank_rd_valid;
-  leg_bank_rd_t   bank_rd;
-  logic          [L-1:0] lane_bank_rd_valid;
-  leg_bank_rsp_t [L-1:0] lane_bank_rsp;
-
-  // Read by the shared part of mrg_leg and by mrg_cfg (STATUS.GROUP_OPEN), which do not
-  // take them yet
-  // verilator lint_off UNUSEDSIGNAL
   logic          [L-1:0] grp_open;
+  leg_bank_req_t         leg_bank_req;
+  leg_bank_rsp_t [L-1:0] lane_bank_rsp;
   leg_bank_rsp_t         leg_bank_rsp;
-  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar lane = 0; lane < L; lane++) begin : g_lane
     mrg_ord_rx #(
@@ -229,8 +202,6 @@ module mrg_top
         .res_o        (lane_res[lane])
     );
 
-    assign lane_bank_rd_valid[lane] = bank_rd_valid && bank_rd.lane == LaneWidth'(lane);
-
     mrg_leg_lane #(
         .LANE      (lane),
         .msg_t     (ord_msg_t),
@@ -259,18 +230,21 @@ module mrg_top
         .res_valid_o    (unit_res_valid[lane]),
         .res_o          (unit_res[lane]),
         .grp_o          (unit_grp[lane]),
-        .bank_rd_valid_i(lane_bank_rd_valid[lane]),
-        .bank_rd_i      (bank_rd.req),
-        .bank_rd_o      (lane_bank_rsp[lane])
+        .bank_req_i     (leg_bank_req),
+        .bank_rsp_o     (lane_bank_rsp[lane])
     );
   end
 
-  // Bank of the issuing lane at a group commit, for the shared part of mrg_leg
-  if (L > 1) begin : g_bank_mux
-    assign leg_bank_rsp = lane_bank_rsp[bank_rd.lane[$clog2(L)-1:0]];
-  end else begin : g_bank_one
-    assign leg_bank_rsp = lane_bank_rsp[0];
+  // Combine the bank responses, only the requested lane drives a nonzero one
+  always_comb begin
+    leg_bank_rsp = '0;
+    for (int lane = 0; lane < L; lane++) begin
+      leg_bank_rsp = leg_bank_rsp | lane_bank_rsp[lane];
+    end
   end
+
+  // A group is open on some lane, for STATUS.GROUP_OPEN
+  assign group_open = |grp_open;
 
   // Instrument table
   logic                  cls_rd_valid;
@@ -312,26 +286,8 @@ module mrg_top
   logic                   commit_valid;
   logic                   commit_accept;
   logic [ReasonWidth-1:0] leg_reason;
-
-  // GROUP_FULL comes from the shared part of mrg_leg, and the group fields go to mrg_oid,
-  // mrg_thr, mrg_expo and mrg_cfg, none of which take them yet
-  assign leg_reason = RSN_NONE;
-  // verilator lint_off UNUSEDSIGNAL
   grp_iss_t               grp_iss;
   grp_lane_t              iss_grp_lane;
-  cnt_grp_ev_t            cnt_grp_ev;
-  // verilator lint_on UNUSEDSIGNAL
-
-  // Group fields of the issue and lane result, held at a single order until the
-  // serializer drives them
-  localparam grp_iss_t GrpIssSingle = '{group: 1'b0, tokens: LegCountWidth'(1)};
-  localparam grp_lane_t GrpLaneNone = '0;
-
-  grp_iss_t               grp_iss;
-  grp_lane_t              grp_lane;
-
-  assign grp_iss  = GrpIssSingle;
-  assign grp_lane = GrpLaneNone;
 
   mrg_dec #(
       .CFG  (CFG),
@@ -341,7 +297,6 @@ module mrg_top
       .unit_t(leg_unit_t),
       .grp_t(grp_lane_t),
       .giss_t(grp_iss_t),
-      .bank_rd_t(leg_bank_rd_t),
       .cnt_grp_t(cnt_grp_ev_t)
   ) u_dec (
       .clk             (clk),
@@ -366,8 +321,6 @@ module mrg_top
       .leg_reason_i    (leg_reason),
       .commit_valid_o  (commit_valid),
       .commit_accept_o (commit_accept),
-      .bank_rd_valid_o (bank_rd_valid),
-      .bank_rd_o       (bank_rd),
       .credit_ok_o     (credit_ok),
       .ord_out_tvalid  (ord_out_tvalid),
       .ord_out_tready  (ord_out_tready),
@@ -384,27 +337,7 @@ module mrg_top
       .cnt_grp_o       (cnt_grp_ev)
   );
 
-  // Group issue, bank read and report leg, held at no group until their units carry them
-  localparam grp_iss_t GrpIssNone = '0;
-  localparam leg_bank_rsp_t LegBankEmpty = '0;
-  localparam logic [RptLegWidth-1:0] RptLegNone = '0;
-
-  grp_iss_t                     grp_iss;
-  leg_bank_rsp_t                leg_bank_rsp;
-  logic [RptLegWidth-1:0]       rpt_leg;
-
-  assign grp_iss = GrpIssNone;
-  assign leg_bank_rsp = LegBankEmpty;
-  assign rpt_leg = RptLegNone;
-
   // Leg table
-  // verilator lint_off UNUSEDSIGNAL
-  // The bank request, GROUP_FULL, LEG_FREE and the group releases wait for their units.
-  leg_bank_req_t                leg_bank_req;
-  logic [ReasonWidth-1:0]       leg_reason;
-  logic [LegRecordWidthMax:0]   leg_free;
-  grp_rpt_res_t                 grp_rpt_res;
-  // verilator lint_on UNUSEDSIGNAL
   leg_alloc_t                   leg_alloc;
   leg_order_wr_t                leg_order;
   logic                         leg_req_valid;
@@ -453,12 +386,8 @@ module mrg_top
   rpt_iss_t     rpt;
   logic         rpt_res_valid;
   oid_rpt_res_t rpt_res;
+  logic [RptLegWidth-1:0] rpt_leg;
   grp_rpt_res_t grp_rpt_res;
-
-  // Per-leg report results, none until the open-order table gives them
-  localparam grp_rpt_res_t GrpRptResNone = '0;
-
-  assign grp_rpt_res = GrpRptResNone;
 
   mrg_oid #(
       .CFG      (CFG),
@@ -526,6 +455,7 @@ module mrg_top
       .s_tlast_i      (rpt_in_tlast),
       .rpt_valid_o    (rpt_valid),
       .rpt_o          (rpt),
+      .rpt_leg_o      (rpt_leg),
       .rpt_res_valid_i(rpt_res_valid),
       .rpt_res_i      (rpt_res),
       .grp_rpt_res_i  (grp_rpt_res),
@@ -587,7 +517,7 @@ module mrg_top
       .grp_iss_i       (grp_iss),
       .iss_lane_valid_i(iss_lane_valid),
       .iss_lane_i      (iss_lane),
-      .grp_lane_i      (grp_lane),
+      .grp_lane_i      (iss_grp_lane),
       .look_valid_i    (look_valid),
       .look_i          (look),
       .reason_o        (expo_reason),

@@ -20,9 +20,9 @@ smtbmc yices
 # The design is read without its own assertions, which these tools do not accept,
 # and a shell module brings out the state that the properties read.
 [script]
-~cover4: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL mrg_pkg.sv mrg_leg_lane_pkg.sv mrg_ram_1r1w.sv mrg_fifo.sv mrg_dec_egress.sv mrg_dec.sv mrg_fv_pkg.sv mrg_fv_dec_dut.sv --top mrg_fv_dec_dut
+~cover4: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL mrg_pkg.sv mrg_ram_1r1w.sv mrg_fifo.sv mrg_dec_egress.sv mrg_dec.sv mrg_fv_pkg.sv mrg_fv_dec_dut.sv --top mrg_fv_dec_dut
 ~cover4: read_slang mrg_pkg.sv mrg_fv_pkg.sv mrg_fv_dec.sv --top mrg_fv_dec
-cover4: read_slang -D MRG_FV_DEC_FOUR_LANES --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL mrg_pkg.sv mrg_leg_lane_pkg.sv mrg_ram_1r1w.sv mrg_fifo.sv mrg_dec_egress.sv mrg_dec.sv mrg_fv_pkg.sv mrg_fv_dec_dut.sv --top mrg_fv_dec_dut
+cover4: read_slang -D MRG_FV_DEC_FOUR_LANES --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL mrg_pkg.sv mrg_ram_1r1w.sv mrg_fifo.sv mrg_dec_egress.sv mrg_dec.sv mrg_fv_pkg.sv mrg_fv_dec_dut.sv --top mrg_fv_dec_dut
 cover4: read_slang -D MRG_FV_DEC_FOUR_LANES mrg_pkg.sv mrg_fv_pkg.sv mrg_fv_dec.sv --top mrg_fv_dec
 prep -flatten -top mrg_fv_dec
 memory_map
@@ -30,7 +30,6 @@ opt -keepdc -fast
 
 [files]
 rtl/mrg_pkg.sv
-rtl/mrg_leg_lane_pkg.sv
 rtl/lib/mrg_ram_1r1w.sv
 rtl/lib/mrg_fifo.sv
 rtl/mrg_dec_egress.sv

@@ -94,8 +94,6 @@ module mrg_fv_dec_dut
       .leg_reason_i    ('0),
       .commit_valid_o  (commit_valid_o),
       .commit_accept_o (commit_accept_o),
-      .bank_rd_valid_o (),
-      .bank_rd_o       (),
       .credit_ok_o     (credit_ok_o),
       .ord_out_tvalid  (ord_out_tvalid),
       .ord_out_tready  (ord_out_tready),

@@ -1,5 +1,4 @@
 rtl/mrg_pkg.sv
-rtl/mrg_leg_lane_pkg.sv
 rtl/mrg_leg_lane.sv
 dv/unit/tb_mrg_rng_pkg.sv
 dv/unit/tb_mrg_leg_lane.sv

@@ -6,13 +6,12 @@
 // the unit strobe and its k in A + 1, pace in A + 2, the lane result of each unit in A + 6
 // (lowest leg reason of a group, LEG_SEQUENCE for broken and timeout units), the exact
 // 65-bit held totals and sides of a group, and the held legs read back through the bank
-// port at a commit between A + 11 and A + 14.
+// port at a commit between A + 11 and A + 14, requested in the cycle before.
 
 `timescale 1ns / 1ps
 
 module tb_mrg_leg_lane;
   import mrg_pkg::*;
-  import mrg_leg_lane_pkg::*;
   import tb_mrg_rng_pkg::*;
 
   localparam int unsigned Scenarios = 6000;
@@ -42,8 +41,7 @@ module tb_mrg_leg_lane;
   logic          res_valid;
   lane_res_t     res;
   grp_lane_t     grp;
-  logic          bank_rd_valid;
-  leg_bank_req_t bank_rd;
+  leg_bank_req_t bank_req;
   leg_bank_rsp_t bank_rsp;
 
   mrg_leg_lane #(
@@ -66,9 +64,8 @@ module tb_mrg_leg_lane;
       .res_valid_o    (res_valid),
       .res_o          (res),
       .grp_o          (grp),
-      .bank_rd_valid_i(bank_rd_valid),
-      .bank_rd_i      (bank_rd),
-      .bank_rd_o      (bank_rsp)
+      .bank_req_i     (bank_req),
+      .bank_rsp_o     (bank_rsp)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -362,8 +359,7 @@ module tb_mrg_leg_lane;
     timeout = 0;
     res_valid_in = 0;
     res_in = '0;
-    bank_rd_valid = 0;
-    bank_rd = '0;
+    bank_req = '0;
   endtask
 
   task automatic check_cycle(input bit arrived, input bit is_unit, input exp_unit_t u);
@@ -424,7 +420,7 @@ module tb_mrg_leg_lane;
       end
       bank_reads++;
       exp_bank_rd.delete(cycle);
-    end
+    end else if (bank_rsp !== '0) fail("bank response without a request for this lane");
 
     // A group is open from A + 1 of its leg 0 up to and including the arrival A of its unit.
     // This cycle is A + 1 of the event driven in it, which the model has already applied.
@@ -468,10 +464,14 @@ module tb_mrg_leg_lane;
         drive_res.delete(cycle);
       end
 
-      // Bank read request at a group commit
-      if (exp_bank_rd.exists(cycle)) begin
-        bank_rd_valid = 1;
-        bank_rd.bank = exp_bank_rd[cycle].bank;
+      // Bank read request in the cycle before a group commit, sometimes for another lane
+      if (exp_bank_rd.exists(cycle + 1)) begin
+        bank_req.valid = 1;
+        bank_req.bank = exp_bank_rd[cycle+1].bank;
+      end else if (rng.range(7) == 0) begin
+        bank_req.valid = 1;
+        bank_req.lane = LaneWidth'(1);
+        bank_req.bank = 1'(rng.range(1));
       end
 
       if (cycle == next_arrival) begin
