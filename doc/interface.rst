@@ -575,7 +575,7 @@ A report for a multi-leg order finds its entry by the order's ID in the same way
      - never
      -
 
-A fill whose leg index is ``n`` or more, or names a leg already done, is dropped and counted as unexpected. An applied report releases, for every leg, ``(Qj_before - Qj_after) * uj`` from the open buy or sell of the leg's side, where a closed order has ``Qj_after = 0`` on every leg. A partial fill therefore releases ``min(q, Qj) * uj``, a full fill releases ``Qj * uj``, and a cancel or reject of the new order releases what every leg still holds, on both sides in one update. A fill of ``q`` at ``p`` moves the position by ``q * p * tj`` with leg ``j``'s recorded tick size, up for a buy leg and down for a sell leg, saturating. A report that arrives before the group's commit finds no entry and is counted as unknown, as is any report after the group has closed.
+A fill whose leg index is ``n`` or more, or names a leg already done, is dropped and counted as unexpected. An applied report releases, for every leg, ``(Qj_before - Qj_after) * uj`` from the open buy or sell of the leg's side, where a closed order has ``Qj_after = 0`` on every leg. A partial fill therefore releases ``min(q, Qj) * uj``, a full fill releases ``Qj * uj``, and a cancel or reject of the new order releases what every leg still holds, on both sides in one update. A fill of ``q`` at ``p`` moves the position by ``q * p * tj`` with leg ``j``'s recorded tick size, up for a buy leg and down for a sell leg, saturating. A report that commits before the group's commit, or in the same cycle, finds no entry and is counted as unknown, as is any report after the group has closed. A report that arrives before the group's commit but commits after it is applied to the group.
 
 The leg record is read after the entry is found, within the same report pipeline, so the commit cycle ``R + 9`` and the exposure visibility ``R + 16`` are the same for every report.
 
