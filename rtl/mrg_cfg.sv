@@ -194,6 +194,7 @@ module mrg_cfg
   logic [63:0]              counter[CounterSlots];
   logic [CounterIndexWidth-1:0] rd_counter_index;
   logic [$clog2(CounterSlots)-1:0] rd_counter_slot;
+  logic [63:0]              rd_counter_word;
 
   // Take address and data in either order and write once both are in
   assign aw_have = aw_held_q || (s_axil_awvalid && awready_q);
@@ -537,6 +538,9 @@ module mrg_cfg
   assign rd_counter_slot  = rd_counter_index[$clog2(CounterSlots)-1:0];
   assign rd_counter_lo    = !s_axil_araddr[2];
 
+  // Every address of the counter range reads, and an unlisted counter reads zero
+  assign rd_counter_word  = (32'(rd_counter_index) < CounterSlots) ? counter[rd_counter_slot] : '0;
+
   always_comb begin
     rd_value      = '0;
     rd_known      = 1'b1;
@@ -587,10 +591,9 @@ module mrg_cfg
       end
       default: begin
         rd_known = 1'b0;
-        if (s_axil_araddr >= AddrCounterBase && s_axil_araddr < AddrCounterLimit &&
-            32'(rd_counter_index) < CounterCount) begin
+        if (s_axil_araddr >= AddrCounterBase && s_axil_araddr < AddrCounterLimit) begin
           rd_known = 1'b1;
-          rd_value = rd_counter_lo ? counter[rd_counter_slot][31:0] : counter_snapshot;
+          rd_value = rd_counter_lo ? rd_counter_word[31:0] : counter_snapshot;
         end
       end
     endcase
@@ -628,7 +631,7 @@ module mrg_cfg
         end
 
         if (rd_known && rd_counter_lo && s_axil_araddr >= AddrCounterBase) begin
-          counter_snapshot <= counter[rd_counter_slot][63:32];
+          counter_snapshot <= rd_counter_word[63:32];
         end
       end
     end
@@ -636,7 +639,7 @@ module mrg_cfg
 
   // Protection and strobes carry no meaning here
   logic unused_inputs;
-  assign unused_inputs = ^{s_axil_awprot, s_axil_arprot, s_axil_wstrb, rd_counter_index[CounterIndexWidth-1]};
+  assign unused_inputs = ^{s_axil_awprot, s_axil_arprot, s_axil_wstrb};
 
 `ifndef SYNTHESIS
   // Handshake and response rules
