@@ -8,7 +8,9 @@ module mrg_sva_expo
     localparam int unsigned Accounts = CFG.accounts,
     localparam int unsigned Sets = CFG.oid_sets,
     localparam int unsigned AccountAddrWidth = (Accounts > 1) ? $clog2(Accounts) : 1,
-    localparam int unsigned SetWidth = $clog2(Sets)
+    localparam int unsigned SetWidth = $clog2(Sets),
+    localparam int unsigned Records = CFG.leg_records,
+    localparam int unsigned RecordWidth = $clog2(Records)
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,7 +44,15 @@ module mrg_sva_expo
     input logic [      TotalWidth-1:0] reserved_sell_wr_data,
     input logic                        released_wr_en,
     input logic [AccountAddrWidth-1:0] released_wr_addr,
-    input logic [    3*TotalWidth-1:0] released_wr_data
+    input logic [    3*TotalWidth-1:0] released_wr_data,
+
+    // Leg record writes: order half at a group commit, report half at a report commit
+    input logic                   leg_order_wr_en,
+    input logic [RecordWidth-1:0] leg_order_wr_addr,
+    input leg_order_t             leg_order_wr_data,
+    input logic                   leg_report_wr_en,
+    input logic [RecordWidth-1:0] leg_report_wr_addr,
+    input leg_report_t            leg_report_wr_data
 );
 
   // Cycles from issue to the commit write, and from merge to the released total write
@@ -53,6 +63,9 @@ module mrg_sva_expo
   localparam logic [AmountWidth-1:0] AmountMax = '1;
 
   typedef logic [TotalWidth-1:0] total_t;
+
+  // Amounts of both sides, buy at index 0 and sell at index 1
+  typedef total_t [1:0] pair_t;
 
   // R of an open entry as the specification defines it, saturated
   function automatic total_t reserve_of(input oid_entry_t entry);
@@ -70,19 +83,54 @@ module mrg_sva_expo
     return total_t'(product);
   endfunction
 
-  // R of a slot, zero when the slot is free
-  function automatic total_t slot_reserve(input oid_order_t order, input oid_request_t request,
-                                          input oid_report_t report);
-    if (report.generation == order.generation && report.closed) return '0;
-    return reserve_of(oid_entry(order, request, report));
+  // Rb and Rs of a group from its leg record, each saturated
+  function automatic pair_t group_reserve(input leg_order_t order, input leg_report_t report);
+    logic claimed;
+    logic [QtyWidth-1:0] qty;
+    logic [TotalWidth+1:0] sum[2];
+    pair_t reserve;
+    claimed = report.generation == order.generation;
+    sum[0] = '0;
+    sum[1] = '0;
+    for (int leg = 0; leg < LegMax; leg++) begin
+      if (leg < int'(order.count) && !(claimed && report.legs[leg].done)) begin
+        qty = claimed ? report.legs[leg].remaining : order.legs[leg].qty;
+        sum[order.legs[leg].sell] += (TotalWidth + 2)'(qty) *
+            (TotalWidth + 2)'(order.legs[leg].unit_notional);
+      end
+    end
+    for (int side = 0; side < 2; side++) begin
+      reserve[side] = (sum[side] > (TotalWidth + 2)'(AmountMax)) ? total_t'(AmountMax) :
+          total_t'(sum[side]);
+    end
+    return reserve;
   endfunction
 
   // Release of a report write in flight, from the table write to the released total write
   typedef struct packed {
-    logic   valid;
-    logic   sell;
-    total_t amount;
+    logic  valid;
+    pair_t amount;
   } release_t;
+
+  // Shadow of the leg records
+  leg_order_t leg_order_q[Records];
+  leg_report_t leg_report_q[Records];
+
+  // R of a slot on each side, zero when the slot is free
+  function automatic pair_t slot_reserve(input oid_order_t order, input oid_request_t request,
+                                         input oid_report_t report);
+    pair_t reserve;
+    leg_ref_t record;
+    reserve = '0;
+    if (report.generation == order.generation && report.closed) return reserve;
+    if (oid_is_group(order)) begin
+      record = oid_group_ref(order);
+      if (int'(record.index) >= Records) return reserve;
+      return group_reserve(leg_order_q[record.index], leg_report_q[record.index]);
+    end
+    reserve[order.sell] = reserve_of(oid_entry(order, request, report));
+    return reserve;
+  endfunction
 
   // Shadow of the table, the totals and the sum of R per account and side
   oid_order_t order_q[Sets][OidSlots];
@@ -121,22 +169,32 @@ module mrg_sva_expo
 
   // Add or remove a slot's R from its account
   task automatic account_slot(input int unsigned set, input int unsigned slot, input bit add);
-    oid_entry_t entry;
-    total_t reserve;
+    pair_t reserve;
     int unsigned account;
-    bit sell;
-    if (report_q[set][slot].generation == order_q[set][slot].generation &&
-        report_q[set][slot].closed) begin
-      return;
-    end
-    entry = oid_entry(order_q[set][slot], request_q[set][slot], report_q[set][slot]);
-    reserve = reserve_of(entry);
+    reserve = slot_reserve(order_q[set][slot], request_q[set][slot], report_q[set][slot]);
     account = order_q[set][slot].account;
-    sell = order_q[set][slot].sell;
     if (account >= Accounts) return;
-    if (add) open_q[account][sell] += reserve;
-    else open_q[account][sell] -= reserve;
+    for (int side = 0; side < 2; side++) begin
+      if (add) open_q[account][side] += reserve[side];
+      else open_q[account][side] -= reserve[side];
+    end
   endtask
+
+  // Open group entry of each leg record, so that a leg write moves its group's R
+  logic record_slot_valid_q[Records];
+  int unsigned record_set_q[Records];
+  int unsigned record_slot_q[Records];
+
+  function automatic bit record_owner(input int unsigned record, output int unsigned set,
+                                      output int unsigned slot);
+    leg_ref_t ref_now;
+    set  = record_set_q[record];
+    slot = record_slot_q[record];
+    if (!record_slot_valid_q[record]) return 1'b0;
+    if (!oid_is_group(order_q[set][slot])) return 1'b0;
+    ref_now = oid_group_ref(order_q[set][slot]);
+    return int'(ref_now.index) == int'(record);
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,6 +204,13 @@ module mrg_sva_expo
           request_q[set][slot] = '0;
           report_q[set][slot]  = OidReportCleared;
         end
+      end
+      for (int record = 0; record < Records; record++) begin
+        leg_order_q[record] = '0;
+        leg_report_q[record] = '0;
+        record_slot_valid_q[record] = 1'b0;
+        record_set_q[record] = 0;
+        record_slot_q[record] = 0;
       end
       for (int account = 0; account < Accounts; account++) begin
         for (int side = 0; side < 2; side++) begin
@@ -175,10 +240,14 @@ module mrg_sva_expo
       bit report_touch;
       release_t release_now;
       int unsigned release_account;
-      total_t released_before;
-      total_t reserve_change;
+      pair_t released_before;
+      pair_t reserve_change;
       int unsigned reserve_account;
       bit reserve_sell;
+      bit reserve_group;
+      bit leg_touch;
+      int unsigned leg_set;
+      int unsigned leg_slot;
 
       // Note the words each stream reads in this cycle, before this cycle's writes
       ord_read_q = ord_rd_en;
@@ -205,19 +274,37 @@ module mrg_sva_expo
           !(order_touch && order_set == report_set && order_wr.slot == report_wr.slot);
       // A report write releases R before less R after, the order write of the same cycle
       // coming after it
+      // A leg report write also moves the R of its group's entry, when no table write
+      // touches that entry in this cycle
+      leg_touch = 1'b0;
+      leg_set = 0;
+      leg_slot = 0;
+      if (leg_report_wr_en && record_owner(leg_report_wr_addr, leg_set, leg_slot)) begin
+        leg_touch = !(order_touch && order_set == leg_set && order_wr.slot == leg_slot) &&
+            !(report_touch && report_set == leg_set && report_wr.slot == leg_slot);
+      end
+      if (order_touch) account_slot(order_set, order_wr.slot, 1'b0);
+      if (report_touch) account_slot(report_set, report_wr.slot, 1'b0);
+      if (leg_touch) account_slot(leg_set, leg_slot, 1'b0);
+
       release_now = '0;
       release_account = 0;
       if (table_init_done && report_wr.valid) begin
-        oid_report_t new_report;
-        new_report = report_wr.report;
+        pair_t prior;
+        pair_t later;
         release_now.valid = 1'b1;
-        release_now.sell = order_q[report_set][report_wr.slot].sell;
         release_account = order_q[report_set][report_wr.slot].account;
-        release_now.amount = slot_reserve(order_q[report_set][report_wr.slot],
-                                          request_q[report_set][report_wr.slot],
-                                          report_q[report_set][report_wr.slot]) -
-            slot_reserve(order_q[report_set][report_wr.slot],
-                         request_q[report_set][report_wr.slot], new_report);
+        prior = slot_reserve(order_q[report_set][report_wr.slot],
+                              request_q[report_set][report_wr.slot],
+                              report_q[report_set][report_wr.slot]);
+        if (leg_report_wr_en) leg_report_q[leg_report_wr_addr] = leg_report_wr_data;
+        later = slot_reserve(order_q[report_set][report_wr.slot],
+                             request_q[report_set][report_wr.slot], report_wr.report);
+        for (int side = 0; side < 2; side++) begin
+          release_now.amount[side] = prior[side] - later[side];
+        end
+      end else if (leg_report_wr_en) begin
+        leg_report_q[leg_report_wr_addr] = leg_report_wr_data;
       end
 
       // An insert goes to a candidate set of its ID, which has no other open entry with it
@@ -248,10 +335,13 @@ module mrg_sva_expo
       reserve_change = '0;
       reserve_account = 0;
       reserve_sell = 1'b0;
+      reserve_group = 1'b0;
       if (order_touch) begin
         oid_order_t order_before;
         oid_order_t order_after;
         oid_report_t report_before;
+        pair_t prior;
+        pair_t later;
         order_before = order_q[order_set][order_wr.slot];
         order_after = order_wr.insert ? order_wr.order : order_before;
         report_before = report_q[order_set][order_wr.slot];
@@ -259,14 +349,19 @@ module mrg_sva_expo
             report_wr.slot == order_wr.slot) begin
           report_before = report_wr.report;
         end
-        reserve_change = slot_reserve(order_after, order_wr.request, report_before) -
-            slot_reserve(order_before, request_q[order_set][order_wr.slot], report_before);
+        prior = slot_reserve(order_before, request_q[order_set][order_wr.slot], report_before);
+        if (leg_order_wr_en) leg_order_q[leg_order_wr_addr] = leg_order_wr_data;
+        later = slot_reserve(order_after, order_wr.request, report_before);
+        for (int side = 0; side < 2; side++) begin
+          reserve_change[side] = later[side] - prior[side];
+        end
         reserve_account = order_after.account;
         reserve_sell = order_after.sell;
+        reserve_group = oid_is_group(order_after);
+      end else if (leg_order_wr_en) begin
+        leg_order_q[leg_order_wr_addr] = leg_order_wr_data;
       end
 
-      if (order_touch) account_slot(order_set, order_wr.slot, 1'b0);
-      if (report_touch) account_slot(report_set, report_wr.slot, 1'b0);
       if (order_touch) begin
         if (order_wr.insert) order_q[order_set][order_wr.slot] = order_wr.order;
         request_q[order_set][order_wr.slot] = order_wr.request;
@@ -276,22 +371,39 @@ module mrg_sva_expo
       end
       if (order_touch) account_slot(order_set, order_wr.slot, 1'b1);
       if (report_touch) account_slot(report_set, report_wr.slot, 1'b1);
+      if (leg_touch) account_slot(leg_set, leg_slot, 1'b1);
+
+      // Note the entry of each group as it is inserted
+      if (order_touch && order_wr.insert && oid_is_group(order_wr.order)) begin
+        leg_ref_t record;
+        record = oid_group_ref(order_wr.order);
+        if (int'(record.index) < Records) begin
+          record_slot_valid_q[record.index] = 1'b1;
+          record_set_q[record.index] = order_set;
+          record_slot_q[record.index] = order_wr.slot;
+        end
+      end
 
       // A reserved total write adds the change in R of the order written with it, and an
       // order that changes R writes its total
       reserve_ok = 1'b1;
       if (table_init_done) begin
+        // A single order writes only its own side, a group writes both
         if (reserved_buy_wr_en || reserved_sell_wr_en) begin
-          reserve_ok = order_touch && !(reserved_buy_wr_en && reserved_sell_wr_en) &&
-              reserved_sell_wr_en == reserve_sell;
+          reserve_ok = order_touch && (reserve_group ?
+              (reserved_buy_wr_en && reserved_sell_wr_en) :
+              (!(reserved_buy_wr_en && reserved_sell_wr_en) &&
+              reserved_sell_wr_en == reserve_sell));
           if (reserve_ok && reserved_buy_wr_en) begin
             reserve_ok = 32'(reserved_buy_wr_addr) == reserve_account &&
-                reserved_buy_wr_data == reserved_q[reserve_account][0] + reserve_change;
+                reserved_buy_wr_data == reserved_q[reserve_account][0] + reserve_change[0];
           end
           if (reserve_ok && reserved_sell_wr_en) begin
             reserve_ok = 32'(reserved_sell_wr_addr) == reserve_account &&
-                reserved_sell_wr_data == reserved_q[reserve_account][1] + reserve_change;
+                reserved_sell_wr_data == reserved_q[reserve_account][1] + reserve_change[1];
           end
+          if (reserve_ok && !reserved_buy_wr_en) reserve_ok = reserve_change[0] == '0;
+          if (reserve_ok && !reserved_sell_wr_en) reserve_ok = reserve_change[1] == '0;
         end else begin
           reserve_ok = reserve_change == '0;
         end
@@ -310,11 +422,12 @@ module mrg_sva_expo
         release_ok = release_q[ReleaseStages-1].valid &&
             32'(released_wr_addr) == release_account_q[ReleaseStages-1];
         if (release_ok) begin
-          released_before = released_q[released_wr_addr][release_q[ReleaseStages-1].sell];
-          release_ok = released_wr_data[(3-int'(release_q[ReleaseStages-1].sell))*TotalWidth-1-:
-              TotalWidth] == released_before + release_q[ReleaseStages-1].amount &&
-              released_wr_data[(2+int'(release_q[ReleaseStages-1].sell))*TotalWidth-1-:
-              TotalWidth] == released_q[released_wr_addr][!release_q[ReleaseStages-1].sell];
+          released_before[0] = released_q[released_wr_addr][0];
+          released_before[1] = released_q[released_wr_addr][1];
+          release_ok = released_wr_data[3*TotalWidth-1-:TotalWidth] ==
+              released_before[0] + release_q[ReleaseStages-1].amount[0] &&
+              released_wr_data[2*TotalWidth-1-:TotalWidth] ==
+              released_before[1] + release_q[ReleaseStages-1].amount[1];
         end
       end else if (table_init_done) begin
         release_ok = !release_q[ReleaseStages-1].valid;
@@ -343,9 +456,8 @@ module mrg_sva_expo
           total_t flight;
           flight = '0;
           for (int stage = 0; stage < ReleaseStages; stage++) begin
-            if (release_q[stage].valid && release_account_q[stage] == account &&
-                int'(release_q[stage].sell) == side) begin
-              flight += release_q[stage].amount;
+            if (release_q[stage].valid && release_account_q[stage] == account) begin
+              flight += release_q[stage].amount[side];
             end
           end
           if (reserved_q[account][side] - released_q[account][side] - flight !=
