@@ -192,7 +192,10 @@ module mrg_dec
       end
 
       arrival_iss[lane] = '0;
-      arrival_iss[lane].kind = (arrival_unit[lane].reason != '0) ? KIND_NONE : msg_i[lane].kind;
+      // A group issues as a new order even with a faulty last leg, whose reason still wins
+      if (unit_i[lane].group) arrival_iss[lane].kind = KIND_NEW;
+      else if (arrival_unit[lane].reason != '0) arrival_iss[lane].kind = KIND_NONE;
+      else arrival_iss[lane].kind = msg_i[lane].kind;
       arrival_iss[lane].lane = LaneWidth'(lane);
       arrival_iss[lane].sell = msg_i[lane].sell;
       arrival_iss[lane].session = msg_i[lane].session;
