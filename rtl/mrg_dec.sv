@@ -192,10 +192,7 @@ module mrg_dec
       end
 
       arrival_iss[lane] = '0;
-      // A group issues as a new order even with a faulty last leg, whose reason still wins
-      if (unit_i[lane].group) arrival_iss[lane].kind = KIND_NEW;
-      else if (arrival_unit[lane].reason != '0) arrival_iss[lane].kind = KIND_NONE;
-      else arrival_iss[lane].kind = msg_i[lane].kind;
+      arrival_iss[lane].kind = (arrival_unit[lane].reason != '0) ? KIND_NONE : msg_i[lane].kind;
       arrival_iss[lane].lane = LaneWidth'(lane);
       arrival_iss[lane].sell = msg_i[lane].sell;
       arrival_iss[lane].session = msg_i[lane].session;
@@ -302,10 +299,12 @@ module mrg_dec
     next_track.lane = next_lane;
     next_track.wait_cycles = WaitWidth'(next_age);
 
-    // A group takes one token per leg
+    // A group takes one token per leg. A group whose last leg already failed in the lane
+    // issues with kind none and no group fields, because its session and account may be
+    // out of range, and that reason is below every commit check.
     next_grp = '0;
-    next_grp.group = next_unit.group;
-    next_grp.tokens = next_unit.group ? next_unit.outcomes : LegCountWidth'(1);
+    next_grp.group = next_unit.group && next_iss.kind != KIND_NONE;
+    next_grp.tokens = next_grp.group ? next_unit.outcomes : LegCountWidth'(1);
     next_grp.bank = next_unit.bank;
   end
 
