@@ -165,6 +165,8 @@ Register port
 
 ``mrg_cfg`` takes the write address and the write data each into a holding register, so they can come in either order or together, and performs the write in the cycle in which the second one is taken. ``awready``, ``wready`` and ``arready`` are registers. They reset low and rise at the first edge after the reset ends, so that no access is taken while the logic behind them is held. ``awready`` and ``wready`` fall from a write until its response has been taken, and ``arready`` falls from a read until its data has been taken. A commit during initialization keeps ``awready`` and ``wready`` low until its record has been written.
 
+The staging registers, the commit strobes, the class table and the ``LEG_TIMEOUT`` delay are in ``mrg_cfg_stage``, and the register map is in ``mrg_cfg_pkg``. ``mrg_cfg`` keeps the AXI4-Lite channels, the address decode, the read multiplexer and the counters, so the counter array is still ``mrg_cfg.counter``.
+
 Order lane
 ----------
 

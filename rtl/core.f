@@ -1,6 +1,7 @@
 // Package, library, units and top level
 rtl/mrg_pkg.sv
 rtl/mrg_oid_pkg.sv
+rtl/mrg_cfg_pkg.sv
 
 // Library
 -f rtl/lib.f
@@ -34,6 +35,7 @@ rtl/mrg_thr_bucket.sv
 rtl/mrg_thr.sv
 rtl/mrg_dec_egress.sv
 rtl/mrg_dec.sv
+rtl/mrg_cfg_stage.sv
 rtl/mrg_cfg.sv
 
 // Top

@@ -2,6 +2,7 @@
 
 module mrg_cfg
   import mrg_pkg::*;
+  import mrg_cfg_pkg::*;
 #(
     parameter mrg_cfg_t CFG = CFG_SMALL,
     parameter type ins_wr_t = instr_wr_t,
@@ -54,50 +55,6 @@ module mrg_cfg
     output logic [LegTimeoutWidth-1:0]   leg_timeout_o
 );
 
-  // Register map
-  localparam logic [15:0] AddrId = 16'h0000;
-  localparam logic [15:0] AddrVersion = 16'h0004;
-  localparam logic [15:0] AddrBuild = 16'h0008;
-  localparam logic [15:0] AddrInstruments = 16'h000C;
-  localparam logic [15:0] AddrAccounts = 16'h0010;
-  localparam logic [15:0] AddrSessions = 16'h0014;
-  localparam logic [15:0] AddrLegRecords = 16'h0018;
-  localparam logic [15:0] AddrCtrl = 16'h0020;
-  localparam logic [15:0] AddrStatus = 16'h0024;
-  localparam logic [15:0] AddrLegTimeout = 16'h0028;
-  localparam logic [15:0] AddrLegFree = 16'h002C;
-  localparam logic [15:0] AddrInsIndex = 16'h0100;
-  localparam logic [15:0] AddrInsFlags = 16'h0104;
-  localparam logic [15:0] AddrInsTick = 16'h0108;
-  localparam logic [15:0] AddrInsMaxQty = 16'h010C;
-  localparam logic [15:0] AddrInsMaxNotionalLo = 16'h0110;
-  localparam logic [15:0] AddrInsMaxNotionalHi = 16'h0114;
-  localparam logic [15:0] AddrInsCommit = 16'h0118;
-  localparam logic [15:0] AddrAccIndex = 16'h0200;
-  localparam logic [15:0] AddrAccOpenBuyLo = 16'h0208;
-  localparam logic [15:0] AddrAccOpenBuyHi = 16'h020C;
-  localparam logic [15:0] AddrAccOpenSellLo = 16'h0210;
-  localparam logic [15:0] AddrAccOpenSellHi = 16'h0214;
-  localparam logic [15:0] AddrAccLongLo = 16'h0218;
-  localparam logic [15:0] AddrAccLongHi = 16'h021C;
-  localparam logic [15:0] AddrAccShortLo = 16'h0220;
-  localparam logic [15:0] AddrAccShortHi = 16'h0224;
-  localparam logic [15:0] AddrAccThrInterval = 16'h0228;
-  localparam logic [15:0] AddrAccThrBurst = 16'h022C;
-  localparam logic [15:0] AddrAccCommit = 16'h0230;
-  localparam logic [15:0] AddrClsIndex = 16'h0300;
-  localparam logic [15:0] AddrClsK = 16'h0304;
-  localparam logic [15:0] AddrClsFactor = 16'h0308;
-  localparam logic [15:0] AddrClsMinWidth = 16'h030C;
-  localparam logic [15:0] AddrClsMaxWidth = 16'h0310;
-  localparam logic [15:0] AddrClsCommit = 16'h0314;
-  localparam logic [15:0] AddrSesIndex = 16'h0400;
-  localparam logic [15:0] AddrSesThrInterval = 16'h0404;
-  localparam logic [15:0] AddrSesThrBurst = 16'h0408;
-  localparam logic [15:0] AddrSesCommit = 16'h040C;
-  localparam logic [15:0] AddrCounterBase = 16'h1000;
-  localparam logic [15:0] AddrCounterLimit = 16'h1400;
-
   localparam logic [31:0] IdValue = 32'h4D52_4750;
   localparam logic [31:0] VersionValue = 32'h0001_0100;
 
@@ -122,32 +79,8 @@ module mrg_cfg
   localparam int unsigned CounterIndexWidth = 7;
   localparam int unsigned CounterSlots = 1 << $clog2(CounterCount);
 
-  // Commit kinds
-  typedef enum logic [1:0] {
-    COMMIT_INS  = 2'd0,
-    COMMIT_ACC  = 2'd1,
-    COMMIT_CLS  = 2'd2,
-    COMMIT_SES  = 2'd3
-  } commit_kind_e;
-
   // Staging registers
-  logic [InstrWidth-1:0]    ins_index;
-  logic                     ins_valid;
-  logic                     ins_restricted;
-  logic [ClassWidth-1:0]    ins_class;
-  logic [TickWidth-1:0]     ins_tick;
-  logic [QtyWidth-1:0]      ins_max_qty;
-  logic [AmountWidth-1:0]   ins_max_notional;
-  logic [AcctWidth-1:0]     acc_index;
-  acct_lim_t                acc_limits;
-  thr_par_t                 acc_thr;
-  logic [ClassWidth-1:0]    cls_index;
-  class_rec_t               cls_staged;
-  logic [SessWidth-1:0]     ses_index;
-  thr_par_t                 ses_thr;
-  logic                     ctrl_kill;
-  logic [LegTimeoutWidth-1:0] leg_timeout;
-  logic [LegTimeoutWidth-1:0] leg_timeout_q;
+  cfg_staged_t              staged;
 
   // Write channel state
   logic                     awready_q;
@@ -326,139 +259,34 @@ module mrg_cfg
     end
   end
 
-  // Staging register writes
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_kill        <= 1'b0;
-      leg_timeout      <= LegTimeoutWidth'(LegTimeoutReset);
-      ins_index        <= '0;
-      ins_valid        <= 1'b0;
-      ins_restricted   <= 1'b0;
-      ins_class        <= '0;
-      ins_tick         <= '0;
-      ins_max_qty      <= '0;
-      ins_max_notional <= '0;
-      acc_index        <= '0;
-      acc_limits       <= '0;
-      acc_thr          <= '0;
-      cls_index        <= '0;
-      cls_staged       <= '0;
-      ses_index        <= '0;
-      ses_thr          <= '0;
-    end else if (wr_fire) begin
-      unique case (wr_addr)
-        AddrCtrl:             ctrl_kill <= wr_data[0];
-        AddrLegTimeout:       leg_timeout <= wr_data[LegTimeoutWidth-1:0];
-        AddrInsIndex:         ins_index <= wr_data[InstrWidth-1:0];
-        AddrInsFlags: begin
-          ins_valid      <= wr_data[0];
-          ins_restricted <= wr_data[1];
-          ins_class      <= wr_data[7:4];
-        end
-        AddrInsTick:          ins_tick <= wr_data[TickWidth-1:0];
-        AddrInsMaxQty:        ins_max_qty <= wr_data;
-        AddrInsMaxNotionalLo: ins_max_notional[31:0] <= wr_data;
-        AddrInsMaxNotionalHi: ins_max_notional[62:32] <= wr_data[30:0];
-        AddrAccIndex:         acc_index <= wr_data[AcctWidth-1:0];
-        AddrAccOpenBuyLo:     acc_limits.max_open_buy[31:0] <= wr_data;
-        AddrAccOpenBuyHi:     acc_limits.max_open_buy[62:32] <= wr_data[30:0];
-        AddrAccOpenSellLo:    acc_limits.max_open_sell[31:0] <= wr_data;
-        AddrAccOpenSellHi:    acc_limits.max_open_sell[62:32] <= wr_data[30:0];
-        AddrAccLongLo:        acc_limits.max_long[31:0] <= wr_data;
-        AddrAccLongHi:        acc_limits.max_long[62:32] <= wr_data[30:0];
-        AddrAccShortLo:       acc_limits.max_short[31:0] <= wr_data;
-        AddrAccShortHi:       acc_limits.max_short[62:32] <= wr_data[30:0];
-        AddrAccThrInterval:   acc_thr.interval <= wr_data;
-        AddrAccThrBurst:      acc_thr.burst <= wr_data;
-        AddrClsIndex:         cls_index <= wr_data[ClassWidth-1:0];
-        AddrClsK:             cls_staged.k <= wr_data[KWidth-1:0];
-        AddrClsFactor:        cls_staged.factor <= wr_data[FactorWidth-1:0];
-        AddrClsMinWidth:      cls_staged.min_width <= wr_data[WidthWidth-1:0];
-        AddrClsMaxWidth:      cls_staged.max_width <= wr_data[WidthWidth-1:0];
-        AddrSesIndex:         ses_index <= wr_data[SessWidth-1:0];
-        AddrSesThrInterval:   ses_thr.interval <= wr_data;
-        AddrSesThrBurst:      ses_thr.burst <= wr_data;
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  assign kill_reg_o = ctrl_kill;
-
-  // Delay the leg timeout so it takes effect three cycles after its write
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      leg_timeout_q <= LegTimeoutWidth'(LegTimeoutReset);
-      leg_timeout_o <= LegTimeoutWidth'(LegTimeoutReset);
-    end else begin
-      leg_timeout_q <= leg_timeout;
-      leg_timeout_o <= leg_timeout_q;
-    end
-  end
-
-  // Commit strobes, one cycle after the commit takes place
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ins_wr_valid_o  <= 1'b0;
-      acct_wr_valid_o <= 1'b0;
-      sess_wr_valid_o <= 1'b0;
-      sweep_trigger_o <= 1'b0;
-      ins_wr_o        <= '0;
-      acct_wr_o       <= '0;
-      sess_wr_o       <= '0;
-    end else begin
-      ins_wr_valid_o  <= commit_now && commit_now_kind == COMMIT_INS &&
-          32'(ins_index) < CFG.instruments;
-      acct_wr_valid_o <= commit_now && commit_now_kind == COMMIT_ACC &&
-          32'(acc_index) < CFG.accounts;
-      sess_wr_valid_o <= commit_now && commit_now_kind == COMMIT_SES &&
-          32'(ses_index) < CFG.sessions;
-      sweep_trigger_o <= commit_now &&
-          ((commit_now_kind == COMMIT_INS && 32'(ins_index) < CFG.instruments) ||
-           commit_now_kind == COMMIT_CLS);
-
-      ins_wr_o.instrument         <= ins_index;
-      ins_wr_o.instr.valid        <= ins_valid;
-      ins_wr_o.instr.restricted   <= ins_restricted;
-      ins_wr_o.instr.iclass       <= ins_class;
-      ins_wr_o.instr.tick         <= ins_tick;
-      ins_wr_o.instr.max_qty      <= ins_max_qty;
-      ins_wr_o.instr.max_notional <= ins_max_notional;
-      acct_wr_o.account           <= acc_index;
-      acct_wr_o.limits            <= acc_limits;
-      acct_wr_o.thr               <= acc_thr;
-      sess_wr_o.session           <= ses_index;
-      sess_wr_o.thr               <= ses_thr;
-    end
-  end
-
-  // Class table, new from the cycle after the strobe
-  logic                  cls_commit_q;
-  logic [ClassWidth-1:0] cls_commit_index;
-  class_rec_t            cls_commit_rec;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cls_commit_q     <= 1'b0;
-      cls_commit_index <= '0;
-      cls_commit_rec   <= '0;
-    end else begin
-      cls_commit_q     <= commit_now && commit_now_kind == COMMIT_CLS;
-      cls_commit_index <= cls_index;
-      cls_commit_rec   <= cls_staged;
-    end
-  end
-
-  for (genvar cls = 0; cls < CFG.classes; cls++) begin : g_class
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        class_tab_o[cls] <= '0;
-      end else if (cls_commit_q && cls_commit_index == ClassWidth'(cls)) begin
-        class_tab_o[cls] <= cls_commit_rec;
-      end
-    end
-  end
+  // Staging registers and commits
+  mrg_cfg_stage #(
+      .CFG      (CFG),
+      .ins_wr_t (ins_wr_t),
+      .acct_wr_t(acct_wr_t),
+      .sess_wr_t(sess_wr_t),
+      .class_t  (class_t),
+      .staged_t (cfg_staged_t)
+  ) u_stage (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wr_valid_i     (wr_fire),
+      .wr_addr_i      (wr_addr),
+      .wr_data_i      (wr_data),
+      .commit_i       (commit_now),
+      .commit_kind_i  (commit_now_kind),
+      .staged_o       (staged),
+      .ins_wr_valid_o (ins_wr_valid_o),
+      .ins_wr_o       (ins_wr_o),
+      .acct_wr_valid_o(acct_wr_valid_o),
+      .acct_wr_o      (acct_wr_o),
+      .sess_wr_valid_o(sess_wr_valid_o),
+      .sess_wr_o      (sess_wr_o),
+      .class_tab_o    (class_tab_o),
+      .sweep_trigger_o(sweep_trigger_o),
+      .kill_reg_o     (kill_reg_o),
+      .leg_timeout_o  (leg_timeout_o)
+  );
 
   // Register the events because the order reason arrives late in its cycle
   cnt_ev_t cnt_ev_q;
@@ -557,35 +385,35 @@ module mrg_cfg
       AddrAccounts:         rd_value = CFG.accounts;
       AddrSessions:         rd_value = CFG.sessions;
       AddrLegRecords:       rd_value = CFG.leg_records;
-      AddrCtrl:             rd_value = {31'd0, ctrl_kill};
+      AddrCtrl:             rd_value = {31'd0, staged.ctrl_kill};
       AddrStatus:           rd_value = {28'd0, group_open_i, sweep_busy_i, kill_state_i, init_done_i};
-      AddrLegTimeout:       rd_value = 32'(leg_timeout);
+      AddrLegTimeout:       rd_value = 32'(staged.leg_timeout);
       AddrLegFree:          rd_value = 32'(leg_free_i);
-      AddrInsIndex:         rd_value = 32'(ins_index);
-      AddrInsFlags:         rd_value = {24'd0, ins_class, 2'd0, ins_restricted, ins_valid};
-      AddrInsTick:          rd_value = 32'(ins_tick);
-      AddrInsMaxQty:        rd_value = ins_max_qty;
-      AddrInsMaxNotionalLo: rd_value = ins_max_notional[31:0];
-      AddrInsMaxNotionalHi: rd_value = {1'b0, ins_max_notional[62:32]};
-      AddrAccIndex:         rd_value = 32'(acc_index);
-      AddrAccOpenBuyLo:     rd_value = acc_limits.max_open_buy[31:0];
-      AddrAccOpenBuyHi:     rd_value = {1'b0, acc_limits.max_open_buy[62:32]};
-      AddrAccOpenSellLo:    rd_value = acc_limits.max_open_sell[31:0];
-      AddrAccOpenSellHi:    rd_value = {1'b0, acc_limits.max_open_sell[62:32]};
-      AddrAccLongLo:        rd_value = acc_limits.max_long[31:0];
-      AddrAccLongHi:        rd_value = {1'b0, acc_limits.max_long[62:32]};
-      AddrAccShortLo:       rd_value = acc_limits.max_short[31:0];
-      AddrAccShortHi:       rd_value = {1'b0, acc_limits.max_short[62:32]};
-      AddrAccThrInterval:   rd_value = acc_thr.interval;
-      AddrAccThrBurst:      rd_value = acc_thr.burst;
-      AddrClsIndex:         rd_value = 32'(cls_index);
-      AddrClsK:             rd_value = 32'(cls_staged.k);
-      AddrClsFactor:        rd_value = 32'(cls_staged.factor);
-      AddrClsMinWidth:      rd_value = 32'(cls_staged.min_width);
-      AddrClsMaxWidth:      rd_value = 32'(cls_staged.max_width);
-      AddrSesIndex:         rd_value = 32'(ses_index);
-      AddrSesThrInterval:   rd_value = ses_thr.interval;
-      AddrSesThrBurst:      rd_value = ses_thr.burst;
+      AddrInsIndex:         rd_value = 32'(staged.ins_index);
+      AddrInsFlags:         rd_value = {24'd0, staged.ins_class, 2'd0, staged.ins_restricted, staged.ins_valid};
+      AddrInsTick:          rd_value = 32'(staged.ins_tick);
+      AddrInsMaxQty:        rd_value = staged.ins_max_qty;
+      AddrInsMaxNotionalLo: rd_value = staged.ins_max_notional[31:0];
+      AddrInsMaxNotionalHi: rd_value = {1'b0, staged.ins_max_notional[62:32]};
+      AddrAccIndex:         rd_value = 32'(staged.acc_index);
+      AddrAccOpenBuyLo:     rd_value = staged.acc_limits.max_open_buy[31:0];
+      AddrAccOpenBuyHi:     rd_value = {1'b0, staged.acc_limits.max_open_buy[62:32]};
+      AddrAccOpenSellLo:    rd_value = staged.acc_limits.max_open_sell[31:0];
+      AddrAccOpenSellHi:    rd_value = {1'b0, staged.acc_limits.max_open_sell[62:32]};
+      AddrAccLongLo:        rd_value = staged.acc_limits.max_long[31:0];
+      AddrAccLongHi:        rd_value = {1'b0, staged.acc_limits.max_long[62:32]};
+      AddrAccShortLo:       rd_value = staged.acc_limits.max_short[31:0];
+      AddrAccShortHi:       rd_value = {1'b0, staged.acc_limits.max_short[62:32]};
+      AddrAccThrInterval:   rd_value = staged.acc_thr.interval;
+      AddrAccThrBurst:      rd_value = staged.acc_thr.burst;
+      AddrClsIndex:         rd_value = 32'(staged.cls_index);
+      AddrClsK:             rd_value = 32'(staged.cls_staged.k);
+      AddrClsFactor:        rd_value = 32'(staged.cls_staged.factor);
+      AddrClsMinWidth:      rd_value = 32'(staged.cls_staged.min_width);
+      AddrClsMaxWidth:      rd_value = 32'(staged.cls_staged.max_width);
+      AddrSesIndex:         rd_value = 32'(staged.ses_index);
+      AddrSesThrInterval:   rd_value = staged.ses_thr.interval;
+      AddrSesThrBurst:      rd_value = staged.ses_thr.burst;
       AddrInsCommit, AddrAccCommit, AddrClsCommit, AddrSesCommit: begin
         rd_write_only = 1'b1;
       end
@@ -701,10 +529,6 @@ module mrg_cfg
 
   assert property (@(posedge clk) disable iff (!rst_n) rd_fire |=> s_axil_rvalid)
   else $error("read without its response");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({ins_wr_valid_o, acct_wr_valid_o, sess_wr_valid_o}))
-  else $error("two commits in one cycle");
 
   // A unit has one to four outcomes and at most one group event
   assert property (@(posedge clk) disable iff (!rst_n)

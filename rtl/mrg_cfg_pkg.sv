@@ -1,0 +1,78 @@
+// Register map of mrg_cfg
+
+package mrg_cfg_pkg;
+  import mrg_pkg::*;
+
+  // Addresses
+  localparam logic [15:0] AddrId = 16'h0000;
+  localparam logic [15:0] AddrVersion = 16'h0004;
+  localparam logic [15:0] AddrBuild = 16'h0008;
+  localparam logic [15:0] AddrInstruments = 16'h000C;
+  localparam logic [15:0] AddrAccounts = 16'h0010;
+  localparam logic [15:0] AddrSessions = 16'h0014;
+  localparam logic [15:0] AddrLegRecords = 16'h0018;
+  localparam logic [15:0] AddrCtrl = 16'h0020;
+  localparam logic [15:0] AddrStatus = 16'h0024;
+  localparam logic [15:0] AddrLegTimeout = 16'h0028;
+  localparam logic [15:0] AddrLegFree = 16'h002C;
+  localparam logic [15:0] AddrInsIndex = 16'h0100;
+  localparam logic [15:0] AddrInsFlags = 16'h0104;
+  localparam logic [15:0] AddrInsTick = 16'h0108;
+  localparam logic [15:0] AddrInsMaxQty = 16'h010C;
+  localparam logic [15:0] AddrInsMaxNotionalLo = 16'h0110;
+  localparam logic [15:0] AddrInsMaxNotionalHi = 16'h0114;
+  localparam logic [15:0] AddrInsCommit = 16'h0118;
+  localparam logic [15:0] AddrAccIndex = 16'h0200;
+  localparam logic [15:0] AddrAccOpenBuyLo = 16'h0208;
+  localparam logic [15:0] AddrAccOpenBuyHi = 16'h020C;
+  localparam logic [15:0] AddrAccOpenSellLo = 16'h0210;
+  localparam logic [15:0] AddrAccOpenSellHi = 16'h0214;
+  localparam logic [15:0] AddrAccLongLo = 16'h0218;
+  localparam logic [15:0] AddrAccLongHi = 16'h021C;
+  localparam logic [15:0] AddrAccShortLo = 16'h0220;
+  localparam logic [15:0] AddrAccShortHi = 16'h0224;
+  localparam logic [15:0] AddrAccThrInterval = 16'h0228;
+  localparam logic [15:0] AddrAccThrBurst = 16'h022C;
+  localparam logic [15:0] AddrAccCommit = 16'h0230;
+  localparam logic [15:0] AddrClsIndex = 16'h0300;
+  localparam logic [15:0] AddrClsK = 16'h0304;
+  localparam logic [15:0] AddrClsFactor = 16'h0308;
+  localparam logic [15:0] AddrClsMinWidth = 16'h030C;
+  localparam logic [15:0] AddrClsMaxWidth = 16'h0310;
+  localparam logic [15:0] AddrClsCommit = 16'h0314;
+  localparam logic [15:0] AddrSesIndex = 16'h0400;
+  localparam logic [15:0] AddrSesThrInterval = 16'h0404;
+  localparam logic [15:0] AddrSesThrBurst = 16'h0408;
+  localparam logic [15:0] AddrSesCommit = 16'h040C;
+  localparam logic [15:0] AddrCounterBase = 16'h1000;
+  localparam logic [15:0] AddrCounterLimit = 16'h1400;
+
+  // Commit kinds
+  typedef enum logic [1:0] {
+    COMMIT_INS = 2'd0,
+    COMMIT_ACC = 2'd1,
+    COMMIT_CLS = 2'd2,
+    COMMIT_SES = 2'd3
+  } commit_kind_e;
+
+  // Staging registers, read back through the register map
+  typedef struct packed {
+    logic                       ctrl_kill;
+    logic [LegTimeoutWidth-1:0] leg_timeout;
+    logic [InstrWidth-1:0]      ins_index;
+    logic                       ins_valid;
+    logic                       ins_restricted;
+    logic [ClassWidth-1:0]      ins_class;
+    logic [TickWidth-1:0]       ins_tick;
+    logic [QtyWidth-1:0]        ins_max_qty;
+    logic [AmountWidth-1:0]     ins_max_notional;
+    logic [AcctWidth-1:0]       acc_index;
+    acct_lim_t                  acc_limits;
+    thr_par_t                   acc_thr;
+    logic [ClassWidth-1:0]      cls_index;
+    class_rec_t                 cls_staged;
+    logic [SessWidth-1:0]       ses_index;
+    thr_par_t                   ses_thr;
+  } cfg_staged_t;
+
+endpackage
