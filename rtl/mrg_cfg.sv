@@ -43,16 +43,16 @@ module mrg_cfg
     input logic group_open_i,
     input logic [LegRecordWidthMax:0] leg_free_i,
 
-    output logic                         ins_wr_valid_o,
-    output ins_wr_t                      ins_wr_o,
-    output logic                         acct_wr_valid_o,
-    output acct_wr_t                     acct_wr_o,
-    output logic                         sess_wr_valid_o,
-    output sess_wr_t                     sess_wr_o,
-    output class_t   [CFG.classes-1:0]   class_tab_o,
-    output logic                         sweep_trigger_o,
-    output logic                         kill_reg_o,
-    output logic [LegTimeoutWidth-1:0]   leg_timeout_o
+    output logic                           ins_wr_valid_o,
+    output ins_wr_t                        ins_wr_o,
+    output logic                           acct_wr_valid_o,
+    output acct_wr_t                       acct_wr_o,
+    output logic                           sess_wr_valid_o,
+    output sess_wr_t                       sess_wr_o,
+    output class_t   [    CFG.classes-1:0] class_tab_o,
+    output logic                           sweep_trigger_o,
+    output logic                           kill_reg_o,
+    output logic     [LegTimeoutWidth-1:0] leg_timeout_o
 );
 
   localparam logic [31:0] IdValue = 32'h4D52_4750;
@@ -80,70 +80,70 @@ module mrg_cfg
   localparam int unsigned CounterSlots = 1 << $clog2(CounterCount);
 
   // Staging registers
-  cfg_staged_t              staged;
+  cfg_staged_t                             staged;
 
   // Write channel state
-  logic                     awready_q;
-  logic                     wready_q;
-  logic                     aw_held_q;
-  logic [15:0]              awaddr_q;
-  logic                     w_held_q;
-  logic [31:0]              wdata_q;
-  logic                     aw_have;
-  logic                     w_have;
-  logic [15:0]              wr_addr;
-  logic [31:0]              wr_data;
-  logic                     bvalid_d;
-  logic                     commit_wait_d;
-  logic                     aw_held_d;
-  logic                     w_held_d;
-  logic                     wr_fire;
-  logic                     bvalid_q;
-  logic [1:0]               bresp_q;
-  logic                     commit_wait;
-  commit_kind_e             commit_wait_kind;
-  logic                     commit_now;
-  commit_kind_e             commit_now_kind;
-  logic                     wr_is_commit;
-  commit_kind_e             wr_commit_kind;
-  logic                     wr_known;
-  logic                     wr_read_only;
+  logic                                    awready_q;
+  logic                                    wready_q;
+  logic                                    aw_held_q;
+  logic         [                    15:0] awaddr_q;
+  logic                                    w_held_q;
+  logic         [                    31:0] wdata_q;
+  logic                                    aw_have;
+  logic                                    w_have;
+  logic         [                    15:0] wr_addr;
+  logic         [                    31:0] wr_data;
+  logic                                    bvalid_d;
+  logic                                    commit_wait_d;
+  logic                                    aw_held_d;
+  logic                                    w_held_d;
+  logic                                    wr_fire;
+  logic                                    bvalid_q;
+  logic         [                     1:0] bresp_q;
+  logic                                    commit_wait;
+  commit_kind_e                            commit_wait_kind;
+  logic                                    commit_now;
+  commit_kind_e                            commit_now_kind;
+  logic                                    wr_is_commit;
+  commit_kind_e                            wr_commit_kind;
+  logic                                    wr_known;
+  logic                                    wr_read_only;
 
   // Read channel state
-  logic                     arready_q;
-  logic                     rvalid_d;
-  logic                     rd_fire;
-  logic                     rvalid_q;
-  logic [31:0]              rdata_q;
-  logic [1:0]               rresp_q;
-  logic [31:0]              rd_value;
-  logic                     rd_known;
-  logic                     rd_write_only;
-  logic [31:0]              counter_snapshot;
-  logic                     rd_counter_lo;
+  logic                                    arready_q;
+  logic                                    rvalid_d;
+  logic                                    rd_fire;
+  logic                                    rvalid_q;
+  logic         [                    31:0] rdata_q;
+  logic         [                     1:0] rresp_q;
+  logic         [                    31:0] rd_value;
+  logic                                    rd_known;
+  logic                                    rd_write_only;
+  logic         [                    31:0] counter_snapshot;
+  logic                                    rd_counter_lo;
 
   // Counters
   // Slots past the last counter stay zero and are never read
-  logic [63:0]              counter[CounterSlots];
-  logic [CounterIndexWidth-1:0] rd_counter_index;
-  logic [$clog2(CounterSlots)-1:0] rd_counter_slot;
-  logic [63:0]              rd_counter_word;
+  logic         [                    63:0] counter          [CounterSlots];
+  logic         [   CounterIndexWidth-1:0] rd_counter_index;
+  logic         [$clog2(CounterSlots)-1:0] rd_counter_slot;
+  logic         [                    63:0] rd_counter_word;
 
   // Take address and data in either order and write once both are in
   assign aw_have = aw_held_q || (s_axil_awvalid && awready_q);
-  assign w_have  = w_held_q || (s_axil_wvalid && wready_q);
+  assign w_have = w_held_q || (s_axil_wvalid && wready_q);
   assign wr_fire = aw_have && w_have;
   assign wr_addr = aw_held_q ? awaddr_q : s_axil_awaddr;
   assign wr_data = w_held_q ? wdata_q : s_axil_wdata;
 
   assign s_axil_awready = awready_q;
-  assign s_axil_wready  = wready_q;
-  assign s_axil_bvalid  = bvalid_q;
-  assign s_axil_bresp   = bresp_q;
+  assign s_axil_wready = wready_q;
+  assign s_axil_bvalid = bvalid_q;
+  assign s_axil_bresp = bresp_q;
 
   // Hold a channel that comes first
   assign aw_held_d = aw_have && !wr_fire;
-  assign w_held_d  = w_have && !wr_fire;
+  assign w_held_d = w_have && !wr_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -350,7 +350,9 @@ module mrg_cfg
         endcase
       end
 
-      counter[CntRptMalformed] <= counter[CntRptMalformed] + 64'($countones(cnt_ev_q.rpt_malformed));
+      counter[CntRptMalformed] <= counter[CntRptMalformed] + 64'($countones(
+          cnt_ev_q.rpt_malformed
+      ));
 
       if (cnt_ev_q.md_applied) begin
         counter[CntMdApplied] <= counter[CntMdApplied] + 64'd1;
@@ -374,46 +376,47 @@ module mrg_cfg
     rd_known      = 1'b1;
     rd_write_only = 1'b0;
     unique case (s_axil_araddr)
-      AddrId:               rd_value = IdValue;
-      AddrVersion:          rd_value = VersionValue;
+      AddrId: rd_value = IdValue;
+      AddrVersion: rd_value = VersionValue;
       AddrBuild: begin
         rd_value[3:0]  = 4'(CFG.ord_lanes);
         rd_value[7:4]  = 4'(CFG.rpt_lanes);
         rd_value[11:8] = 4'(CFG.md_lanes);
       end
-      AddrInstruments:      rd_value = CFG.instruments;
-      AddrAccounts:         rd_value = CFG.accounts;
-      AddrSessions:         rd_value = CFG.sessions;
-      AddrLegRecords:       rd_value = CFG.leg_records;
-      AddrCtrl:             rd_value = {31'd0, staged.ctrl_kill};
-      AddrStatus:           rd_value = {28'd0, group_open_i, sweep_busy_i, kill_state_i, init_done_i};
-      AddrLegTimeout:       rd_value = 32'(staged.leg_timeout);
-      AddrLegFree:          rd_value = 32'(leg_free_i);
-      AddrInsIndex:         rd_value = 32'(staged.ins_index);
-      AddrInsFlags:         rd_value = {24'd0, staged.ins_class, 2'd0, staged.ins_restricted, staged.ins_valid};
-      AddrInsTick:          rd_value = 32'(staged.ins_tick);
-      AddrInsMaxQty:        rd_value = staged.ins_max_qty;
+      AddrInstruments: rd_value = CFG.instruments;
+      AddrAccounts: rd_value = CFG.accounts;
+      AddrSessions: rd_value = CFG.sessions;
+      AddrLegRecords: rd_value = CFG.leg_records;
+      AddrCtrl: rd_value = {31'd0, staged.ctrl_kill};
+      AddrStatus: rd_value = {28'd0, group_open_i, sweep_busy_i, kill_state_i, init_done_i};
+      AddrLegTimeout: rd_value = 32'(staged.leg_timeout);
+      AddrLegFree: rd_value = 32'(leg_free_i);
+      AddrInsIndex: rd_value = 32'(staged.ins_index);
+      AddrInsFlags:
+      rd_value = {24'd0, staged.ins_class, 2'd0, staged.ins_restricted, staged.ins_valid};
+      AddrInsTick: rd_value = 32'(staged.ins_tick);
+      AddrInsMaxQty: rd_value = staged.ins_max_qty;
       AddrInsMaxNotionalLo: rd_value = staged.ins_max_notional[31:0];
       AddrInsMaxNotionalHi: rd_value = {1'b0, staged.ins_max_notional[62:32]};
-      AddrAccIndex:         rd_value = 32'(staged.acc_index);
-      AddrAccOpenBuyLo:     rd_value = staged.acc_limits.max_open_buy[31:0];
-      AddrAccOpenBuyHi:     rd_value = {1'b0, staged.acc_limits.max_open_buy[62:32]};
-      AddrAccOpenSellLo:    rd_value = staged.acc_limits.max_open_sell[31:0];
-      AddrAccOpenSellHi:    rd_value = {1'b0, staged.acc_limits.max_open_sell[62:32]};
-      AddrAccLongLo:        rd_value = staged.acc_limits.max_long[31:0];
-      AddrAccLongHi:        rd_value = {1'b0, staged.acc_limits.max_long[62:32]};
-      AddrAccShortLo:       rd_value = staged.acc_limits.max_short[31:0];
-      AddrAccShortHi:       rd_value = {1'b0, staged.acc_limits.max_short[62:32]};
-      AddrAccThrInterval:   rd_value = staged.acc_thr.interval;
-      AddrAccThrBurst:      rd_value = staged.acc_thr.burst;
-      AddrClsIndex:         rd_value = 32'(staged.cls_index);
-      AddrClsK:             rd_value = 32'(staged.cls_staged.k);
-      AddrClsFactor:        rd_value = 32'(staged.cls_staged.factor);
-      AddrClsMinWidth:      rd_value = 32'(staged.cls_staged.min_width);
-      AddrClsMaxWidth:      rd_value = 32'(staged.cls_staged.max_width);
-      AddrSesIndex:         rd_value = 32'(staged.ses_index);
-      AddrSesThrInterval:   rd_value = staged.ses_thr.interval;
-      AddrSesThrBurst:      rd_value = staged.ses_thr.burst;
+      AddrAccIndex: rd_value = 32'(staged.acc_index);
+      AddrAccOpenBuyLo: rd_value = staged.acc_limits.max_open_buy[31:0];
+      AddrAccOpenBuyHi: rd_value = {1'b0, staged.acc_limits.max_open_buy[62:32]};
+      AddrAccOpenSellLo: rd_value = staged.acc_limits.max_open_sell[31:0];
+      AddrAccOpenSellHi: rd_value = {1'b0, staged.acc_limits.max_open_sell[62:32]};
+      AddrAccLongLo: rd_value = staged.acc_limits.max_long[31:0];
+      AddrAccLongHi: rd_value = {1'b0, staged.acc_limits.max_long[62:32]};
+      AddrAccShortLo: rd_value = staged.acc_limits.max_short[31:0];
+      AddrAccShortHi: rd_value = {1'b0, staged.acc_limits.max_short[62:32]};
+      AddrAccThrInterval: rd_value = staged.acc_thr.interval;
+      AddrAccThrBurst: rd_value = staged.acc_thr.burst;
+      AddrClsIndex: rd_value = 32'(staged.cls_index);
+      AddrClsK: rd_value = 32'(staged.cls_staged.k);
+      AddrClsFactor: rd_value = 32'(staged.cls_staged.factor);
+      AddrClsMinWidth: rd_value = 32'(staged.cls_staged.min_width);
+      AddrClsMaxWidth: rd_value = 32'(staged.cls_staged.max_width);
+      AddrSesIndex: rd_value = 32'(staged.ses_index);
+      AddrSesThrInterval: rd_value = staged.ses_thr.interval;
+      AddrSesThrBurst: rd_value = staged.ses_thr.burst;
       AddrInsCommit, AddrAccCommit, AddrClsCommit, AddrSesCommit: begin
         rd_write_only = 1'b1;
       end
@@ -472,30 +475,43 @@ module mrg_cfg
 `ifndef SYNTHESIS
   // Handshake and response rules
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
   else $error("bvalid dropped before its transfer");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata))
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ))
   else $error("rvalid dropped before its transfer");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_awready |-> !s_axil_bvalid && !commit_wait)
   else $error("write accepted with a response outstanding");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit_now |=> s_axil_bvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) commit_now |=> s_axil_bvalid)
   else $error("commit without its write response");
 
   assert property (@(posedge clk) disable iff (!rst_n) wr_fire |-> !bvalid_q && !commit_wait)
   else $error("write performed with a response outstanding");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> bvalid_q == $past(bvalid_d) && commit_wait == $past(commit_wait_d))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> bvalid_q == $past(
+      bvalid_d
+  ) && commit_wait == $past(
+      commit_wait_d
+  ))
   else $error("write response state differs from its next-state terms");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(s_axil_bvalid) |-> $past(wr_fire) || $past(commit_wait))
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      s_axil_bvalid
+  ) |-> $past(
+      wr_fire
+  ) || $past(
+      commit_wait
+  ))
   else $error("write response without a write");
 
   // A channel that came first is not taken again before the write
@@ -509,18 +525,26 @@ module mrg_cfg
   else $error("address and data both held without a write");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      aw_held_q && !wr_fire |=> aw_held_q && $stable(awaddr_q))
+      aw_held_q && !wr_fire |=> aw_held_q && $stable(
+      awaddr_q
+  ))
   else $error("held write address lost");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      w_held_q && !wr_fire |=> w_held_q && $stable(wdata_q))
+  assert property (@(posedge clk) disable iff (!rst_n) w_held_q && !wr_fire |=> w_held_q && $stable(
+      wdata_q
+  ))
   else $error("held write data lost");
 
   // Readies are registers
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> s_axil_awready == $past(!aw_held_d && !bvalid_d && !commit_wait_d) &&
-      s_axil_wready == $past(!w_held_d && !bvalid_d && !commit_wait_d) &&
-      s_axil_arready == $past(!rvalid_d))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> s_axil_awready == $past(
+      !aw_held_d && !bvalid_d && !commit_wait_d
+  ) && s_axil_wready == $past(
+      !w_held_d && !bvalid_d && !commit_wait_d
+  ) && s_axil_arready == $past(
+      !rvalid_d
+  ))
   else $error("AXI4-Lite ready is not registered");
 
   // One read outstanding

@@ -56,9 +56,9 @@ module mrg_dec
     output logic [L-1:0][          7:0] rej_out_tkeep,
     output logic [L-1:0]                rej_out_tlast,
 
-    output logic                   cnt_valid_o,
-    output logic [ReasonWidth-1:0] cnt_reason_o,
-    output cnt_grp_t               cnt_grp_o
+    output logic                       cnt_valid_o,
+    output logic     [ReasonWidth-1:0] cnt_reason_o,
+    output cnt_grp_t                   cnt_grp_o
 );
 
   // Lane and queue sizes
@@ -232,26 +232,26 @@ module mrg_dec
 
   // Serializer
 
-  logic   [   LaneSelWidth-1:0] queue_lane_q  [QueueDepth];
-  logic   [       AgeWidth-1:0] queue_age_q   [QueueDepth];
-  logic   [QueueCountWidth-1:0] queue_count_q;
+  logic      [   LaneSelWidth-1:0] queue_lane_q  [QueueDepth];
+  logic      [       AgeWidth-1:0] queue_age_q   [QueueDepth];
+  logic      [QueueCountWidth-1:0] queue_count_q;
 
-  logic   [   LaneSelWidth-1:0] cand_lane     [ CandDepth];
-  logic   [       AgeWidth-1:0] cand_age      [ CandDepth];
-  logic   [ CandCountWidth-1:0] cand_count;
+  logic      [   LaneSelWidth-1:0] cand_lane     [ CandDepth];
+  logic      [       AgeWidth-1:0] cand_age      [ CandDepth];
+  logic      [ CandCountWidth-1:0] cand_count;
 
-  logic                         next_valid;
-  logic                         next_queued;
-  logic   [   LaneSelWidth-1:0] next_lane;
-  logic   [       AgeWidth-1:0] next_age;
-  iss_t                         next_iss;
-  unit_rec_t                    next_unit;
-  giss_t                        next_grp;
-  track_t                       next_track;
+  logic                            next_valid;
+  logic                            next_queued;
+  logic      [   LaneSelWidth-1:0] next_lane;
+  logic      [       AgeWidth-1:0] next_age;
+  iss_t                            next_iss;
+  unit_rec_t                       next_unit;
+  giss_t                           next_grp;
+  track_t                          next_track;
 
-  logic   [   LaneSelWidth-1:0] queue_lane_d  [QueueDepth];
-  logic   [       AgeWidth-1:0] queue_age_d   [QueueDepth];
-  logic   [QueueCountWidth-1:0] queue_count_d;
+  logic      [   LaneSelWidth-1:0] queue_lane_d  [QueueDepth];
+  logic      [       AgeWidth-1:0] queue_age_d   [QueueDepth];
+  logic      [QueueCountWidth-1:0] queue_count_d;
 
   // List waiting messages ahead of this cycle's arrivals in lane order
   always_comb begin
@@ -428,8 +428,11 @@ module mrg_dec
   assign commit_expo_reason = (oid_reason_i == RSN_GROUP_REPLACE) ? RSN_NONE : expo_reason_i;
 
   assign commit_reason = lowest_reason(
-      lowest_reason(commit_track.reason, oid_reason_i),
-      lowest_reason(thr_reason_i, lowest_reason(commit_expo_reason, leg_reason_i))
+      lowest_reason(
+          commit_track.reason, oid_reason_i
+      ),
+      lowest_reason(
+          thr_reason_i, lowest_reason(commit_expo_reason, leg_reason_i))
   );
 
   assign cnt_valid_o = commit_valid_o;

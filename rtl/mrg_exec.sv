@@ -88,7 +88,7 @@ module mrg_exec
   assign rpt_leg_o = merged.leg;
 
   // Count every report outcome
-  assign cnt_valid_o   = rpt_res_valid_i;
+  assign cnt_valid_o = rpt_res_valid_i;
   assign cnt_outcome_o = rpt_res_i.outcome;
 
   // Compute release and position amounts

@@ -135,8 +135,11 @@ module mrg_exec_rx
 
 `ifndef SYNTHESIS
   // Check that no beat is held back
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> s_tready_o == $past(init_done_i))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> s_tready_o == $past(
+      init_done_i
+  ))
   else $error("report lane applied backpressure");
 
   // Check one outcome per message end

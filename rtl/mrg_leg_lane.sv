@@ -44,7 +44,7 @@ module mrg_leg_lane
     // A group is open in this cycle, as STATUS.GROUP_OPEN states it: from A + 1 of its leg 0
     // up to and including the arrival of its unit. This is the next state of the open flag,
     // for a register in mrg_cfg.
-    output logic  open_o,
+    output logic open_o,
 
     // Lane result from the collar in A + 6, one per message
     input logic res_valid_i,
@@ -106,9 +106,9 @@ module mrg_leg_lane
   logic                     open_q;
   logic [LegCountWidth-1:0] count_q;
   logic [LegCountWidth-1:0] held_q;
-  logic [SessWidth-1:0]     session_q;
-  logic [AcctWidth-1:0]     account_q;
-  logic [IdWidth-1:0]       id_q;
+  logic [    SessWidth-1:0] session_q;
+  logic [    AcctWidth-1:0] account_q;
+  logic [      IdWidth-1:0] id_q;
   logic                     bank_q;
 
   // Classification in A + 1
@@ -144,7 +144,7 @@ module mrg_leg_lane
     else outcomes = LegCountWidth'(1);
   end
 
-  assign hold_bank = opens ? !bank_q : bank_q;
+  assign hold_bank  = opens ? !bank_q : bank_q;
   assign hold_index = opens ? '0 : LegIndexWidth'(held_q);
 
   // Unit strobe
@@ -157,7 +157,7 @@ module mrg_leg_lane
   end
 
   assign unit_valid_o = (msg_valid_i && !hold) || timeout_i;
-  assign unit_bank_o = bank_q;
+  assign unit_bank_o  = bank_q;
 
   // Header and pacing
   logic  pace_valid_q;
@@ -233,16 +233,16 @@ module mrg_leg_lane
   assign tag_res_valid = tag_valid_q[TagStages-1];
 
   // Banks
-  held_t    [Banks-1:0][HeldMax-1:0] held_bank_q;
-  summary_t [Banks-1:0]              summary_q;
+  held_t    [      Banks-1:0][HeldMax-1:0] held_bank_q;
+  summary_t [      Banks-1:0]              summary_q;
 
   // Result of a held leg, added to its bank summary in A + 7
-  logic                   add_valid_q;
-  logic                   add_bank_q;
-  logic                   add_sell_q;
-  logic [AmountWidth-1:0] add_notional_q;
-  logic [ReasonWidth-1:0] add_reason_q;
-  logic                   res_held;
+  logic                                    add_valid_q;
+  logic                                    add_bank_q;
+  logic                                    add_sell_q;
+  logic     [AmountWidth-1:0]              add_notional_q;
+  logic     [ReasonWidth-1:0]              add_reason_q;
+  logic                                    res_held;
 
   assign res_held = tag_res_valid && !tag_res.timeout && tag_res.held;
 
@@ -355,8 +355,7 @@ module mrg_leg_lane
 
   // At most one unit per four cycles
   a_unit_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      arrive |=> !arrive [* (LegSpacing - 1)])
+  assert property (@(posedge clk) disable iff (!rst_n) arrive |=> !arrive [* (LegSpacing - 1)])
   else $error("lane %0d: arrivals closer than %0d cycles", LANE, LegSpacing);
 
   // The last held leg's result is in its bank before the group's result is passed on

@@ -62,38 +62,38 @@ module mrg_ord_rx
   localparam logic [BeatCountWidth-1:0] PriceBeat = BeatCountWidth'(1'b1);
   localparam logic [HoldWidth-1:0] HoldStart = HoldWidth'(TlastSpacing - 1);
 
-  logic [MsgBeats-1:0][BeatWidth-1:0] beat_q;
-  logic [BeatCountWidth-1:0] count_q;
-  logic keep_bad_q;
-  logic [HoldWidth-1:0] hold_q;
-  logic early_valid_q;
-  logic msg_valid_q;
-  ord_kind_e kind_q;
-  logic [ReasonWidth-1:0] reason_q;
-  logic [TimeWidth-1:0] time_q;
-  logic kill_q;
+  logic      [      MsgBeats-1:0][BeatWidth-1:0] beat_q;
+  logic      [BeatCountWidth-1:0]                count_q;
+  logic                                          keep_bad_q;
+  logic      [     HoldWidth-1:0]                hold_q;
+  logic                                          early_valid_q;
+  logic                                          msg_valid_q;
+  ord_kind_e                                     kind_q;
+  logic      [   ReasonWidth-1:0]                reason_q;
+  logic      [     TimeWidth-1:0]                time_q;
+  logic                                          kill_q;
 
-  logic xfer;
-  logic last_xfer;
-  logic first_beat;
-  logic pace_hold;
-  logic expire;
-  logic arrive;
+  logic                                          xfer;
+  logic                                          last_xfer;
+  logic                                          first_beat;
+  logic                                          pace_hold;
+  logic                                          expire;
+  logic                                          arrive;
 
   // Input register, which holds a tlast beat that comes too early
-  logic                 ready_q;
-  logic                 ready_d;
-  logic                 skid_valid_q;
-  logic                 skid_valid_d;
-  logic [BeatWidth-1:0] skid_data_q;
-  logic                 skid_keep_ok_q;
+  logic                                          ready_q;
+  logic                                          ready_d;
+  logic                                          skid_valid_q;
+  logic                                          skid_valid_d;
+  logic      [     BeatWidth-1:0]                skid_data_q;
+  logic                                          skid_keep_ok_q;
 
-  logic                 port_xfer;
-  logic                 in_valid;
-  logic [BeatWidth-1:0] in_data;
-  logic                 in_keep_ok;
-  logic                 in_last;
-  logic                 next_first;
+  logic                                          port_xfer;
+  logic                                          in_valid;
+  logic      [     BeatWidth-1:0]                in_data;
+  logic                                          in_keep_ok;
+  logic                                          in_last;
+  logic                                          next_first;
 
   // Take a held beat ahead of the port
   assign port_xfer = s_tvalid_i && ready_q;
@@ -133,12 +133,12 @@ module mrg_ord_rx
   end
 
   // Decode stored beats
-  logic [ TypeWidth-1:0] msg_type;
-  logic [ SessWidth-1:0] session;
-  logic [ AcctWidth-1:0] account;
+  logic [TypeWidth-1:0] msg_type;
+  logic [SessWidth-1:0] session;
+  logic [AcctWidth-1:0] account;
   logic [InstrWidth-1:0] instrument;
   logic [PriceWidth-1:0] price;
-  logic [  QtyWidth-1:0] qty;
+  logic [QtyWidth-1:0] qty;
   logic [LegIndexWidth-1:0] leg_index;
   logic [LegCountWidth-1:0] leg_count;
 
@@ -353,13 +353,17 @@ module mrg_ord_rx
   else $error("lane %0d: tready high during initialization", LANE);
 
   a_ready_flop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> s_tready_o == $past(ready_d))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> s_tready_o == $past(
+      ready_d
+  ))
   else $error("lane %0d: tready is not the registered ready", LANE);
 
   a_ready_causes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      init_done_i && $past(init_done_i) && !s_tready_o |-> skid_valid_q || first_beat)
+  assert property (@(posedge clk) disable iff (!rst_n) init_done_i && $past(
+      init_done_i
+  ) && !s_tready_o |-> skid_valid_q || first_beat)
   else $error("lane %0d: tready low inside a message with no beat held", LANE);
 
   a_held_beat_no_change :
@@ -377,7 +381,11 @@ module mrg_ord_rx
 
   a_skid_no_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      skid_valid_q && !xfer |=> skid_valid_q && $stable(skid_data_q) && $stable(skid_keep_ok_q))
+      skid_valid_q && !xfer |=> skid_valid_q && $stable(
+      skid_data_q
+  ) && $stable(
+      skid_keep_ok_q
+  ))
   else $error("lane %0d: held beat dropped or changed", LANE);
 
   a_skid_only_tlast :
@@ -390,8 +398,9 @@ module mrg_ord_rx
 
   // A held beat leaves on the fourth cycle after the previous tlast
   a_skid_release :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(skid_valid_q) |-> ##[0:HoldMax-1] last_xfer)
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      skid_valid_q
+  ) |-> ##[0:HoldMax-1] last_xfer)
   else $error("lane %0d: held beat released late", LANE);
 
   // k comes in A + 2 of every arrival, while the counter still holds the beat

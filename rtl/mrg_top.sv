@@ -12,58 +12,58 @@ module mrg_top
     input logic rst_n,
 
     // Orders in
-    input  logic [L-1:0]          ord_in_tvalid,
-    output logic [L-1:0]          ord_in_tready,
+    input  logic [L-1:0]                ord_in_tvalid,
+    output logic [L-1:0]                ord_in_tready,
     input  logic [L-1:0][BeatWidth-1:0] ord_in_tdata,
-    input  logic [L-1:0][7:0]     ord_in_tkeep,
-    input  logic [L-1:0]          ord_in_tlast,
+    input  logic [L-1:0][          7:0] ord_in_tkeep,
+    input  logic [L-1:0]                ord_in_tlast,
 
     // Accepted orders out
-    output logic [L-1:0]          ord_out_tvalid,
-    input  logic [L-1:0]          ord_out_tready,
+    output logic [L-1:0]                ord_out_tvalid,
+    input  logic [L-1:0]                ord_out_tready,
     output logic [L-1:0][BeatWidth-1:0] ord_out_tdata,
-    output logic [L-1:0][7:0]     ord_out_tkeep,
-    output logic [L-1:0]          ord_out_tlast,
+    output logic [L-1:0][          7:0] ord_out_tkeep,
+    output logic [L-1:0]                ord_out_tlast,
 
     // Rejects out
-    output logic [L-1:0]          rej_out_tvalid,
-    input  logic [L-1:0]          rej_out_tready,
+    output logic [L-1:0]                rej_out_tvalid,
+    input  logic [L-1:0]                rej_out_tready,
     output logic [L-1:0][BeatWidth-1:0] rej_out_tdata,
-    output logic [L-1:0][7:0]     rej_out_tkeep,
-    output logic [L-1:0]          rej_out_tlast,
+    output logic [L-1:0][          7:0] rej_out_tkeep,
+    output logic [L-1:0]                rej_out_tlast,
 
     // Execution reports in
-    input  logic [P-1:0]          rpt_in_tvalid,
-    output logic [P-1:0]          rpt_in_tready,
+    input  logic [P-1:0]                rpt_in_tvalid,
+    output logic [P-1:0]                rpt_in_tready,
     input  logic [P-1:0][BeatWidth-1:0] rpt_in_tdata,
-    input  logic [P-1:0][7:0]     rpt_in_tkeep,
-    input  logic [P-1:0]          rpt_in_tlast,
+    input  logic [P-1:0][          7:0] rpt_in_tkeep,
+    input  logic [P-1:0]                rpt_in_tlast,
 
     // Market data in
-    input  logic [M-1:0]          md_in_tvalid,
-    output logic [M-1:0]          md_in_tready,
+    input  logic [M-1:0]                md_in_tvalid,
+    output logic [M-1:0]                md_in_tready,
     input  logic [M-1:0][BeatWidth-1:0] md_in_tdata,
-    input  logic [M-1:0][7:0]     md_in_tkeep,
-    input  logic [M-1:0]          md_in_tlast,
+    input  logic [M-1:0][          7:0] md_in_tkeep,
+    input  logic [M-1:0]                md_in_tlast,
 
     // Configuration
     input  logic [15:0] s_axil_awaddr,
-    input  logic [2:0]  s_axil_awprot,
+    input  logic [ 2:0] s_axil_awprot,
     input  logic        s_axil_awvalid,
     output logic        s_axil_awready,
     input  logic [31:0] s_axil_wdata,
-    input  logic [3:0]  s_axil_wstrb,
+    input  logic [ 3:0] s_axil_wstrb,
     input  logic        s_axil_wvalid,
     output logic        s_axil_wready,
-    output logic [1:0]  s_axil_bresp,
+    output logic [ 1:0] s_axil_bresp,
     output logic        s_axil_bvalid,
     input  logic        s_axil_bready,
     input  logic [15:0] s_axil_araddr,
-    input  logic [2:0]  s_axil_arprot,
+    input  logic [ 2:0] s_axil_arprot,
     input  logic        s_axil_arvalid,
     output logic        s_axil_arready,
     output logic [31:0] s_axil_rdata,
-    output logic [1:0]  s_axil_rresp,
+    output logic [ 1:0] s_axil_rresp,
     output logic        s_axil_rvalid,
     input  logic        s_axil_rready,
 
@@ -76,8 +76,8 @@ module mrg_top
   logic rst_sync_n;
 
   mrg_rst_sync u_rst_sync (
-      .clk      (clk),
-      .rst_n    (rst_n),
+      .clk       (clk),
+      .rst_n     (rst_n),
       .rst_sync_n(rst_sync_n)
   );
 
@@ -94,24 +94,24 @@ module mrg_top
       vol_init_done & leg_init_done;
 
   // Configuration commits
-  logic                                 ins_wr_valid;
-  instr_wr_t                            ins_wr;
-  logic                                 acct_wr_valid;
-  acct_wr_t                             acct_wr;
-  logic                                 sess_wr_valid;
-  sess_wr_t                             sess_wr;
-  class_rec_t [CFG.classes-1:0]         class_tab;
-  logic                                 sweep_trigger;
-  logic                                 sweep_busy;
-  logic                                 kill_reg;
-  logic                                 kill_reg_q1;
-  logic                                 kill_reg_q2;
-  logic                                 kill_state;
-  cnt_ev_t                              cnt_ev;
-  cnt_grp_ev_t                          cnt_grp_ev;
-  logic                                 group_open;
-  logic [LegRecordWidthMax:0]           leg_free;
-  logic [LegTimeoutWidth-1:0]           leg_timeout;
+  logic                              ins_wr_valid;
+  instr_wr_t                         ins_wr;
+  logic                              acct_wr_valid;
+  acct_wr_t                          acct_wr;
+  logic                              sess_wr_valid;
+  sess_wr_t                          sess_wr;
+  class_rec_t  [    CFG.classes-1:0] class_tab;
+  logic                              sweep_trigger;
+  logic                              sweep_busy;
+  logic                              kill_reg;
+  logic                              kill_reg_q1;
+  logic                              kill_reg_q2;
+  logic                              kill_state;
+  cnt_ev_t                           cnt_ev;
+  cnt_grp_ev_t                       cnt_grp_ev;
+  logic                              group_open;
+  logic        [LegRecordWidthMax:0] leg_free;
+  logic        [LegTimeoutWidth-1:0] leg_timeout;
 
   // Delay the kill bit so it takes effect three cycles after its write
   always_ff @(posedge clk or negedge rst_sync_n) begin
@@ -127,27 +127,27 @@ module mrg_top
   assign kill_state = kill_i | kill_reg_q2;
 
   // Order lanes
-  logic       [L-1:0] credit_ok;
-  logic       [L-1:0] early_valid;
-  ord_early_t [L-1:0] early;
-  logic       [L-1:0] msg_valid;
-  ord_msg_t   [L-1:0] msg;
-  ref_req_t   [L-1:0] ref_req;
-  ref_rsp_t   [L-1:0] ref_rsp;
-  logic       [L-1:0] lane_res_valid;
-  lane_res_t  [L-1:0] lane_res;
+  logic          [L-1:0] credit_ok;
+  logic          [L-1:0] early_valid;
+  ord_early_t    [L-1:0] early;
+  logic          [L-1:0] msg_valid;
+  ord_msg_t      [L-1:0] msg;
+  ref_req_t      [L-1:0] ref_req;
+  ref_rsp_t      [L-1:0] ref_rsp;
+  logic          [L-1:0] lane_res_valid;
+  lane_res_t     [L-1:0] lane_res;
 
   // Lane parts of mrg_leg
-  ord_leg_t   [L-1:0] leg;
-  logic       [L-1:0] pace_valid;
-  leg_pace_t  [L-1:0] pace;
-  logic       [L-1:0] leg_timeout_exp;
-  logic       [L-1:0] unit_valid;
-  leg_unit_t  [L-1:0] unit;
-  logic       [L-1:0] unit_bank;
-  logic       [L-1:0] unit_res_valid;
-  lane_res_t  [L-1:0] unit_res;
-  grp_lane_t  [L-1:0] unit_grp;
+  ord_leg_t      [L-1:0] leg;
+  logic          [L-1:0] pace_valid;
+  leg_pace_t     [L-1:0] pace;
+  logic          [L-1:0] leg_timeout_exp;
+  logic          [L-1:0] unit_valid;
+  leg_unit_t     [L-1:0] unit;
+  logic          [L-1:0] unit_bank;
+  logic          [L-1:0] unit_res_valid;
+  lane_res_t     [L-1:0] unit_res;
+  grp_lane_t     [L-1:0] unit_grp;
   logic          [L-1:0] grp_open;
   leg_bank_req_t         leg_bank_req;
   leg_bank_rsp_t [L-1:0] lane_bank_rsp;
@@ -213,25 +213,25 @@ module mrg_top
         .bank_req_t(leg_bank_req_t),
         .bank_rsp_t(leg_bank_rsp_t)
     ) u_leg_lane (
-        .clk            (clk),
-        .rst_n          (rst_sync_n),
-        .msg_valid_i    (msg_valid[lane]),
-        .msg_i          (msg[lane]),
-        .leg_i          (leg[lane]),
-        .timeout_i      (leg_timeout_exp[lane]),
-        .unit_valid_o   (unit_valid[lane]),
-        .unit_o         (unit[lane]),
-        .unit_bank_o    (unit_bank[lane]),
-        .pace_valid_o   (pace_valid[lane]),
-        .pace_o         (pace[lane]),
-        .open_o         (grp_open[lane]),
-        .res_valid_i    (lane_res_valid[lane]),
-        .res_i          (lane_res[lane]),
-        .res_valid_o    (unit_res_valid[lane]),
-        .res_o          (unit_res[lane]),
-        .grp_o          (unit_grp[lane]),
-        .bank_req_i     (leg_bank_req),
-        .bank_rsp_o     (lane_bank_rsp[lane])
+        .clk         (clk),
+        .rst_n       (rst_sync_n),
+        .msg_valid_i (msg_valid[lane]),
+        .msg_i       (msg[lane]),
+        .leg_i       (leg[lane]),
+        .timeout_i   (leg_timeout_exp[lane]),
+        .unit_valid_o(unit_valid[lane]),
+        .unit_o      (unit[lane]),
+        .unit_bank_o (unit_bank[lane]),
+        .pace_valid_o(pace_valid[lane]),
+        .pace_o      (pace[lane]),
+        .open_o      (grp_open[lane]),
+        .res_valid_i (lane_res_valid[lane]),
+        .res_i       (lane_res[lane]),
+        .res_valid_o (unit_res_valid[lane]),
+        .res_o       (unit_res[lane]),
+        .grp_o       (unit_grp[lane]),
+        .bank_req_i  (leg_bank_req),
+        .bank_rsp_o  (lane_bank_rsp[lane])
     );
   end
 
@@ -247,50 +247,50 @@ module mrg_top
   assign group_open = |grp_open;
 
   // Instrument table
-  logic                  cls_rd_valid;
-  logic [InstrWidth-1:0] cls_rd_instrument;
-  logic [ClassWidth-1:0] cls_rd_class;
-  logic                  band_wr_valid;
-  band_wr_t              band_wr;
+  logic                      cls_rd_valid;
+  logic     [InstrWidth-1:0] cls_rd_instrument;
+  logic     [ClassWidth-1:0] cls_rd_class;
+  logic                      band_wr_valid;
+  band_wr_t                  band_wr;
 
   mrg_ref #(
-      .CFG     (CFG),
-      .req_t   (ref_req_t),
-      .rsp_t   (ref_rsp_t),
-      .ins_wr_t(instr_wr_t),
+      .CFG      (CFG),
+      .req_t    (ref_req_t),
+      .rsp_t    (ref_rsp_t),
+      .ins_wr_t (instr_wr_t),
       .band_wr_t(band_wr_t)
   ) u_ref (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .init_done_o      (ref_init_done),
-      .ins_wr_valid_i   (ins_wr_valid),
-      .ins_wr_i         (ins_wr),
-      .band_wr_valid_i  (band_wr_valid),
-      .band_wr_i        (band_wr),
-      .rd_valid_i       (msg_valid),
-      .rd_req_i         (ref_req),
-      .rd_rsp_o         (ref_rsp),
-      .cls_rd_valid_i   (cls_rd_valid),
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .init_done_o        (ref_init_done),
+      .ins_wr_valid_i     (ins_wr_valid),
+      .ins_wr_i           (ins_wr),
+      .band_wr_valid_i    (band_wr_valid),
+      .band_wr_i          (band_wr),
+      .rd_valid_i         (msg_valid),
+      .rd_req_i           (ref_req),
+      .rd_rsp_o           (ref_rsp),
+      .cls_rd_valid_i     (cls_rd_valid),
       .cls_rd_instrument_i(cls_rd_instrument),
-      .cls_rd_class_o   (cls_rd_class)
+      .cls_rd_class_o     (cls_rd_class)
   );
 
   // Decision, serializer and egress
-  logic                   iss_valid;
-  ord_iss_t               iss;
-  logic                   iss_lane_valid;
-  lane_res_t              iss_lane;
-  logic [ReasonWidth-1:0] oid_reason;
-  logic [ReasonWidth-1:0] thr_reason;
-  logic [ReasonWidth-1:0] expo_reason;
-  logic                   commit_valid;
-  logic                   commit_accept;
-  logic [ReasonWidth-1:0] leg_reason;
-  grp_iss_t               grp_iss;
-  grp_lane_t              iss_grp_lane;
+  logic                        iss_valid;
+  ord_iss_t                    iss;
+  logic                        iss_lane_valid;
+  lane_res_t                   iss_lane;
+  logic      [ReasonWidth-1:0] oid_reason;
+  logic      [ReasonWidth-1:0] thr_reason;
+  logic      [ReasonWidth-1:0] expo_reason;
+  logic                        commit_valid;
+  logic                        commit_accept;
+  logic      [ReasonWidth-1:0] leg_reason;
+  grp_iss_t                    grp_iss;
+  grp_lane_t                   iss_grp_lane;
 
   mrg_dec #(
-      .CFG  (CFG),
+      .CFG(CFG),
       .msg_t(ord_msg_t),
       .res_t(lane_res_t),
       .iss_t(ord_iss_t),
@@ -338,12 +338,12 @@ module mrg_top
   );
 
   // Leg table
-  leg_alloc_t                   leg_alloc;
-  leg_order_wr_t                leg_order;
-  logic                         leg_req_valid;
-  leg_rpt_req_t                 leg_req;
-  leg_rpt_rsp_t                 leg_rsp;
-  leg_report_wr_t               leg_wr;
+  leg_alloc_t     leg_alloc;
+  leg_order_wr_t  leg_order;
+  logic           leg_req_valid;
+  leg_rpt_req_t   leg_req;
+  leg_rpt_rsp_t   leg_rsp;
+  leg_report_wr_t leg_wr;
 
   mrg_leg #(
       .CFG        (CFG),
@@ -380,29 +380,29 @@ module mrg_top
   );
 
   // Open-order table
-  logic         look_valid;
-  oid_look_t    look;
-  logic         rpt_valid;
-  rpt_iss_t     rpt;
-  logic         rpt_res_valid;
-  oid_rpt_res_t rpt_res;
-  logic [RptLegWidth-1:0] rpt_leg;
-  grp_rpt_res_t grp_rpt_res;
+  logic                           look_valid;
+  oid_look_t                      look;
+  logic                           rpt_valid;
+  rpt_iss_t                       rpt;
+  logic                           rpt_res_valid;
+  oid_rpt_res_t                   rpt_res;
+  logic         [RptLegWidth-1:0] rpt_leg;
+  grp_rpt_res_t                   grp_rpt_res;
 
   mrg_oid #(
-      .CFG      (CFG),
-      .iss_t    (ord_iss_t),
-      .lane_t   (lane_res_t),
-      .look_t   (oid_look_t),
-      .rpt_t    (rpt_iss_t),
-      .rpt_res_t(oid_rpt_res_t),
-      .grp_t    (grp_iss_t),
-      .alloc_t  (leg_alloc_t),
+      .CFG        (CFG),
+      .iss_t      (ord_iss_t),
+      .lane_t     (lane_res_t),
+      .look_t     (oid_look_t),
+      .rpt_t      (rpt_iss_t),
+      .rpt_res_t  (oid_rpt_res_t),
+      .grp_t      (grp_iss_t),
+      .alloc_t    (leg_alloc_t),
       .order_rec_t(leg_order_wr_t),
-      .rec_req_t(leg_rpt_req_t),
-      .rec_rsp_t(leg_rpt_rsp_t),
-      .rec_wr_t (leg_report_wr_t),
-      .grp_res_t(grp_rpt_res_t)
+      .rec_req_t  (leg_rpt_req_t),
+      .rec_rsp_t  (leg_rpt_rsp_t),
+      .rec_wr_t   (leg_report_wr_t),
+      .grp_res_t  (grp_rpt_res_t)
   ) u_oid (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -497,7 +497,7 @@ module mrg_top
 
   // Exposure
   mrg_expo #(
-      .CFG      (CFG),
+      .CFG       (CFG),
       .iss_t     (ord_iss_t),
       .grp_iss_t (grp_iss_t),
       .lane_t    (lane_res_t),
@@ -577,12 +577,12 @@ module mrg_top
 
   // Registers and counters
   mrg_cfg #(
-      .CFG       (CFG),
-      .ins_wr_t  (instr_wr_t),
-      .acct_wr_t (acct_wr_t),
-      .sess_wr_t (sess_wr_t),
-      .class_t   (class_rec_t),
-      .cnt_ev_t  (cnt_ev_t),
+      .CFG         (CFG),
+      .ins_wr_t    (instr_wr_t),
+      .acct_wr_t   (acct_wr_t),
+      .sess_wr_t   (sess_wr_t),
+      .class_t     (class_rec_t),
+      .cnt_ev_t    (cnt_ev_t),
       .cnt_grp_ev_t(cnt_grp_ev_t)
   ) u_cfg (
       .clk            (clk),
