@@ -303,7 +303,7 @@ The shared part reads the held legs of a group from the lane part one cycle ahea
 Serializer and release
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``mrg_dec`` enters one serializer candidate per ``unit`` strobe instead of one per message. Held legs do not enter the queue, and a timeout enters without a message. The wait bound of three is kept, because every lane gives at most one unit per four cycles. The issue record of a group is built from its last leg (session, account, ID and ``time_ns``) with kind new and ``grp_iss``, and a broken or timeout unit issues with kind none and its reason.
+``mrg_dec`` enters one serializer candidate per ``unit`` strobe instead of one per message. Held legs do not enter the queue, and a timeout enters without a message. The wait bound of three is kept, because every lane gives at most one unit per four cycles. The issue record of a group is built from its last leg (session, account, ID and ``time_ns``) with kind new and ``grp_iss``, and a broken or timeout unit issues with kind none and its reason. A group whose last leg already carries a lane reason (``MALFORMED`` or ``FIELD``) issues with kind none and no group fields in ``grp_iss``, as a faulty single message does, because its session and account can be out of range. That reason is below every commit check, so the outcome does not change.
 
 Every message, held legs included, is written into the lane's raw buffer in ``A + 1``, and the slot pointer advances per message. A unit's messages therefore occupy consecutive slots, and the track record carries the first slot and ``k``. The pad line is unchanged and brings each unit's outcome to ``A + 17``. There a per-lane release counter reads slot ``first + i`` in ``A + 17 + 4i`` and pushes outcome ``i`` into the egress FIFO in ``A + 18 + 4i``, with the unit's accept and reason. The counter is free again before the next unit reaches ``A' + 17``, since ``A' >= A + 4k``. At most five messages of a lane sit between ``msg`` and the push, so the eight raw slots and eight egress entries are enough.
 
