@@ -399,7 +399,7 @@ Results
 
 With the testbench at interface version 1.1 and the single-order RTL, ``make -j3 tb`` over the 60 entries that ``TB_TESTS`` held before the group tests gave 60 passed and 0 failed, and ``throughput_large`` still took 200,000 orders in 200,036 cycles with every outcome at a latency of 20. The 29 group entries fail on that RTL as expected. Their intent checks agree with the model wherever the single-order RTL does not upset the lane sequence. That was seen in ``legs_release``, ``legs_reports``, ``legs_throttle`` and the timeouts of ``legs_timeout_backpressure`` as they stand, and in ``legs_reasons``, ``legs_band``, ``legs_kill`` and ``legs_reset`` in a run with 24 idle cycles added after every unit, a change that was not kept, because the single-order RTL does not hold the ``tlast`` that follows a group. ``make coverage`` has not been run with the new cover points.
 
-With the multi-leg RTL integrated, ``make tb`` over the 89 entries of ``TB_TESTS`` gave 85 passed and 4 failed, every single-order test among the passes. The unit testbenches ``tb_mrg_leg``, ``tb_mrg_leg_large``, ``tb_mrg_leg_lane``, ``tb_mrg_leg_top``, ``tb_mrg_thr``, ``tb_mrg_expo`` and ``tb_mrg_oid`` passed. Every output of the four failing runs matched the model. Each failure is a reading of the test that disagrees with the specification's timing:
+With the multi-leg RTL integrated, ``make tb`` over the 89 entries of ``TB_TESTS`` gave 85 passed and 4 failed, every single-order test among the passes. The unit testbenches ``tb_mrg_leg``, ``tb_mrg_leg_large``, ``tb_mrg_leg_lane``, ``tb_mrg_leg_top``, ``tb_mrg_thr``, ``tb_mrg_expo`` and ``tb_mrg_oid`` passed, as did ``top_random_start_6`` and the formal runs ``dec.push``, ``dec.cover`` and ``dec.cover4``. The other formal runs, the mutants and ``make coverage`` were not run on this version. Every output of the four failing runs matched the model. Each failure is a reading of the test that disagrees with the specification's timing:
 
 * ``legs_reset`` and ``legs_reset_large`` read ``LEG_FREE`` right after sending a four-leg group, in a cycle before the group's commit, and need the count after it.
 * ``legs_free_list_large`` reads ``LEG_FREE`` before the groups that take the last two records have committed, and needs 0.
