@@ -328,6 +328,7 @@ static struct {
 
     fifo_t outputs[4][2];
     uint64_t counters[128];
+    fifo_t counts;
 
     lane_t lane[4];
     fifo_t open_intervals[4];
@@ -341,6 +342,33 @@ static struct {
     int leg_stack_top;
     fifo_t leg_takes, leg_frees;
 } model;
+
+/* Counter increments stay listed with the cycle they take effect in, because commits run up to eleven
+   cycles ahead of the testbench and a read must not see them early. */
+typedef struct {
+    long long cycle;
+    int index;
+    uint64_t amount;
+} count_t;
+
+#define COUNT_KEEP 1024
+
+static void count(int index, uint64_t amount, long long cycle)
+{
+    model.counters[index] += amount;
+    count_t *c = (count_t *)fifo_push(&model.counts);
+    c->cycle = cycle;
+    c->index = index;
+    c->amount = amount;
+}
+
+/* Drop increments that no read can still precede */
+static void count_prune(long long cycle)
+{
+    const count_t *c;
+    while ((c = (const count_t *)fifo_peek(&model.counts)) && c->cycle < cycle - COUNT_KEEP)
+        fifo_pop(&model.counts);
+}
 
 /* Arithmetic helpers */
 static i128 floor_shift(i128 value, int shift)
@@ -611,7 +639,7 @@ static void apply_md(const input_t *in)
         }
     }
 
-    model.counters[6]++;
+    count(6, 1, in->cycle);
     write_band(instrument, in->cycle);
 }
 
@@ -777,7 +805,7 @@ static void apply_group_report(const input_t *in, entry_t *e)
     else if (type == 0x25)
         expected = request == 1 ? !e->live : request == 2 ? e->cancel_pending : 0;
     if (!expected) {
-        model.counters[5]++;
+        count(5, 1, merge + 9);
         return;
     }
 
@@ -830,7 +858,7 @@ static void apply_group_report(const input_t *in, entry_t *e)
         model.leg_stack[model.leg_stack_top++] = e->record;
         push_cycle(&model.leg_frees, merge + 12);
     }
-    model.counters[2]++;
+    count(2, 1, merge + 9);
 }
 
 /* Execution reports */
@@ -845,7 +873,7 @@ static void apply_report(const input_t *in)
     entry_t *e = lookup(beat[2]);
 
     if (!e) {
-        model.counters[4]++;
+        count(4, 1, merge + 9);
         return;
     }
     if (e->group) {
@@ -871,7 +899,7 @@ static void apply_report(const input_t *in)
         break;
     }
     if (!expected) {
-        model.counters[5]++;
+        count(5, 1, merge + 9);
         return;
     }
 
@@ -933,7 +961,7 @@ static void apply_report(const input_t *in)
     e->last_applied = merge + 9;
     if (closes)
         e->used = 0;
-    model.counters[2]++;
+    count(2, 1, merge + 9);
 }
 
 /* Order checks */
@@ -1112,8 +1140,8 @@ static void commit_order(const input_t *in, long long commit)
     int reason = check_order(in, commit, &target, &amount, &unit);
 
     if (reason) {
-        model.counters[1]++;
-        model.counters[32 + reason]++;
+        count(1, 1, commit);
+        count(32 + reason, 1, commit);
         emit(in, 1, reason);
         return;
     }
@@ -1162,7 +1190,7 @@ static void commit_order(const input_t *in, long long commit)
         throttle_take(model.account[account].interval, &model.account_tat[account], t, 1);
     }
 
-    model.counters[0]++;
+    count(0, 1, commit);
     emit(in, 0, 0);
 }
 
@@ -1235,9 +1263,9 @@ static void commit_group(const input_t *in, long long commit)
     int reason = check_group(in, commit, total);
 
     if (reason) {
-        model.counters[1] += n;
-        model.counters[32 + reason] += n;
-        model.counters[9]++;
+        count(1, n, commit);
+        count(32 + reason, n, commit);
+        count(9, 1, commit);
         emit_unit(in, 1, reason);
         return;
     }
@@ -1276,19 +1304,19 @@ static void commit_group(const input_t *in, long long commit)
     throttle_take(model.session[session].interval, &model.session_tat[session], t, n);
     throttle_take(model.account[account].interval, &model.account_tat[account], t, n);
 
-    model.counters[0] += n;
-    model.counters[8]++;
+    count(0, n, commit);
+    count(8, 1, commit);
     emit_unit(in, 0, 0);
 }
 
 /* Broken-sequence and timeout units change no state. GRP_REJECTED counts only complete groups. */
-static void commit_broken(const input_t *in)
+static void commit_broken(const input_t *in, long long commit)
 {
-    model.counters[1] += in->parts;
-    model.counters[32 + LEG_SEQUENCE] += in->parts;
-    model.counters[10]++;
+    count(1, in->parts, commit);
+    count(32 + LEG_SEQUENCE, in->parts, commit);
+    count(10, 1, commit);
     if (in->kind == UNIT_TIMEOUT)
-        model.counters[11]++;
+        count(11, 1, commit);
     emit_unit(in, 1, LEG_SEQUENCE);
 }
 
@@ -1306,7 +1334,7 @@ static void commit_unit(const input_t *in, long long commit)
     else if (in->kind == UNIT_SINGLE)
         commit_order(in, commit);
     else
-        commit_broken(in);
+        commit_broken(in, commit);
 }
 
 /* Commit orders and reports in cycle order, the report first */
@@ -1602,6 +1630,7 @@ void mrg_model_init(int build)
     fifo_init(&model.timeout_history, sizeof(commit_t));
     fifo_init(&model.leg_takes, sizeof(long long));
     fifo_init(&model.leg_frees, sizeof(long long));
+    fifo_init(&model.counts, sizeof(count_t));
 
     /* Lanes idle, every leg record free, no ready sample */
     for (int lane = 0; lane < 4; lane++) {
@@ -1778,7 +1807,7 @@ void mrg_model_report(int lane, long long cycle, const svBitVecVal *beats, int n
 
     if (!well_shaped(&m) || type < 0x20 || type > 0x25 || (type == 0x25 && (request < 1 || request > 3)) ||
         (fill && (price == 0 || qty == 0))) {
-        model.counters[3]++;
+        count(3, 1, cycle);
         return;
     }
     input_t *in = arrival_insert(&model.report_arrivals, cycle, lane);
@@ -1797,7 +1826,7 @@ void mrg_model_md(int lane, long long cycle, const svBitVecVal *beats, int nbeat
 
     if (!well_shaped(&m) || (type != 0x30 && type != 0x31) || instrument >= model.cfg.instruments ||
         (type == 0x30 && price == 0) || (type == 0x31 && (price == 0 || ask == 0 || price > ask))) {
-        model.counters[7]++;
+        count(7, 1, cycle);
         return;
     }
     input_t *in = arrival_insert(&model.md_arrivals, cycle, lane);
@@ -1942,6 +1971,7 @@ void mrg_model_advance(long long cycle)
     merge_arrivals(&model.md_arrivals, &model.md, &model.last_md_merge, cycle);
     run_md(cycle + 2);
     run_commits(cycle + 11);
+    count_prune(cycle);
 }
 
 int mrg_model_expect(int lane, int stream, svBitVecVal *beats, long long *arrival_cycle)
@@ -1978,11 +2008,32 @@ long long mrg_model_counter(int index)
     return (long long)model.counters[index];
 }
 
+long long mrg_model_counter_at(int index, long long cycle)
+{
+    if (index < 0 || index >= 128)
+        return 0;
+    uint64_t value = model.counters[index];
+    for (size_t i = 0; i < fifo_count(&model.counts); i++) {
+        const count_t *c = (const count_t *)fifo_at(&model.counts, i);
+        if (c->index == index && c->cycle >= cycle)
+            value -= c->amount;
+    }
+    return (long long)value;
+}
+
 void mrg_model_counter_set(int index, long long value)
 {
     ensure_ready();
-    if (index >= 0 && index < 128)
-        model.counters[index] = (uint64_t)value;
+    if (index < 0 || index >= 128)
+        return;
+    model.counters[index] = (uint64_t)value;
+
+    /* Earlier increments are part of the new value */
+    for (size_t i = 0; i < fifo_count(&model.counts); i++) {
+        count_t *c = (count_t *)fifo_at(&model.counts, i);
+        if (c->index == index)
+            c->amount = 0;
+    }
 }
 
 int mrg_model_band_write(int *instrument, int *valid, int *low, int *high, long long *cycle)

@@ -53,6 +53,12 @@ int mrg_model_pending(void);
    REJECT_c with c up to 23), for a quiescent block. */
 long long mrg_model_counter(int index);
 
+/* Counter value that a read of its low word accepted in cycle returns: every increment that took effect before
+   cycle, none that takes effect in it or later. An order unit counts at its commit, a report at its commit or,
+   when malformed, at its tlast, and market data at its merge or, when malformed, at its tlast. Valid once
+   mrg_model_advance(cycle) has been called, and for cycles at most 1,024 before the latest one advanced. */
+long long mrg_model_counter_at(int index, long long cycle);
+
 /* Start a counter from a given value, as a testbench does that deposits it into the design's counter storage
    while the block is quiet. The counter then counts on from that value modulo 2^64. */
 void mrg_model_counter_set(int index, long long value);

@@ -822,6 +822,9 @@ static void test_groups_small(void)
     check(mrg_model_order_hold(0, a0 + 1100) == a0 + 1028, "timeout paces by its held legs");
     check(mrg_model_group_open(a0 + 1024) && !mrg_model_group_open(a0 + 1025), "GROUP_OPEN up to the expiry");
     check(delta(10) == 1 && delta(11) == 1, "GRP_BROKEN and GRP_TIMEOUT");
+    check(mrg_model_counter_at(10, a0 + 1035) == counter_mark[10] &&
+              mrg_model_counter_at(10, a0 + 1036) == counter_mark[10] + 1,
+          "GRP_BROKEN read counts the timeout from its commit in E + 11");
     set_timeout(2);
     g[0] = leg(0, 2, 0, 3, 5, 100, 1, 0x801);
     next(4);

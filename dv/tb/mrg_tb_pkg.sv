@@ -41,6 +41,10 @@ package mrg_tb_pkg;
   );
   import "DPI-C" function int mrg_model_pending();
   import "DPI-C" function longint mrg_model_counter(input int index);
+  import "DPI-C" function longint mrg_model_counter_at(
+    input int index,
+    input longint cycle
+  );
   import "DPI-C" function void mrg_model_counter_set(
     input int index,
     input longint value

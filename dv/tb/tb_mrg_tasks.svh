@@ -95,11 +95,18 @@
   endtask
 
   task automatic read_counter(int index, output longint unsigned value);
-    int unsigned low;
+    longint accepted;
+    read_counter_at(index, value, accepted);
+  endtask
+
+  // Both words and the cycle in which the low word's read was accepted, which fixes the value
+  task automatic read_counter_at(int index, output longint unsigned value, output longint accepted);
+    mrg_tb_axil_op low = reg_read_nb(RegCounterBase + 8 * index);
     int unsigned high;
-    reg_read(RegCounterBase + 8 * index, low);
+    wait_op(low);
     reg_read(RegCounterBase + 8 * index + 4, high);
-    value = {high, low};
+    value = {high, low.rdata};
+    accepted = low.accept_cycle;
   endtask
 
   // Configuration
@@ -480,8 +487,10 @@
       indexes.push_back(CntRejectBase + c);
     foreach (indexes[i]) begin
       longint unsigned value;
-      longint expected = mrg_model_counter(indexes[i]);
-      read_counter(indexes[i], value);
+      longint accepted;
+      longint expected;
+      read_counter_at(indexes[i], value, accepted);
+      expected = mrg_model_counter_at(indexes[i], accepted);
       if (value != ulong_t'(expected))
         fail("counter", $sformatf(
              "%s read %0d, model %0d", counter_name(indexes[i]), value, expected));

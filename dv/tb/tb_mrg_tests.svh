@@ -2159,8 +2159,10 @@
   // Read a counter and compare it with the model and with the count the case intends
   task automatic expect_counter(int index, longint unsigned intended, string what);
     longint unsigned value;
-    longint expected = mrg_model_counter(index);
-    read_counter(index, value);
+    longint accepted;
+    longint expected;
+    read_counter_at(index, value, accepted);
+    expected = mrg_model_counter_at(index, accepted);
     if (ulong_t'(expected) != intended)
       fail("intent", $sformatf(
            "%s: model counts %0d %s, the case needs %0d", what, expected, counter_name(index),
