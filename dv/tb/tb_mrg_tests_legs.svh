@@ -129,6 +129,15 @@
       $display("cycle %0d: %s: LEG_FREE %0d in %0d", cycle, what, op.rdata, op.accept_cycle);
   endtask
 
+  // First cycle after the commits of groups that arrived in one cycle, at most one on each lane, on
+  // an otherwise idle gate. Their issues follow in lane order from A + 2, so the last commit is at
+  // most A + 10 + Lanes.
+  function automatic longint after_commits(mrg_tb_group g);
+    mrg_tb_outcome o = outcome_rec(g.sent[0]);
+    if (o == null) return 0;
+    return o.unit_arrival + 11 + Lanes;
+  endfunction
+
   task automatic group_open_expect(longint at, longint opened, longint closed, string what);
     mrg_tb_axil_op op;
     bit model;
@@ -1028,7 +1037,9 @@
       send_group(g[0]);
       expect_group(g[0], ReasonGroupFull, "GROUP_FULL with every record taken");
     end
-    leg_free_expect(0, 0, "every record taken");
+
+    // LEG_FREE counts a record from the cycle after its commit
+    leg_free_expect(after_commits(g[0]), 0, "every record taken");
 
     // A record freed at merge R is seen by commits from R + 12: C = R + 11 is still full
     for (int late = 0; late <= 1; late++) begin
@@ -1179,7 +1190,9 @@
     g = group_of(new_id(), 4);
     send_group(g);
     expect_group(g, 0, "four legs after the reset");
-    leg_free_expect(0, LegRecords - 1, "one group since the reset");
+
+    // LEG_FREE counts the record from the cycle after the commit, C = A + 11 on an idle gate
+    leg_free_expect(after_commits(g), LegRecords - 1, "one group since the reset");
   endtask
 
   // Session or account bucket as the specification runs it
@@ -1430,6 +1443,11 @@
              cycle, held_legs, group_hold_cycles - hold_before,
              100.0 * real'(group_hold_cycles - hold_before) / real'((cycle - first_cycle) * Lanes));
     if (held_legs == 0) fail("intent", "no group in the throughput run");
+
+    // Wait for a group left open at the end of the traffic to time out. Its unit then commits
+    // before its outcomes leave, so the drain lets it count before the final counter reads.
+    while (mrg_model_group_open(cycle - 1) != 0) @(negedge clk);
+    $display("cycle %0d: no group open", cycle);
   endtask
 
   function automatic bit known_legs_test(string name);
