@@ -234,7 +234,7 @@ The table maps the features and rules of the specification to the tests that exe
      - ``smoke_large``
      - ``cp_axil_write_apart``, ``cp_axil_write_slverr``, ``cp_axil_read_slverr``
    * - Counters and the high-word snapshot
-     - every top-level test (all counters compared with the model at the end), ``counters`` (malformed reports and market data), ``random``
+     - every top-level test (all counters compared with the model at the end, as of the cycle of each read), ``counters`` (malformed reports and market data), ``random``
      - ``counters_carry``
      - ``cp_counter_high_nonzero``
    * - Reset in mid-traffic, initialization, commits held through the initialization
@@ -399,11 +399,12 @@ Results
 
 With the testbench at interface version 1.1 and the single-order RTL, ``make -j3 tb`` over the 60 entries that ``TB_TESTS`` held before the group tests gave 60 passed and 0 failed, and ``throughput_large`` still took 200,000 orders in 200,036 cycles with every outcome at a latency of 20. The 29 group entries fail on that RTL as expected. Their intent checks agree with the model wherever the single-order RTL does not upset the lane sequence. That was seen in ``legs_release``, ``legs_reports``, ``legs_throttle`` and the timeouts of ``legs_timeout_backpressure`` as they stand, and in ``legs_reasons``, ``legs_band``, ``legs_kill`` and ``legs_reset`` in a run with 24 idle cycles added after every unit, a change that was not kept, because the single-order RTL does not hold the ``tlast`` that follows a group. ``make coverage`` has not been run with the new cover points.
 
-With the multi-leg RTL integrated, ``make tb`` over the 89 entries of ``TB_TESTS`` gave 85 passed and 4 failed, every single-order test among the passes. The unit testbenches ``tb_mrg_leg``, ``tb_mrg_leg_large``, ``tb_mrg_leg_lane``, ``tb_mrg_leg_top``, ``tb_mrg_thr``, ``tb_mrg_expo`` and ``tb_mrg_oid`` passed, as did ``top_random_start_6`` and the formal runs ``dec.push``, ``dec.cover`` and ``dec.cover4``. The other formal runs, the mutants and ``make coverage`` were not run on this version. Every output of the four failing runs matched the model. Each failure is a reading of the test that disagrees with the specification's timing:
+With the multi-leg RTL integrated, ``make tb`` over the 89 entries of ``TB_TESTS`` first gave 85 passed and 4 failed, every single-order test among the passes. The unit testbenches ``tb_mrg_leg``, ``tb_mrg_leg_large``, ``tb_mrg_leg_lane``, ``tb_mrg_leg_top``, ``tb_mrg_thr``, ``tb_mrg_expo`` and ``tb_mrg_oid`` passed, as did ``top_random_start_6`` and the formal runs ``dec.push``, ``dec.cover`` and ``dec.cover4``. The other formal runs, the mutants and ``make coverage`` were not run on this version. Every output of the four failing runs matched the model, and each failure came from a test or model timing that the specification does not support:
 
-* ``legs_reset`` and ``legs_reset_large`` read ``LEG_FREE`` right after sending a four-leg group, in a cycle before the group's commit, and need the count after it.
-* ``legs_free_list_large`` reads ``LEG_FREE`` before the groups that take the last two records have committed, and needs 0.
-* ``legs_throughput_large`` leaves a group open at the end of its traffic. It times out during the final counter reads, and ``GRP_BROKEN`` is read seven cycles after the expiry, four cycles before the unit commits. The design returns 0 there, while the model has already counted the unit.
+* ``legs_reset`` and ``legs_reset_large`` read ``LEG_FREE`` before the commit of the four-leg group they had just sent, and ``legs_free_list_large`` read it before the commits of the groups that took the last two records. ``LEG_FREE`` is the state in the cycle in which the read is accepted, and a record is taken at the commit, so the design was right. These reads now come after the last commit.
+* ``legs_throughput_large`` left a group open at the end of its traffic, which timed out during the final counter reads, and ``GRP_BROKEN`` was read before the timeout unit committed. A unit is counted at its commit, so the design's 0 was right, but the model had run its commits ahead and already counted the unit. The model now keeps each counter increment with the cycle in which it takes effect, and ``mrg_model_counter_at`` gives the value that a read accepted in a given cycle returns. Every counter read is compared with it at the cycle of its low word. The test also waits for every group to close before the drain, so that the timeout unit commits before the final reads.
+
+After these changes, ``make -j4 tb`` gave 89 passed and 0 failed, and the model's own test passed.
 
 In the last run of ``make coverage``, over 67 unit and top-level runs under Verilator, all 95 cover points were hit. The small build has 89 points and the large build all 95. That run came before the large build's top-level tests moved to the behavioural memories and before ``cp_lanes_exhaust_account``, ``cp_throttle_lanes`` and ``cp_cancel_under_kill`` were tied to the outcome as it leaves.
 
