@@ -7,6 +7,13 @@ tb_mrg_expo_LISTS := dv/unit/tb_mrg_expo.f
 tb_mrg_expo_SEED := 1
 tb_mrg_expo_OPTIONS := +SEED=$(tb_mrg_expo_SEED)
 
+TESTS += tb_mrg_thr
+
+tb_mrg_thr_TOP := tb_mrg_thr
+tb_mrg_thr_LISTS := dv/unit/tb_mrg_thr.f
+tb_mrg_thr_SEED := 1
+tb_mrg_thr_OPTIONS := +SEED=$(tb_mrg_thr_SEED)
+
 TESTS += tb_mrg_band_sqrt tb_mrg_vol_band
 
 tb_mrg_band_sqrt_TOP := tb_mrg_band_sqrt
@@ -41,6 +48,21 @@ tb_mrg_oid_LISTS := dv/unit/tb_mrg_oid.f
 tb_mrg_oid_SEED := 1
 tb_mrg_oid_OPTIONS := +SEED=$(tb_mrg_oid_SEED)
 
+TESTS += tb_mrg_leg
+
+tb_mrg_leg_TOP := tb_mrg_leg
+tb_mrg_leg_LISTS := dv/unit/tb_mrg_leg.f
+tb_mrg_leg_SEED := 1
+tb_mrg_leg_OPTIONS := +SEED=$(tb_mrg_leg_SEED)
+
+TESTS += tb_mrg_leg_large
+
+tb_mrg_leg_large_TOP := tb_mrg_leg
+tb_mrg_leg_large_LISTS := $(tb_mrg_leg_LISTS)
+tb_mrg_leg_large_SEED := 2
+tb_mrg_leg_large_DEFINES := MRG_TB_LARGE
+tb_mrg_leg_large_OPTIONS := +SEED=$(tb_mrg_leg_large_SEED)
+
 # Run the reference model's own directed test
 CHECKS += model
 
@@ -55,3 +77,17 @@ check-model:
 		echo failed > $(TEST_DIR)/model.status; tail -n 20 $(TEST_DIR)/model.log; \
 		echo "check model: FAILED"; \
 	fi
+
+TESTS += tb_mrg_leg_lane
+
+tb_mrg_leg_lane_TOP := tb_mrg_leg_lane
+tb_mrg_leg_lane_LISTS := dv/unit/tb_mrg_leg_lane.f
+tb_mrg_leg_lane_SEED := 1
+tb_mrg_leg_lane_OPTIONS := +SEED=$(tb_mrg_leg_lane_SEED)
+
+# Multi-leg smoke of the whole block, with a directed bench of its own
+TESTS += tb_mrg_leg_top
+
+tb_mrg_leg_top_TOP := tb_mrg_leg_top
+tb_mrg_leg_top_LISTS := dv/unit/tb_mrg_leg_top.f
+tb_mrg_leg_top_SEED := 1

@@ -1,6 +1,7 @@
 // Package, library, units and top level
 rtl/mrg_pkg.sv
 rtl/mrg_oid_pkg.sv
+rtl/mrg_cfg_pkg.sv
 
 // Library
 -f rtl/lib.f
@@ -9,6 +10,7 @@ rtl/mrg_oid_pkg.sv
 rtl/mrg_ord_rx.sv
 rtl/mrg_ref.sv
 rtl/mrg_collar.sv
+rtl/mrg_leg_lane.sv
 rtl/mrg_vol_rx.sv
 rtl/mrg_vol_merge.sv
 rtl/mrg_vol_state.sv
@@ -16,6 +18,7 @@ rtl/mrg_vol_var.sv
 rtl/mrg_vol.sv
 rtl/mrg_band_sqrt.sv
 rtl/mrg_band.sv
+rtl/mrg_leg.sv
 rtl/mrg_oid_table.sv
 rtl/mrg_oid_pipe.sv
 rtl/mrg_oid_commit.sv
@@ -32,6 +35,7 @@ rtl/mrg_thr_bucket.sv
 rtl/mrg_thr.sv
 rtl/mrg_dec_egress.sv
 rtl/mrg_dec.sv
+rtl/mrg_cfg_stage.sv
 rtl/mrg_cfg.sv
 
 // Top

@@ -2,13 +2,15 @@
 
 module mrg_cfg
   import mrg_pkg::*;
+  import mrg_cfg_pkg::*;
 #(
     parameter mrg_cfg_t CFG = CFG_SMALL,
     parameter type ins_wr_t = instr_wr_t,
     parameter type acct_wr_t = mrg_pkg::acct_wr_t,
     parameter type sess_wr_t = mrg_pkg::sess_wr_t,
     parameter type class_t = class_rec_t,
-    parameter type cnt_ev_t = mrg_pkg::cnt_ev_t
+    parameter type cnt_ev_t = mrg_pkg::cnt_ev_t,
+    parameter type cnt_grp_ev_t = mrg_pkg::cnt_grp_ev_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,61 +39,24 @@ module mrg_cfg
     input logic    kill_state_i,
     input logic    sweep_busy_i,
     input cnt_ev_t cnt_ev_i,
+    input cnt_grp_ev_t cnt_grp_ev_i,
+    input logic group_open_i,
+    input logic [LegRecordWidthMax:0] leg_free_i,
 
-    output logic                         ins_wr_valid_o,
-    output ins_wr_t                      ins_wr_o,
-    output logic                         acct_wr_valid_o,
-    output acct_wr_t                     acct_wr_o,
-    output logic                         sess_wr_valid_o,
-    output sess_wr_t                     sess_wr_o,
-    output class_t   [CFG.classes-1:0]   class_tab_o,
-    output logic                         sweep_trigger_o,
-    output logic                         kill_reg_o
+    output logic                           ins_wr_valid_o,
+    output ins_wr_t                        ins_wr_o,
+    output logic                           acct_wr_valid_o,
+    output acct_wr_t                       acct_wr_o,
+    output logic                           sess_wr_valid_o,
+    output sess_wr_t                       sess_wr_o,
+    output class_t   [    CFG.classes-1:0] class_tab_o,
+    output logic                           sweep_trigger_o,
+    output logic                           kill_reg_o,
+    output logic     [LegTimeoutWidth-1:0] leg_timeout_o
 );
 
-  // Register map
-  localparam logic [15:0] AddrId = 16'h0000;
-  localparam logic [15:0] AddrVersion = 16'h0004;
-  localparam logic [15:0] AddrBuild = 16'h0008;
-  localparam logic [15:0] AddrInstruments = 16'h000C;
-  localparam logic [15:0] AddrAccounts = 16'h0010;
-  localparam logic [15:0] AddrSessions = 16'h0014;
-  localparam logic [15:0] AddrCtrl = 16'h0020;
-  localparam logic [15:0] AddrStatus = 16'h0024;
-  localparam logic [15:0] AddrInsIndex = 16'h0100;
-  localparam logic [15:0] AddrInsFlags = 16'h0104;
-  localparam logic [15:0] AddrInsTick = 16'h0108;
-  localparam logic [15:0] AddrInsMaxQty = 16'h010C;
-  localparam logic [15:0] AddrInsMaxNotionalLo = 16'h0110;
-  localparam logic [15:0] AddrInsMaxNotionalHi = 16'h0114;
-  localparam logic [15:0] AddrInsCommit = 16'h0118;
-  localparam logic [15:0] AddrAccIndex = 16'h0200;
-  localparam logic [15:0] AddrAccOpenBuyLo = 16'h0208;
-  localparam logic [15:0] AddrAccOpenBuyHi = 16'h020C;
-  localparam logic [15:0] AddrAccOpenSellLo = 16'h0210;
-  localparam logic [15:0] AddrAccOpenSellHi = 16'h0214;
-  localparam logic [15:0] AddrAccLongLo = 16'h0218;
-  localparam logic [15:0] AddrAccLongHi = 16'h021C;
-  localparam logic [15:0] AddrAccShortLo = 16'h0220;
-  localparam logic [15:0] AddrAccShortHi = 16'h0224;
-  localparam logic [15:0] AddrAccThrInterval = 16'h0228;
-  localparam logic [15:0] AddrAccThrBurst = 16'h022C;
-  localparam logic [15:0] AddrAccCommit = 16'h0230;
-  localparam logic [15:0] AddrClsIndex = 16'h0300;
-  localparam logic [15:0] AddrClsK = 16'h0304;
-  localparam logic [15:0] AddrClsFactor = 16'h0308;
-  localparam logic [15:0] AddrClsMinWidth = 16'h030C;
-  localparam logic [15:0] AddrClsMaxWidth = 16'h0310;
-  localparam logic [15:0] AddrClsCommit = 16'h0314;
-  localparam logic [15:0] AddrSesIndex = 16'h0400;
-  localparam logic [15:0] AddrSesThrInterval = 16'h0404;
-  localparam logic [15:0] AddrSesThrBurst = 16'h0408;
-  localparam logic [15:0] AddrSesCommit = 16'h040C;
-  localparam logic [15:0] AddrCounterBase = 16'h1000;
-  localparam logic [15:0] AddrCounterLimit = 16'h1400;
-
   localparam logic [31:0] IdValue = 32'h4D52_4750;
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0100;
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
@@ -105,97 +70,80 @@ module mrg_cfg
   localparam int unsigned CntRptUnexpected = 5;
   localparam int unsigned CntMdApplied = 6;
   localparam int unsigned CntMdMalformed = 7;
+  localparam int unsigned CntGrpAccepted = 8;
+  localparam int unsigned CntGrpRejected = 9;
+  localparam int unsigned CntGrpBroken = 10;
+  localparam int unsigned CntGrpTimeout = 11;
   localparam int unsigned CntRejectBase = 32;
-  localparam int unsigned CounterCount = CntRejectBase + ReasonCount;
+  localparam int unsigned CounterCount = CntRejectBase + GroupReasonCount;
   localparam int unsigned CounterIndexWidth = 7;
   localparam int unsigned CounterSlots = 1 << $clog2(CounterCount);
 
-  // Commit kinds
-  typedef enum logic [1:0] {
-    COMMIT_INS  = 2'd0,
-    COMMIT_ACC  = 2'd1,
-    COMMIT_CLS  = 2'd2,
-    COMMIT_SES  = 2'd3
-  } commit_kind_e;
-
   // Staging registers
-  logic [InstrWidth-1:0]    ins_index;
-  logic                     ins_valid;
-  logic                     ins_restricted;
-  logic [ClassWidth-1:0]    ins_class;
-  logic [TickWidth-1:0]     ins_tick;
-  logic [QtyWidth-1:0]      ins_max_qty;
-  logic [AmountWidth-1:0]   ins_max_notional;
-  logic [AcctWidth-1:0]     acc_index;
-  acct_lim_t                acc_limits;
-  thr_par_t                 acc_thr;
-  logic [ClassWidth-1:0]    cls_index;
-  class_rec_t               cls_staged;
-  logic [SessWidth-1:0]     ses_index;
-  thr_par_t                 ses_thr;
-  logic                     ctrl_kill;
+  cfg_staged_t                             staged;
 
   // Write channel state
-  logic                     awready_q;
-  logic                     wready_q;
-  logic                     aw_held_q;
-  logic [15:0]              awaddr_q;
-  logic                     w_held_q;
-  logic [31:0]              wdata_q;
-  logic                     aw_have;
-  logic                     w_have;
-  logic [15:0]              wr_addr;
-  logic [31:0]              wr_data;
-  logic                     bvalid_d;
-  logic                     commit_wait_d;
-  logic                     aw_held_d;
-  logic                     w_held_d;
-  logic                     wr_fire;
-  logic                     bvalid_q;
-  logic [1:0]               bresp_q;
-  logic                     commit_wait;
-  commit_kind_e             commit_wait_kind;
-  logic                     commit_now;
-  commit_kind_e             commit_now_kind;
-  logic                     wr_is_commit;
-  commit_kind_e             wr_commit_kind;
-  logic                     wr_known;
-  logic                     wr_read_only;
+  logic                                    awready_q;
+  logic                                    wready_q;
+  logic                                    aw_held_q;
+  logic         [                    15:0] awaddr_q;
+  logic                                    w_held_q;
+  logic         [                    31:0] wdata_q;
+  logic                                    aw_have;
+  logic                                    w_have;
+  logic         [                    15:0] wr_addr;
+  logic         [                    31:0] wr_data;
+  logic                                    bvalid_d;
+  logic                                    commit_wait_d;
+  logic                                    aw_held_d;
+  logic                                    w_held_d;
+  logic                                    wr_fire;
+  logic                                    bvalid_q;
+  logic         [                     1:0] bresp_q;
+  logic                                    commit_wait;
+  commit_kind_e                            commit_wait_kind;
+  logic                                    commit_now;
+  commit_kind_e                            commit_now_kind;
+  logic                                    wr_is_commit;
+  commit_kind_e                            wr_commit_kind;
+  logic                                    wr_known;
+  logic                                    wr_read_only;
 
   // Read channel state
-  logic                     arready_q;
-  logic                     rvalid_d;
-  logic                     rd_fire;
-  logic                     rvalid_q;
-  logic [31:0]              rdata_q;
-  logic [1:0]               rresp_q;
-  logic [31:0]              rd_value;
-  logic                     rd_known;
-  logic                     rd_write_only;
-  logic [31:0]              counter_snapshot;
-  logic                     rd_counter_lo;
+  logic                                    arready_q;
+  logic                                    rvalid_d;
+  logic                                    rd_fire;
+  logic                                    rvalid_q;
+  logic         [                    31:0] rdata_q;
+  logic         [                     1:0] rresp_q;
+  logic         [                    31:0] rd_value;
+  logic                                    rd_known;
+  logic                                    rd_write_only;
+  logic         [                    31:0] counter_snapshot;
+  logic                                    rd_counter_lo;
 
   // Counters
   // Slots past the last counter stay zero and are never read
-  logic [63:0]              counter[CounterSlots];
-  logic [CounterIndexWidth-1:0] rd_counter_index;
-  logic [$clog2(CounterSlots)-1:0] rd_counter_slot;
+  logic         [                    63:0] counter          [CounterSlots];
+  logic         [   CounterIndexWidth-1:0] rd_counter_index;
+  logic         [$clog2(CounterSlots)-1:0] rd_counter_slot;
+  logic         [                    63:0] rd_counter_word;
 
   // Take address and data in either order and write once both are in
   assign aw_have = aw_held_q || (s_axil_awvalid && awready_q);
-  assign w_have  = w_held_q || (s_axil_wvalid && wready_q);
+  assign w_have = w_held_q || (s_axil_wvalid && wready_q);
   assign wr_fire = aw_have && w_have;
   assign wr_addr = aw_held_q ? awaddr_q : s_axil_awaddr;
   assign wr_data = w_held_q ? wdata_q : s_axil_wdata;
 
   assign s_axil_awready = awready_q;
-  assign s_axil_wready  = wready_q;
-  assign s_axil_bvalid  = bvalid_q;
-  assign s_axil_bresp   = bresp_q;
+  assign s_axil_wready = wready_q;
+  assign s_axil_bvalid = bvalid_q;
+  assign s_axil_bresp = bresp_q;
 
   // Hold a channel that comes first
   assign aw_held_d = aw_have && !wr_fire;
-  assign w_held_d  = w_have && !wr_fire;
+  assign w_held_d = w_have && !wr_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -235,10 +183,11 @@ module mrg_cfg
     wr_is_commit   = 1'b0;
     wr_commit_kind = COMMIT_INS;
     unique case (wr_addr)
-      AddrId, AddrVersion, AddrBuild, AddrInstruments, AddrAccounts, AddrSessions, AddrStatus: begin
+      AddrId, AddrVersion, AddrBuild, AddrInstruments, AddrAccounts, AddrSessions, AddrLegRecords,
+          AddrStatus, AddrLegFree: begin
         wr_read_only = 1'b1;
       end
-      AddrCtrl, AddrInsIndex, AddrInsFlags, AddrInsTick, AddrInsMaxQty, AddrInsMaxNotionalLo,
+      AddrCtrl, AddrLegTimeout, AddrInsIndex, AddrInsFlags, AddrInsTick, AddrInsMaxQty, AddrInsMaxNotionalLo,
           AddrInsMaxNotionalHi, AddrAccIndex, AddrAccOpenBuyLo, AddrAccOpenBuyHi,
           AddrAccOpenSellLo, AddrAccOpenSellHi, AddrAccLongLo, AddrAccLongHi, AddrAccShortLo,
           AddrAccShortHi, AddrAccThrInterval, AddrAccThrBurst, AddrClsIndex, AddrClsK,
@@ -310,137 +259,52 @@ module mrg_cfg
     end
   end
 
-  // Staging register writes
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_kill        <= 1'b0;
-      ins_index        <= '0;
-      ins_valid        <= 1'b0;
-      ins_restricted   <= 1'b0;
-      ins_class        <= '0;
-      ins_tick         <= '0;
-      ins_max_qty      <= '0;
-      ins_max_notional <= '0;
-      acc_index        <= '0;
-      acc_limits       <= '0;
-      acc_thr          <= '0;
-      cls_index        <= '0;
-      cls_staged       <= '0;
-      ses_index        <= '0;
-      ses_thr          <= '0;
-    end else if (wr_fire) begin
-      unique case (wr_addr)
-        AddrCtrl:             ctrl_kill <= wr_data[0];
-        AddrInsIndex:         ins_index <= wr_data[InstrWidth-1:0];
-        AddrInsFlags: begin
-          ins_valid      <= wr_data[0];
-          ins_restricted <= wr_data[1];
-          ins_class      <= wr_data[7:4];
-        end
-        AddrInsTick:          ins_tick <= wr_data[TickWidth-1:0];
-        AddrInsMaxQty:        ins_max_qty <= wr_data;
-        AddrInsMaxNotionalLo: ins_max_notional[31:0] <= wr_data;
-        AddrInsMaxNotionalHi: ins_max_notional[62:32] <= wr_data[30:0];
-        AddrAccIndex:         acc_index <= wr_data[AcctWidth-1:0];
-        AddrAccOpenBuyLo:     acc_limits.max_open_buy[31:0] <= wr_data;
-        AddrAccOpenBuyHi:     acc_limits.max_open_buy[62:32] <= wr_data[30:0];
-        AddrAccOpenSellLo:    acc_limits.max_open_sell[31:0] <= wr_data;
-        AddrAccOpenSellHi:    acc_limits.max_open_sell[62:32] <= wr_data[30:0];
-        AddrAccLongLo:        acc_limits.max_long[31:0] <= wr_data;
-        AddrAccLongHi:        acc_limits.max_long[62:32] <= wr_data[30:0];
-        AddrAccShortLo:       acc_limits.max_short[31:0] <= wr_data;
-        AddrAccShortHi:       acc_limits.max_short[62:32] <= wr_data[30:0];
-        AddrAccThrInterval:   acc_thr.interval <= wr_data;
-        AddrAccThrBurst:      acc_thr.burst <= wr_data;
-        AddrClsIndex:         cls_index <= wr_data[ClassWidth-1:0];
-        AddrClsK:             cls_staged.k <= wr_data[KWidth-1:0];
-        AddrClsFactor:        cls_staged.factor <= wr_data[FactorWidth-1:0];
-        AddrClsMinWidth:      cls_staged.min_width <= wr_data[WidthWidth-1:0];
-        AddrClsMaxWidth:      cls_staged.max_width <= wr_data[WidthWidth-1:0];
-        AddrSesIndex:         ses_index <= wr_data[SessWidth-1:0];
-        AddrSesThrInterval:   ses_thr.interval <= wr_data;
-        AddrSesThrBurst:      ses_thr.burst <= wr_data;
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  assign kill_reg_o = ctrl_kill;
-
-  // Commit strobes, one cycle after the commit takes place
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ins_wr_valid_o  <= 1'b0;
-      acct_wr_valid_o <= 1'b0;
-      sess_wr_valid_o <= 1'b0;
-      sweep_trigger_o <= 1'b0;
-      ins_wr_o        <= '0;
-      acct_wr_o       <= '0;
-      sess_wr_o       <= '0;
-    end else begin
-      ins_wr_valid_o  <= commit_now && commit_now_kind == COMMIT_INS &&
-          32'(ins_index) < CFG.instruments;
-      acct_wr_valid_o <= commit_now && commit_now_kind == COMMIT_ACC &&
-          32'(acc_index) < CFG.accounts;
-      sess_wr_valid_o <= commit_now && commit_now_kind == COMMIT_SES &&
-          32'(ses_index) < CFG.sessions;
-      sweep_trigger_o <= commit_now &&
-          ((commit_now_kind == COMMIT_INS && 32'(ins_index) < CFG.instruments) ||
-           commit_now_kind == COMMIT_CLS);
-
-      ins_wr_o.instrument         <= ins_index;
-      ins_wr_o.instr.valid        <= ins_valid;
-      ins_wr_o.instr.restricted   <= ins_restricted;
-      ins_wr_o.instr.iclass       <= ins_class;
-      ins_wr_o.instr.tick         <= ins_tick;
-      ins_wr_o.instr.max_qty      <= ins_max_qty;
-      ins_wr_o.instr.max_notional <= ins_max_notional;
-      acct_wr_o.account           <= acc_index;
-      acct_wr_o.limits            <= acc_limits;
-      acct_wr_o.thr               <= acc_thr;
-      sess_wr_o.session           <= ses_index;
-      sess_wr_o.thr               <= ses_thr;
-    end
-  end
-
-  // Class table, new from the cycle after the strobe
-  logic                  cls_commit_q;
-  logic [ClassWidth-1:0] cls_commit_index;
-  class_rec_t            cls_commit_rec;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cls_commit_q     <= 1'b0;
-      cls_commit_index <= '0;
-      cls_commit_rec   <= '0;
-    end else begin
-      cls_commit_q     <= commit_now && commit_now_kind == COMMIT_CLS;
-      cls_commit_index <= cls_index;
-      cls_commit_rec   <= cls_staged;
-    end
-  end
-
-  for (genvar cls = 0; cls < CFG.classes; cls++) begin : g_class
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        class_tab_o[cls] <= '0;
-      end else if (cls_commit_q && cls_commit_index == ClassWidth'(cls)) begin
-        class_tab_o[cls] <= cls_commit_rec;
-      end
-    end
-  end
+  // Staging registers and commits
+  mrg_cfg_stage #(
+      .CFG      (CFG),
+      .ins_wr_t (ins_wr_t),
+      .acct_wr_t(acct_wr_t),
+      .sess_wr_t(sess_wr_t),
+      .class_t  (class_t),
+      .staged_t (cfg_staged_t)
+  ) u_stage (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wr_valid_i     (wr_fire),
+      .wr_addr_i      (wr_addr),
+      .wr_data_i      (wr_data),
+      .commit_i       (commit_now),
+      .commit_kind_i  (commit_now_kind),
+      .staged_o       (staged),
+      .ins_wr_valid_o (ins_wr_valid_o),
+      .ins_wr_o       (ins_wr_o),
+      .acct_wr_valid_o(acct_wr_valid_o),
+      .acct_wr_o      (acct_wr_o),
+      .sess_wr_valid_o(sess_wr_valid_o),
+      .sess_wr_o      (sess_wr_o),
+      .class_tab_o    (class_tab_o),
+      .sweep_trigger_o(sweep_trigger_o),
+      .kill_reg_o     (kill_reg_o),
+      .leg_timeout_o  (leg_timeout_o)
+  );
 
   // Register the events because the order reason arrives late in its cycle
   cnt_ev_t cnt_ev_q;
+  cnt_grp_ev_t cnt_grp_ev_q;
+  logic [63:0] outcomes;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_ev_q <= '0;
+      cnt_grp_ev_q <= '0;
     end else begin
       cnt_ev_q <= cnt_ev_i;
+      cnt_grp_ev_q <= cnt_grp_ev_i;
     end
   end
+
+  // Every outcome of a unit counts at its commit
+  assign outcomes = 64'(cnt_grp_ev_q.outcomes);
 
   // Count events
   always_ff @(posedge clk or negedge rst_n) begin
@@ -451,16 +315,29 @@ module mrg_cfg
     end else begin
       if (cnt_ev_q.ord_valid) begin
         if (cnt_ev_q.ord_reason == RSN_NONE) begin
-          counter[CntOrdAccepted] <= counter[CntOrdAccepted] + 64'd1;
+          counter[CntOrdAccepted] <= counter[CntOrdAccepted] + outcomes;
         end else begin
-          counter[CntOrdRejected] <= counter[CntOrdRejected] + 64'd1;
+          counter[CntOrdRejected] <= counter[CntOrdRejected] + outcomes;
         end
       end
 
-      for (int rsn = 1; rsn < ReasonCount; rsn++) begin
+      for (int rsn = 1; rsn < GroupReasonCount; rsn++) begin
         if (cnt_ev_q.ord_valid && cnt_ev_q.ord_reason == ReasonWidth'(rsn)) begin
-          counter[CntRejectBase+rsn] <= counter[CntRejectBase+rsn] + 64'd1;
+          counter[CntRejectBase+rsn] <= counter[CntRejectBase+rsn] + outcomes;
         end
+      end
+
+      if (cnt_ev_q.ord_valid && cnt_grp_ev_q.grp_accepted) begin
+        counter[CntGrpAccepted] <= counter[CntGrpAccepted] + 64'd1;
+      end
+      if (cnt_ev_q.ord_valid && cnt_grp_ev_q.grp_rejected) begin
+        counter[CntGrpRejected] <= counter[CntGrpRejected] + 64'd1;
+      end
+      if (cnt_ev_q.ord_valid && (cnt_grp_ev_q.grp_broken || cnt_grp_ev_q.grp_timeout)) begin
+        counter[CntGrpBroken] <= counter[CntGrpBroken] + 64'd1;
+      end
+      if (cnt_ev_q.ord_valid && cnt_grp_ev_q.grp_timeout) begin
+        counter[CntGrpTimeout] <= counter[CntGrpTimeout] + 64'd1;
       end
 
       if (cnt_ev_q.rpt_valid) begin
@@ -473,7 +350,9 @@ module mrg_cfg
         endcase
       end
 
-      counter[CntRptMalformed] <= counter[CntRptMalformed] + 64'($countones(cnt_ev_q.rpt_malformed));
+      counter[CntRptMalformed] <= counter[CntRptMalformed] + 64'($countones(
+          cnt_ev_q.rpt_malformed
+      ));
 
       if (cnt_ev_q.md_applied) begin
         counter[CntMdApplied] <= counter[CntMdApplied] + 64'd1;
@@ -489,57 +368,63 @@ module mrg_cfg
   assign rd_counter_slot  = rd_counter_index[$clog2(CounterSlots)-1:0];
   assign rd_counter_lo    = !s_axil_araddr[2];
 
+  // Every address of the counter range reads, and an unlisted counter reads zero
+  assign rd_counter_word  = (32'(rd_counter_index) < CounterSlots) ? counter[rd_counter_slot] : '0;
+
   always_comb begin
     rd_value      = '0;
     rd_known      = 1'b1;
     rd_write_only = 1'b0;
     unique case (s_axil_araddr)
-      AddrId:               rd_value = IdValue;
-      AddrVersion:          rd_value = VersionValue;
+      AddrId: rd_value = IdValue;
+      AddrVersion: rd_value = VersionValue;
       AddrBuild: begin
         rd_value[3:0]  = 4'(CFG.ord_lanes);
         rd_value[7:4]  = 4'(CFG.rpt_lanes);
         rd_value[11:8] = 4'(CFG.md_lanes);
       end
-      AddrInstruments:      rd_value = CFG.instruments;
-      AddrAccounts:         rd_value = CFG.accounts;
-      AddrSessions:         rd_value = CFG.sessions;
-      AddrCtrl:             rd_value = {31'd0, ctrl_kill};
-      AddrStatus:           rd_value = {29'd0, sweep_busy_i, kill_state_i, init_done_i};
-      AddrInsIndex:         rd_value = 32'(ins_index);
-      AddrInsFlags:         rd_value = {24'd0, ins_class, 2'd0, ins_restricted, ins_valid};
-      AddrInsTick:          rd_value = 32'(ins_tick);
-      AddrInsMaxQty:        rd_value = ins_max_qty;
-      AddrInsMaxNotionalLo: rd_value = ins_max_notional[31:0];
-      AddrInsMaxNotionalHi: rd_value = {1'b0, ins_max_notional[62:32]};
-      AddrAccIndex:         rd_value = 32'(acc_index);
-      AddrAccOpenBuyLo:     rd_value = acc_limits.max_open_buy[31:0];
-      AddrAccOpenBuyHi:     rd_value = {1'b0, acc_limits.max_open_buy[62:32]};
-      AddrAccOpenSellLo:    rd_value = acc_limits.max_open_sell[31:0];
-      AddrAccOpenSellHi:    rd_value = {1'b0, acc_limits.max_open_sell[62:32]};
-      AddrAccLongLo:        rd_value = acc_limits.max_long[31:0];
-      AddrAccLongHi:        rd_value = {1'b0, acc_limits.max_long[62:32]};
-      AddrAccShortLo:       rd_value = acc_limits.max_short[31:0];
-      AddrAccShortHi:       rd_value = {1'b0, acc_limits.max_short[62:32]};
-      AddrAccThrInterval:   rd_value = acc_thr.interval;
-      AddrAccThrBurst:      rd_value = acc_thr.burst;
-      AddrClsIndex:         rd_value = 32'(cls_index);
-      AddrClsK:             rd_value = 32'(cls_staged.k);
-      AddrClsFactor:        rd_value = 32'(cls_staged.factor);
-      AddrClsMinWidth:      rd_value = 32'(cls_staged.min_width);
-      AddrClsMaxWidth:      rd_value = 32'(cls_staged.max_width);
-      AddrSesIndex:         rd_value = 32'(ses_index);
-      AddrSesThrInterval:   rd_value = ses_thr.interval;
-      AddrSesThrBurst:      rd_value = ses_thr.burst;
+      AddrInstruments: rd_value = CFG.instruments;
+      AddrAccounts: rd_value = CFG.accounts;
+      AddrSessions: rd_value = CFG.sessions;
+      AddrLegRecords: rd_value = CFG.leg_records;
+      AddrCtrl: rd_value = {31'd0, staged.ctrl_kill};
+      AddrStatus: rd_value = {28'd0, group_open_i, sweep_busy_i, kill_state_i, init_done_i};
+      AddrLegTimeout: rd_value = 32'(staged.leg_timeout);
+      AddrLegFree: rd_value = 32'(leg_free_i);
+      AddrInsIndex: rd_value = 32'(staged.ins_index);
+      AddrInsFlags:
+      rd_value = {24'd0, staged.ins_class, 2'd0, staged.ins_restricted, staged.ins_valid};
+      AddrInsTick: rd_value = 32'(staged.ins_tick);
+      AddrInsMaxQty: rd_value = staged.ins_max_qty;
+      AddrInsMaxNotionalLo: rd_value = staged.ins_max_notional[31:0];
+      AddrInsMaxNotionalHi: rd_value = {1'b0, staged.ins_max_notional[62:32]};
+      AddrAccIndex: rd_value = 32'(staged.acc_index);
+      AddrAccOpenBuyLo: rd_value = staged.acc_limits.max_open_buy[31:0];
+      AddrAccOpenBuyHi: rd_value = {1'b0, staged.acc_limits.max_open_buy[62:32]};
+      AddrAccOpenSellLo: rd_value = staged.acc_limits.max_open_sell[31:0];
+      AddrAccOpenSellHi: rd_value = {1'b0, staged.acc_limits.max_open_sell[62:32]};
+      AddrAccLongLo: rd_value = staged.acc_limits.max_long[31:0];
+      AddrAccLongHi: rd_value = {1'b0, staged.acc_limits.max_long[62:32]};
+      AddrAccShortLo: rd_value = staged.acc_limits.max_short[31:0];
+      AddrAccShortHi: rd_value = {1'b0, staged.acc_limits.max_short[62:32]};
+      AddrAccThrInterval: rd_value = staged.acc_thr.interval;
+      AddrAccThrBurst: rd_value = staged.acc_thr.burst;
+      AddrClsIndex: rd_value = 32'(staged.cls_index);
+      AddrClsK: rd_value = 32'(staged.cls_staged.k);
+      AddrClsFactor: rd_value = 32'(staged.cls_staged.factor);
+      AddrClsMinWidth: rd_value = 32'(staged.cls_staged.min_width);
+      AddrClsMaxWidth: rd_value = 32'(staged.cls_staged.max_width);
+      AddrSesIndex: rd_value = 32'(staged.ses_index);
+      AddrSesThrInterval: rd_value = staged.ses_thr.interval;
+      AddrSesThrBurst: rd_value = staged.ses_thr.burst;
       AddrInsCommit, AddrAccCommit, AddrClsCommit, AddrSesCommit: begin
         rd_write_only = 1'b1;
       end
       default: begin
         rd_known = 1'b0;
-        if (s_axil_araddr >= AddrCounterBase && s_axil_araddr < AddrCounterLimit &&
-            32'(rd_counter_index) < CounterCount) begin
+        if (s_axil_araddr >= AddrCounterBase && s_axil_araddr < AddrCounterLimit) begin
           rd_known = 1'b1;
-          rd_value = rd_counter_lo ? counter[rd_counter_slot][31:0] : counter_snapshot;
+          rd_value = rd_counter_lo ? rd_counter_word[31:0] : counter_snapshot;
         end
       end
     endcase
@@ -577,7 +462,7 @@ module mrg_cfg
         end
 
         if (rd_known && rd_counter_lo && s_axil_araddr >= AddrCounterBase) begin
-          counter_snapshot <= counter[rd_counter_slot][63:32];
+          counter_snapshot <= rd_counter_word[63:32];
         end
       end
     end
@@ -585,35 +470,48 @@ module mrg_cfg
 
   // Protection and strobes carry no meaning here
   logic unused_inputs;
-  assign unused_inputs = ^{s_axil_awprot, s_axil_arprot, s_axil_wstrb, rd_counter_index[CounterIndexWidth-1]};
+  assign unused_inputs = ^{s_axil_awprot, s_axil_arprot, s_axil_wstrb};
 
 `ifndef SYNTHESIS
   // Handshake and response rules
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
   else $error("bvalid dropped before its transfer");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata))
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ))
   else $error("rvalid dropped before its transfer");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_awready |-> !s_axil_bvalid && !commit_wait)
   else $error("write accepted with a response outstanding");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit_now |=> s_axil_bvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) commit_now |=> s_axil_bvalid)
   else $error("commit without its write response");
 
   assert property (@(posedge clk) disable iff (!rst_n) wr_fire |-> !bvalid_q && !commit_wait)
   else $error("write performed with a response outstanding");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> bvalid_q == $past(bvalid_d) && commit_wait == $past(commit_wait_d))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> bvalid_q == $past(
+      bvalid_d
+  ) && commit_wait == $past(
+      commit_wait_d
+  ))
   else $error("write response state differs from its next-state terms");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(s_axil_bvalid) |-> $past(wr_fire) || $past(commit_wait))
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      s_axil_bvalid
+  ) |-> $past(
+      wr_fire
+  ) || $past(
+      commit_wait
+  ))
   else $error("write response without a write");
 
   // A channel that came first is not taken again before the write
@@ -627,18 +525,26 @@ module mrg_cfg
   else $error("address and data both held without a write");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      aw_held_q && !wr_fire |=> aw_held_q && $stable(awaddr_q))
+      aw_held_q && !wr_fire |=> aw_held_q && $stable(
+      awaddr_q
+  ))
   else $error("held write address lost");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      w_held_q && !wr_fire |=> w_held_q && $stable(wdata_q))
+  assert property (@(posedge clk) disable iff (!rst_n) w_held_q && !wr_fire |=> w_held_q && $stable(
+      wdata_q
+  ))
   else $error("held write data lost");
 
   // Readies are registers
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> s_axil_awready == $past(!aw_held_d && !bvalid_d && !commit_wait_d) &&
-      s_axil_wready == $past(!w_held_d && !bvalid_d && !commit_wait_d) &&
-      s_axil_arready == $past(!rvalid_d))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> s_axil_awready == $past(
+      !aw_held_d && !bvalid_d && !commit_wait_d
+  ) && s_axil_wready == $past(
+      !w_held_d && !bvalid_d && !commit_wait_d
+  ) && s_axil_arready == $past(
+      !rvalid_d
+  ))
   else $error("AXI4-Lite ready is not registered");
 
   // One read outstanding
@@ -648,9 +554,19 @@ module mrg_cfg
   assert property (@(posedge clk) disable iff (!rst_n) rd_fire |=> s_axil_rvalid)
   else $error("read without its response");
 
+  // A unit has one to four outcomes and at most one group event
   assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({ins_wr_valid_o, acct_wr_valid_o, sess_wr_valid_o}))
-  else $error("two commits in one cycle");
+      cnt_ev_q.ord_valid |-> cnt_grp_ev_q.outcomes >= LegCountWidth'(1) &&
+      cnt_grp_ev_q.outcomes <= LegCountWidth'(LegMax))
+  else $error("unit counted with %0d outcomes", cnt_grp_ev_q.outcomes);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_ev_q.ord_valid |-> !(cnt_grp_ev_q.grp_accepted && cnt_grp_ev_q.grp_rejected))
+  else $error("unit counted with conflicting group events");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_ev_q.ord_valid && cnt_grp_ev_q.grp_accepted |-> cnt_ev_q.ord_reason == RSN_NONE)
+  else $error("group counted as accepted with a reject reason");
 `endif
 
 endmodule

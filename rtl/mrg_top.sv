@@ -12,58 +12,58 @@ module mrg_top
     input logic rst_n,
 
     // Orders in
-    input  logic [L-1:0]          ord_in_tvalid,
-    output logic [L-1:0]          ord_in_tready,
+    input  logic [L-1:0]                ord_in_tvalid,
+    output logic [L-1:0]                ord_in_tready,
     input  logic [L-1:0][BeatWidth-1:0] ord_in_tdata,
-    input  logic [L-1:0][7:0]     ord_in_tkeep,
-    input  logic [L-1:0]          ord_in_tlast,
+    input  logic [L-1:0][          7:0] ord_in_tkeep,
+    input  logic [L-1:0]                ord_in_tlast,
 
     // Accepted orders out
-    output logic [L-1:0]          ord_out_tvalid,
-    input  logic [L-1:0]          ord_out_tready,
+    output logic [L-1:0]                ord_out_tvalid,
+    input  logic [L-1:0]                ord_out_tready,
     output logic [L-1:0][BeatWidth-1:0] ord_out_tdata,
-    output logic [L-1:0][7:0]     ord_out_tkeep,
-    output logic [L-1:0]          ord_out_tlast,
+    output logic [L-1:0][          7:0] ord_out_tkeep,
+    output logic [L-1:0]                ord_out_tlast,
 
     // Rejects out
-    output logic [L-1:0]          rej_out_tvalid,
-    input  logic [L-1:0]          rej_out_tready,
+    output logic [L-1:0]                rej_out_tvalid,
+    input  logic [L-1:0]                rej_out_tready,
     output logic [L-1:0][BeatWidth-1:0] rej_out_tdata,
-    output logic [L-1:0][7:0]     rej_out_tkeep,
-    output logic [L-1:0]          rej_out_tlast,
+    output logic [L-1:0][          7:0] rej_out_tkeep,
+    output logic [L-1:0]                rej_out_tlast,
 
     // Execution reports in
-    input  logic [P-1:0]          rpt_in_tvalid,
-    output logic [P-1:0]          rpt_in_tready,
+    input  logic [P-1:0]                rpt_in_tvalid,
+    output logic [P-1:0]                rpt_in_tready,
     input  logic [P-1:0][BeatWidth-1:0] rpt_in_tdata,
-    input  logic [P-1:0][7:0]     rpt_in_tkeep,
-    input  logic [P-1:0]          rpt_in_tlast,
+    input  logic [P-1:0][          7:0] rpt_in_tkeep,
+    input  logic [P-1:0]                rpt_in_tlast,
 
     // Market data in
-    input  logic [M-1:0]          md_in_tvalid,
-    output logic [M-1:0]          md_in_tready,
+    input  logic [M-1:0]                md_in_tvalid,
+    output logic [M-1:0]                md_in_tready,
     input  logic [M-1:0][BeatWidth-1:0] md_in_tdata,
-    input  logic [M-1:0][7:0]     md_in_tkeep,
-    input  logic [M-1:0]          md_in_tlast,
+    input  logic [M-1:0][          7:0] md_in_tkeep,
+    input  logic [M-1:0]                md_in_tlast,
 
     // Configuration
     input  logic [15:0] s_axil_awaddr,
-    input  logic [2:0]  s_axil_awprot,
+    input  logic [ 2:0] s_axil_awprot,
     input  logic        s_axil_awvalid,
     output logic        s_axil_awready,
     input  logic [31:0] s_axil_wdata,
-    input  logic [3:0]  s_axil_wstrb,
+    input  logic [ 3:0] s_axil_wstrb,
     input  logic        s_axil_wvalid,
     output logic        s_axil_wready,
-    output logic [1:0]  s_axil_bresp,
+    output logic [ 1:0] s_axil_bresp,
     output logic        s_axil_bvalid,
     input  logic        s_axil_bready,
     input  logic [15:0] s_axil_araddr,
-    input  logic [2:0]  s_axil_arprot,
+    input  logic [ 2:0] s_axil_arprot,
     input  logic        s_axil_arvalid,
     output logic        s_axil_arready,
     output logic [31:0] s_axil_rdata,
-    output logic [1:0]  s_axil_rresp,
+    output logic [ 1:0] s_axil_rresp,
     output logic        s_axil_rvalid,
     input  logic        s_axil_rready,
 
@@ -76,8 +76,8 @@ module mrg_top
   logic rst_sync_n;
 
   mrg_rst_sync u_rst_sync (
-      .clk      (clk),
-      .rst_n    (rst_n),
+      .clk       (clk),
+      .rst_n     (rst_n),
       .rst_sync_n(rst_sync_n)
   );
 
@@ -87,25 +87,31 @@ module mrg_top
   logic expo_init_done;
   logic thr_init_done;
   logic vol_init_done;
+  logic leg_init_done;
   logic init_done;
 
-  assign init_done = ref_init_done & oid_init_done & expo_init_done & thr_init_done & vol_init_done;
+  assign init_done = ref_init_done & oid_init_done & expo_init_done & thr_init_done &
+      vol_init_done & leg_init_done;
 
   // Configuration commits
-  logic                                 ins_wr_valid;
-  instr_wr_t                            ins_wr;
-  logic                                 acct_wr_valid;
-  acct_wr_t                             acct_wr;
-  logic                                 sess_wr_valid;
-  sess_wr_t                             sess_wr;
-  class_rec_t [CFG.classes-1:0]         class_tab;
-  logic                                 sweep_trigger;
-  logic                                 sweep_busy;
-  logic                                 kill_reg;
-  logic                                 kill_reg_q1;
-  logic                                 kill_reg_q2;
-  logic                                 kill_state;
-  cnt_ev_t                              cnt_ev;
+  logic                              ins_wr_valid;
+  instr_wr_t                         ins_wr;
+  logic                              acct_wr_valid;
+  acct_wr_t                          acct_wr;
+  logic                              sess_wr_valid;
+  sess_wr_t                          sess_wr;
+  class_rec_t  [    CFG.classes-1:0] class_tab;
+  logic                              sweep_trigger;
+  logic                              sweep_busy;
+  logic                              kill_reg;
+  logic                              kill_reg_q1;
+  logic                              kill_reg_q2;
+  logic                              kill_state;
+  cnt_ev_t                           cnt_ev;
+  cnt_grp_ev_t                       cnt_grp_ev;
+  logic                              group_open;
+  logic        [LegRecordWidthMax:0] leg_free;
+  logic        [LegTimeoutWidth-1:0] leg_timeout;
 
   // Delay the kill bit so it takes effect three cycles after its write
   always_ff @(posedge clk or negedge rst_sync_n) begin
@@ -121,15 +127,31 @@ module mrg_top
   assign kill_state = kill_i | kill_reg_q2;
 
   // Order lanes
-  logic       [L-1:0] credit_ok;
-  logic       [L-1:0] early_valid;
-  ord_early_t [L-1:0] early;
-  logic       [L-1:0] msg_valid;
-  ord_msg_t   [L-1:0] msg;
-  ref_req_t   [L-1:0] ref_req;
-  ref_rsp_t   [L-1:0] ref_rsp;
-  logic       [L-1:0] lane_res_valid;
-  lane_res_t  [L-1:0] lane_res;
+  logic          [L-1:0] credit_ok;
+  logic          [L-1:0] early_valid;
+  ord_early_t    [L-1:0] early;
+  logic          [L-1:0] msg_valid;
+  ord_msg_t      [L-1:0] msg;
+  ref_req_t      [L-1:0] ref_req;
+  ref_rsp_t      [L-1:0] ref_rsp;
+  logic          [L-1:0] lane_res_valid;
+  lane_res_t     [L-1:0] lane_res;
+
+  // Lane parts of mrg_leg
+  ord_leg_t      [L-1:0] leg;
+  logic          [L-1:0] pace_valid;
+  leg_pace_t     [L-1:0] pace;
+  logic          [L-1:0] leg_timeout_exp;
+  logic          [L-1:0] unit_valid;
+  leg_unit_t     [L-1:0] unit;
+  logic          [L-1:0] unit_bank;
+  logic          [L-1:0] unit_res_valid;
+  lane_res_t     [L-1:0] unit_res;
+  grp_lane_t     [L-1:0] unit_grp;
+  logic          [L-1:0] grp_open;
+  leg_bank_req_t         leg_bank_req;
+  leg_bank_rsp_t [L-1:0] lane_bank_rsp;
+  leg_bank_rsp_t         leg_bank_rsp;
 
   for (genvar lane = 0; lane < L; lane++) begin : g_lane
     mrg_ord_rx #(
@@ -144,6 +166,7 @@ module mrg_top
         .time_ns_i    (time_ns),
         .kill_i       (kill_state),
         .credit_ok_i  (credit_ok[lane]),
+        .leg_timeout_i(leg_timeout),
         .s_tvalid_i   (ord_in_tvalid[lane]),
         .s_tready_o   (ord_in_tready[lane]),
         .s_tdata_i    (ord_in_tdata[lane]),
@@ -152,7 +175,11 @@ module mrg_top
         .early_valid_o(early_valid[lane]),
         .early_o      (early[lane]),
         .msg_valid_o  (msg_valid[lane]),
-        .msg_o        (msg[lane])
+        .msg_o        (msg[lane]),
+        .leg_o        (leg[lane]),
+        .pace_valid_i (pace_valid[lane]),
+        .pace_i       (pace[lane]),
+        .timeout_o    (leg_timeout_exp[lane])
     );
 
     assign ref_req[lane].instrument = msg[lane].instrument;
@@ -174,67 +201,124 @@ module mrg_top
         .res_valid_o  (lane_res_valid[lane]),
         .res_o        (lane_res[lane])
     );
+
+    mrg_leg_lane #(
+        .LANE      (lane),
+        .msg_t     (ord_msg_t),
+        .leg_t     (ord_leg_t),
+        .res_t     (lane_res_t),
+        .pace_t    (leg_pace_t),
+        .unit_t    (leg_unit_t),
+        .grp_t     (grp_lane_t),
+        .bank_req_t(leg_bank_req_t),
+        .bank_rsp_t(leg_bank_rsp_t)
+    ) u_leg_lane (
+        .clk         (clk),
+        .rst_n       (rst_sync_n),
+        .msg_valid_i (msg_valid[lane]),
+        .msg_i       (msg[lane]),
+        .leg_i       (leg[lane]),
+        .timeout_i   (leg_timeout_exp[lane]),
+        .unit_valid_o(unit_valid[lane]),
+        .unit_o      (unit[lane]),
+        .unit_bank_o (unit_bank[lane]),
+        .pace_valid_o(pace_valid[lane]),
+        .pace_o      (pace[lane]),
+        .open_o      (grp_open[lane]),
+        .res_valid_i (lane_res_valid[lane]),
+        .res_i       (lane_res[lane]),
+        .res_valid_o (unit_res_valid[lane]),
+        .res_o       (unit_res[lane]),
+        .grp_o       (unit_grp[lane]),
+        .bank_req_i  (leg_bank_req),
+        .bank_rsp_o  (lane_bank_rsp[lane])
+    );
   end
 
+  // Combine the bank responses, only the requested lane drives a nonzero one
+  always_comb begin
+    leg_bank_rsp = '0;
+    for (int lane = 0; lane < L; lane++) begin
+      leg_bank_rsp = leg_bank_rsp | lane_bank_rsp[lane];
+    end
+  end
+
+  // A group is open on some lane, for STATUS.GROUP_OPEN
+  assign group_open = |grp_open;
+
   // Instrument table
-  logic                  cls_rd_valid;
-  logic [InstrWidth-1:0] cls_rd_instrument;
-  logic [ClassWidth-1:0] cls_rd_class;
-  logic                  band_wr_valid;
-  band_wr_t              band_wr;
+  logic                      cls_rd_valid;
+  logic     [InstrWidth-1:0] cls_rd_instrument;
+  logic     [ClassWidth-1:0] cls_rd_class;
+  logic                      band_wr_valid;
+  band_wr_t                  band_wr;
 
   mrg_ref #(
-      .CFG     (CFG),
-      .req_t   (ref_req_t),
-      .rsp_t   (ref_rsp_t),
-      .ins_wr_t(instr_wr_t),
+      .CFG      (CFG),
+      .req_t    (ref_req_t),
+      .rsp_t    (ref_rsp_t),
+      .ins_wr_t (instr_wr_t),
       .band_wr_t(band_wr_t)
   ) u_ref (
-      .clk              (clk),
-      .rst_n            (rst_sync_n),
-      .init_done_o      (ref_init_done),
-      .ins_wr_valid_i   (ins_wr_valid),
-      .ins_wr_i         (ins_wr),
-      .band_wr_valid_i  (band_wr_valid),
-      .band_wr_i        (band_wr),
-      .rd_valid_i       (msg_valid),
-      .rd_req_i         (ref_req),
-      .rd_rsp_o         (ref_rsp),
-      .cls_rd_valid_i   (cls_rd_valid),
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .init_done_o        (ref_init_done),
+      .ins_wr_valid_i     (ins_wr_valid),
+      .ins_wr_i           (ins_wr),
+      .band_wr_valid_i    (band_wr_valid),
+      .band_wr_i          (band_wr),
+      .rd_valid_i         (msg_valid),
+      .rd_req_i           (ref_req),
+      .rd_rsp_o           (ref_rsp),
+      .cls_rd_valid_i     (cls_rd_valid),
       .cls_rd_instrument_i(cls_rd_instrument),
-      .cls_rd_class_o   (cls_rd_class)
+      .cls_rd_class_o     (cls_rd_class)
   );
 
   // Decision, serializer and egress
-  logic                   iss_valid;
-  ord_iss_t               iss;
-  logic                   iss_lane_valid;
-  lane_res_t              iss_lane;
-  logic [ReasonWidth-1:0] oid_reason;
-  logic [ReasonWidth-1:0] thr_reason;
-  logic [ReasonWidth-1:0] expo_reason;
-  logic                   commit_valid;
-  logic                   commit_accept;
+  logic                        iss_valid;
+  ord_iss_t                    iss;
+  logic                        iss_lane_valid;
+  lane_res_t                   iss_lane;
+  logic      [ReasonWidth-1:0] oid_reason;
+  logic      [ReasonWidth-1:0] thr_reason;
+  logic      [ReasonWidth-1:0] expo_reason;
+  logic                        commit_valid;
+  logic                        commit_accept;
+  logic      [ReasonWidth-1:0] leg_reason;
+  grp_iss_t                    grp_iss;
+  grp_lane_t                   iss_grp_lane;
 
   mrg_dec #(
-      .CFG  (CFG),
+      .CFG(CFG),
       .msg_t(ord_msg_t),
       .res_t(lane_res_t),
-      .iss_t(ord_iss_t)
+      .iss_t(ord_iss_t),
+      .unit_t(leg_unit_t),
+      .grp_t(grp_lane_t),
+      .giss_t(grp_iss_t),
+      .cnt_grp_t(cnt_grp_ev_t)
   ) u_dec (
       .clk             (clk),
       .rst_n           (rst_sync_n),
       .msg_valid_i     (msg_valid),
       .msg_i           (msg),
-      .lane_res_valid_i(lane_res_valid),
-      .lane_res_i      (lane_res),
+      .lane_res_valid_i(unit_res_valid),
+      .lane_res_i      (unit_res),
+      .unit_valid_i    (unit_valid),
+      .unit_i          (unit),
+      .unit_bank_i     (unit_bank),
+      .grp_lane_i      (unit_grp),
       .iss_valid_o     (iss_valid),
       .iss_o           (iss),
+      .grp_iss_o       (grp_iss),
       .iss_lane_valid_o(iss_lane_valid),
       .iss_lane_o      (iss_lane),
+      .iss_grp_lane_o  (iss_grp_lane),
       .oid_reason_i    (oid_reason),
       .thr_reason_i    (thr_reason),
       .expo_reason_i   (expo_reason),
+      .leg_reason_i    (leg_reason),
       .commit_valid_o  (commit_valid),
       .commit_accept_o (commit_accept),
       .credit_ok_o     (credit_ok),
@@ -249,24 +333,76 @@ module mrg_top
       .rej_out_tkeep   (rej_out_tkeep),
       .rej_out_tlast   (rej_out_tlast),
       .cnt_valid_o     (cnt_ev.ord_valid),
-      .cnt_reason_o    (cnt_ev.ord_reason)
+      .cnt_reason_o    (cnt_ev.ord_reason),
+      .cnt_grp_o       (cnt_grp_ev)
+  );
+
+  // Leg table
+  leg_alloc_t     leg_alloc;
+  leg_order_wr_t  leg_order;
+  logic           leg_req_valid;
+  leg_rpt_req_t   leg_req;
+  leg_rpt_rsp_t   leg_rsp;
+  leg_report_wr_t leg_wr;
+
+  mrg_leg #(
+      .CFG        (CFG),
+      .iss_t      (ord_iss_t),
+      .grp_t      (grp_iss_t),
+      .lane_t     (lane_res_t),
+      .bank_req_t (leg_bank_req_t),
+      .bank_rsp_t (leg_bank_rsp_t),
+      .alloc_t    (leg_alloc_t),
+      .order_wr_t (leg_order_wr_t),
+      .rpt_req_t  (leg_rpt_req_t),
+      .rpt_rsp_t  (leg_rpt_rsp_t),
+      .report_wr_t(leg_report_wr_t)
+  ) u_leg (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .init_done_o    (leg_init_done),
+      .iss_valid_i    (iss_valid),
+      .iss_i          (iss),
+      .grp_iss_i      (grp_iss),
+      .iss_lane_i     (iss_lane),
+      .bank_req_o     (leg_bank_req),
+      .bank_rsp_i     (leg_bank_rsp),
+      .alloc_o        (leg_alloc),
+      .reason_o       (leg_reason),
+      .order_wr_o     (leg_order),
+      .commit_valid_i (commit_valid),
+      .commit_accept_i(commit_accept),
+      .rpt_req_valid_i(leg_req_valid),
+      .rpt_req_i      (leg_req),
+      .rpt_rsp_o      (leg_rsp),
+      .report_wr_i    (leg_wr),
+      .free_count_o   (leg_free)
   );
 
   // Open-order table
-  logic         look_valid;
-  oid_look_t    look;
-  logic         rpt_valid;
-  rpt_iss_t     rpt;
-  logic         rpt_res_valid;
-  oid_rpt_res_t rpt_res;
+  logic                           look_valid;
+  oid_look_t                      look;
+  logic                           rpt_valid;
+  rpt_iss_t                       rpt;
+  logic                           rpt_res_valid;
+  oid_rpt_res_t                   rpt_res;
+  logic         [RptLegWidth-1:0] rpt_leg;
+  grp_rpt_res_t                   grp_rpt_res;
 
   mrg_oid #(
-      .CFG      (CFG),
-      .iss_t    (ord_iss_t),
-      .lane_t   (lane_res_t),
-      .look_t   (oid_look_t),
-      .rpt_t    (rpt_iss_t),
-      .rpt_res_t(oid_rpt_res_t)
+      .CFG        (CFG),
+      .iss_t      (ord_iss_t),
+      .lane_t     (lane_res_t),
+      .look_t     (oid_look_t),
+      .rpt_t      (rpt_iss_t),
+      .rpt_res_t  (oid_rpt_res_t),
+      .grp_t      (grp_iss_t),
+      .alloc_t    (leg_alloc_t),
+      .order_rec_t(leg_order_wr_t),
+      .rec_req_t  (leg_rpt_req_t),
+      .rec_rsp_t  (leg_rpt_rsp_t),
+      .rec_wr_t   (leg_report_wr_t),
+      .grp_res_t  (grp_rpt_res_t)
   ) u_oid (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -280,21 +416,34 @@ module mrg_top
       .reason_o        (oid_reason),
       .commit_valid_i  (commit_valid),
       .commit_accept_i (commit_accept),
+      .grp_iss_i       (grp_iss),
+      .leg_alloc_i     (leg_alloc),
+      .leg_order_i     (leg_order),
       .rpt_valid_i     (rpt_valid),
       .rpt_i           (rpt),
       .rpt_res_valid_o (rpt_res_valid),
-      .rpt_res_o       (rpt_res)
+      .rpt_res_o       (rpt_res),
+      .rpt_leg_i       (rpt_leg),
+      .leg_req_valid_o (leg_req_valid),
+      .leg_req_o       (leg_req),
+      .leg_rsp_i       (leg_rsp),
+      .leg_wr_o        (leg_wr),
+      .grp_res_o       (grp_rpt_res)
   );
 
   // Execution reports
   logic     amt_valid;
   rpt_amt_t amt;
+  logic     grp_amt_valid;
+  grp_amt_t grp_amt;
 
   mrg_exec #(
       .CFG      (CFG),
       .rpt_t    (rpt_iss_t),
       .rpt_res_t(oid_rpt_res_t),
-      .amt_t    (rpt_amt_t)
+      .grp_res_t(grp_rpt_res_t),
+      .amt_t    (rpt_amt_t),
+      .grp_amt_t(grp_amt_t)
   ) u_exec (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -306,10 +455,14 @@ module mrg_top
       .s_tlast_i      (rpt_in_tlast),
       .rpt_valid_o    (rpt_valid),
       .rpt_o          (rpt),
+      .rpt_leg_o      (rpt_leg),
       .rpt_res_valid_i(rpt_res_valid),
       .rpt_res_i      (rpt_res),
+      .grp_rpt_res_i  (grp_rpt_res),
       .amt_valid_o    (amt_valid),
       .amt_o          (amt),
+      .grp_amt_valid_o(grp_amt_valid),
+      .grp_amt_o      (grp_amt),
       .cnt_valid_o    (cnt_ev.rpt_valid),
       .cnt_outcome_o  (cnt_ev.rpt_outcome),
       .cnt_malformed_o(cnt_ev.rpt_malformed[P-1:0])
@@ -323,6 +476,7 @@ module mrg_top
   mrg_thr #(
       .CFG      (CFG),
       .iss_t    (ord_iss_t),
+      .grp_iss_t(grp_iss_t),
       .acct_wr_t(acct_wr_t),
       .sess_wr_t(sess_wr_t)
   ) u_thr (
@@ -335,6 +489,7 @@ module mrg_top
       .sess_wr_i      (sess_wr),
       .iss_valid_i    (iss_valid),
       .iss_i          (iss),
+      .grp_iss_i      (grp_iss),
       .reason_o       (thr_reason),
       .commit_valid_i (commit_valid),
       .commit_accept_i(commit_accept)
@@ -342,12 +497,15 @@ module mrg_top
 
   // Exposure
   mrg_expo #(
-      .CFG      (CFG),
-      .iss_t    (ord_iss_t),
-      .lane_t   (lane_res_t),
-      .look_t   (oid_look_t),
-      .amt_t    (rpt_amt_t),
-      .acct_wr_t(acct_wr_t)
+      .CFG       (CFG),
+      .iss_t     (ord_iss_t),
+      .grp_iss_t (grp_iss_t),
+      .lane_t    (lane_res_t),
+      .grp_lane_t(grp_lane_t),
+      .look_t    (oid_look_t),
+      .amt_t     (rpt_amt_t),
+      .grp_amt_t (grp_amt_t),
+      .acct_wr_t (acct_wr_t)
   ) u_expo (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -356,15 +514,19 @@ module mrg_top
       .acct_wr_i       (acct_wr),
       .iss_valid_i     (iss_valid),
       .iss_i           (iss),
+      .grp_iss_i       (grp_iss),
       .iss_lane_valid_i(iss_lane_valid),
       .iss_lane_i      (iss_lane),
+      .grp_lane_i      (iss_grp_lane),
       .look_valid_i    (look_valid),
       .look_i          (look),
       .reason_o        (expo_reason),
       .commit_valid_i  (commit_valid),
       .commit_accept_i (commit_accept),
       .amt_valid_i     (amt_valid),
-      .amt_i           (amt)
+      .amt_i           (amt),
+      .grp_amt_valid_i (grp_amt_valid),
+      .grp_amt_i       (grp_amt)
   );
 
   // Volatility and band
@@ -415,12 +577,13 @@ module mrg_top
 
   // Registers and counters
   mrg_cfg #(
-      .CFG       (CFG),
-      .ins_wr_t  (instr_wr_t),
-      .acct_wr_t (acct_wr_t),
-      .sess_wr_t (sess_wr_t),
-      .class_t   (class_rec_t),
-      .cnt_ev_t  (cnt_ev_t)
+      .CFG         (CFG),
+      .ins_wr_t    (instr_wr_t),
+      .acct_wr_t   (acct_wr_t),
+      .sess_wr_t   (sess_wr_t),
+      .class_t     (class_rec_t),
+      .cnt_ev_t    (cnt_ev_t),
+      .cnt_grp_ev_t(cnt_grp_ev_t)
   ) u_cfg (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -447,6 +610,9 @@ module mrg_top
       .kill_state_i   (kill_state),
       .sweep_busy_i   (sweep_busy),
       .cnt_ev_i       (cnt_ev),
+      .cnt_grp_ev_i   (cnt_grp_ev),
+      .group_open_i   (group_open),
+      .leg_free_i     (leg_free),
       .ins_wr_valid_o (ins_wr_valid),
       .ins_wr_o       (ins_wr),
       .acct_wr_valid_o(acct_wr_valid),
@@ -455,7 +621,8 @@ module mrg_top
       .sess_wr_o      (sess_wr),
       .class_tab_o    (class_tab),
       .sweep_trigger_o(sweep_trigger),
-      .kill_reg_o     (kill_reg)
+      .kill_reg_o     (kill_reg),
+      .leg_timeout_o  (leg_timeout)
   );
 
 endmodule

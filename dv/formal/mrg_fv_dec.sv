@@ -102,7 +102,7 @@ module mrg_fv_dec
     beats = raw;
     if (reason != '0) begin
       msg_type = raw[7:0];
-      beats[7:0] = (msg_type >= 8'h01 && msg_type <= 8'h03) ? (8'h80 | msg_type) : 8'h80;
+      beats[7:0] = (msg_type >= 8'h01 && msg_type <= 8'h04) ? (8'h80 | msg_type) : 8'h80;
       beats[31:24] = reason;
     end
     return beats;
@@ -359,7 +359,8 @@ module mrg_fv_dec
           rx_reason_q[commit_lane][commit_tag], lane_reason_q[commit_lane][commit_tag]
       ),
       fv_lowest(
-          oid_reason_i, fv_lowest(thr_reason_i, expo_reason_i))
+          oid_reason_i, fv_lowest(thr_reason_i, (oid_reason_i == RSN_GROUP_REPLACE) ?
+          RSN_NONE : expo_reason_i))
   );
 
   always_ff @(posedge clk) begin

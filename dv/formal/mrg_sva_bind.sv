@@ -10,6 +10,8 @@ bind mrg_dec mrg_sva_dec #(
     .msg_i           (msg_i),
     .lane_res_valid_i(lane_res_valid_i),
     .lane_res_i      (lane_res_i),
+    .unit_valid_i    (unit_valid_i),
+    .unit_i          (unit_i),
     .iss_valid_o     (iss_valid_o),
     .iss_o           (iss_o),
     .iss_lane_valid_o(iss_lane_valid_o),
@@ -17,6 +19,7 @@ bind mrg_dec mrg_sva_dec #(
     .oid_reason_i    (oid_reason_i),
     .thr_reason_i    (thr_reason_i),
     .expo_reason_i   (expo_reason_i),
+    .leg_reason_i    (leg_reason_i),
     .commit_valid_o  (commit_valid_o),
     .commit_accept_o (commit_accept_o),
     .cnt_reason_o    (cnt_reason_o),
@@ -82,5 +85,11 @@ bind mrg_top mrg_sva_expo #(
     .reserved_sell_wr_data(u_expo.u_ord.u_reserved_sell.wr_data),
     .released_wr_en       (u_expo.u_rpt.u_own.wr_en),
     .released_wr_addr     (u_expo.u_rpt.u_own.wr_addr),
-    .released_wr_data     (u_expo.u_rpt.u_own.wr_data)
+    .released_wr_data     (u_expo.u_rpt.u_own.wr_data),
+    .leg_order_wr_en      (u_leg.u_order.wr_en),
+    .leg_order_wr_addr    (u_leg.u_order.wr_addr),
+    .leg_order_wr_data    (u_leg.u_order.wr_data),
+    .leg_report_wr_en     (u_leg.init_done_o && u_leg.u_report.wr_en),
+    .leg_report_wr_addr   (u_leg.u_report.wr_addr),
+    .leg_report_wr_data   (u_leg.u_report.wr_data)
 );

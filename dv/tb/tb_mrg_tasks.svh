@@ -95,11 +95,18 @@
   endtask
 
   task automatic read_counter(int index, output longint unsigned value);
-    int unsigned low;
+    longint accepted;
+    read_counter_at(index, value, accepted);
+  endtask
+
+  // Both words and the cycle in which the low word's read was accepted, which fixes the value
+  task automatic read_counter_at(int index, output longint unsigned value, output longint accepted);
+    mrg_tb_axil_op low = reg_read_nb(RegCounterBase + 8 * index);
     int unsigned high;
-    reg_read(RegCounterBase + 8 * index, low);
+    wait_op(low);
     reg_read(RegCounterBase + 8 * index + 4, high);
-    value = {high, low};
+    value = {high, low.rdata};
+    accepted = low.accept_cycle;
   endtask
 
   // Configuration
@@ -469,15 +476,21 @@
     end
   endtask
 
-  // Every counter read over AXI4-Lite against the model
+  // Every counter read over AXI4-Lite against the model. The group tests set group_counters to
+  // read REJECT_21 to REJECT_23 too, which a single-order build does not map.
+  bit group_counters;
+
   task automatic check_counters();
     int indexes[$];
-    for (int i = 0; i < 8; i++) indexes.push_back(i);
-    for (int c = 1; c <= Reasons; c++) indexes.push_back(CntRejectBase + c);
+    for (int i = 0; i < Counters; i++) indexes.push_back(i);
+    for (int c = 1; c <= (group_counters ? Reasons : ReasonTableFull); c++)
+      indexes.push_back(CntRejectBase + c);
     foreach (indexes[i]) begin
       longint unsigned value;
-      longint expected = mrg_model_counter(indexes[i]);
-      read_counter(indexes[i], value);
+      longint accepted;
+      longint expected;
+      read_counter_at(indexes[i], value, accepted);
+      expected = mrg_model_counter_at(indexes[i], accepted);
       if (value != ulong_t'(expected))
         fail("counter", $sformatf(
              "%s read %0d, model %0d", counter_name(indexes[i]), value, expected));
@@ -486,6 +499,11 @@
         "cycle %0d: counters: accepted %0d, rejected %0d, reports %0d applied %0d malformed %0d unknown %0d unexpected, market data %0d applied %0d malformed",
         cycle, mrg_model_counter(0), mrg_model_counter(1), mrg_model_counter(2), mrg_model_counter(3
         ), mrg_model_counter(4), mrg_model_counter(5), mrg_model_counter(6), mrg_model_counter(7));
+    if (mrg_model_counter(CntGrpAccepted) != 0 || mrg_model_counter(CntGrpRejected) != 0 ||
+        mrg_model_counter(CntGrpBroken) != 0)
+      $display("cycle %0d: group counters: %0d accepted, %0d rejected, %0d broken, %0d timed out",
+               cycle, mrg_model_counter(CntGrpAccepted), mrg_model_counter(CntGrpRejected),
+               mrg_model_counter(CntGrpBroken), mrg_model_counter(CntGrpTimeout));
   endtask
 
   // Stop the traffic, let every output leave and compare the counters
@@ -536,6 +554,9 @@
     $display(
         "ord_in_tready predicted in %0d cycles on %0d lanes, low in %0d lane cycles: %0d for egress room, %0d for a held tlast, %0d in reset or initialization",
         ready_cycles, Lanes, ready_low_total, ready_low_credit, ready_low_pacing, ready_low_init);
+    if (held_legs != 0 || group_hold_cycles != 0)
+      $display("Groups: %0d held legs scored, %0d lane cycles of ingress hold past the single-message four",
+               held_legs, group_hold_cycles);
     if (expect_credit_lows && ready_low_credit == 0)
       fail("intent", "output backpressure never left the egress buffers short of room");
     line = "";
