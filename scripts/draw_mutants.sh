@@ -38,12 +38,12 @@ if [ "${1:-}" = --add ]; then
 fi
 
 # Unit files and the test expected to catch each unit's faults
-units="ord_rx ref collar dec oid expo exec thr vol band cfg"
+units="ord_rx ref collar dec oid expo exec thr vol band cfg leg"
 declare -A unit_test=(
   [ord_rx]=malformed [ref]=band_live [collar]=reasons [dec]=random
   [oid]=tb_mrg_oid [expo]=tb_mrg_expo [exec]=reports [thr]=reasons
   [vol]=tb_mrg_vol_band [band]=tb_mrg_vol_band [band_sqrt]=tb_mrg_band_sqrt
-  [cfg]=cfg_commits
+  [cfg]=cfg_commits [leg]=tb_mrg_leg [leg_lane]=tb_mrg_leg_lane
 )
 files=()
 for unit in $units; do
@@ -120,7 +120,7 @@ def faults(region, is_if):
 for path in sys.argv[1:]:
     name = path.split("/")[-1][4:-3]
     unit = next(
-        u for u in "ord_rx ref collar dec oid expo exec thr vol band cfg".split()
+        u for u in "ord_rx ref collar dec oid expo exec thr vol band cfg leg".split()
         if name == u or name.startswith(u + "_"))
     skip_depth, in_block, in_typedef, in_assert = 0, False, False, False
     for number, raw in enumerate(open(path), 1):
@@ -192,7 +192,7 @@ for path in sys.argv[1:]:
         pos = line.index(text) - lead + offset
         mutated = old[:pos + start] + new + old[pos + end:]
         kind = "control" if control else "data"
-        test = "band_sqrt" if name == "band_sqrt" else unit
+        test = name if name in ("band_sqrt", "leg_lane") else unit
         print("\t".join([path, str(number), unit, kind, fault, old, mutated, test]))
 EOF
 
