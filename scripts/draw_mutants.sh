@@ -202,8 +202,9 @@ if [ -f "$table" ]; then
     echo "draw: $table exists, so only --add N may append rows" >&2
     exit 1
   fi
-  awk -F'\t' 'NR == FNR { if ($1 !~ /^#|^id$/) seen[$2 FS $3] = 1; next }
-              !(($1 FS $2) in seen)' "$table" "$candidates" >"$candidates.new"
+  # A row's line may have moved since its draw, so its old text counts as drawn too
+  awk -F'\t' 'NR == FNR { if ($1 !~ /^#|^id$/) { seen[$2 FS $3] = 1; seen[$2 FS $7] = 1 }; next }
+              !(($1 FS $2) in seen) && !(($1 FS $6) in seen)' "$table" "$candidates" >"$candidates.new"
   mv "$candidates.new" "$candidates"
   draw=$(grep -c '^# draw ' "$table")
   draw=$((draw + 1))
