@@ -76,7 +76,7 @@ module mrg_fv_expo_dut
   grp_amt_t     grp_amt;
 
   // Single orders and reports only
-  localparam grp_iss_t GrpIssSingle = '{group: 1'b0, tokens: LegCountWidth'(1)};
+  localparam grp_iss_t GrpIssSingle = '{group: 1'b0, tokens: LegCountWidth'(1), bank: 1'b0};
   localparam grp_lane_t GrpLaneNone = '0;
   localparam grp_rpt_res_t GrpRptResNone = '0;
 
