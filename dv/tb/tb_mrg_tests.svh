@@ -1575,9 +1575,23 @@
   task automatic test_cfg_commits();
     longint orders = plus_orders(4000);
     int commits;
+    int staging[] = '{
+        RegInsIndex, RegInsFlags, RegInsTick, RegInsMaxQty, RegInsMaxNotionalLo,
+        RegInsMaxNotionalHi, RegAccIndex, RegAccMaxOpenBuyLo, RegAccMaxOpenBuyHi,
+        RegAccMaxOpenSellLo, RegAccMaxOpenSellHi, RegAccMaxLongLo, RegAccMaxLongHi,
+        RegAccMaxShortLo, RegAccMaxShortHi, RegAccThrInterval, RegAccThrBurst, RegClsIndex,
+        RegClsK, RegClsFactor, RegClsMinWidth, RegClsMaxWidth, RegSesIndex, RegSesThrInterval,
+        RegSesThrBurst
+    };
+    int unlisted[] = '{12, 31, 56, 63, 64, 76, 127};
     cycle_limit  = 40 * orders + 60000;
     log_outcomes = 0;
     boot();
+
+    // Check the reset value of every staging register
+    $display("cycle %0d: staging registers after reset", cycle);
+    foreach (staging[i]) reg_expect(staging[i], 0, "staging register after reset");
+
     setup_standard();
     start_traffic(orders, 80, 2 * orders, 60);
     while (orders_left > 0) begin
@@ -1587,6 +1601,15 @@
     end
     $display("cycle %0d: %0d commits under traffic", cycle, commits);
     wait_traffic();
+
+    // Unlisted counters read zero across the whole counter range
+    $display("cycle %0d: unlisted counters", cycle);
+    foreach (unlisted[i]) begin
+      longint unsigned value;
+      read_counter(unlisted[i], value);
+      if (value != 0)
+        fail("register", $sformatf("unlisted counter %0d read %0d, expected 0", unlisted[i], value));
+    end
   endtask
 
   // Stage an instrument record with tick 1 and wide limits, without committing it
