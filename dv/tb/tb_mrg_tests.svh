@@ -827,6 +827,15 @@
     wait_inputs_idle();
     wait_cycles(30);
 
+    // Send a group of two legs, the fewest a leg 0 may announce, which the model accepts
+    begin
+      mrg_tb_group pair = group_of(new_id(), 2);
+      $display("cycle %0d: group of two legs", cycle);
+      send_group(pair);
+      wait_inputs_idle();
+      wait_cycles(60);
+    end
+
     // Mixed traffic with many framing errors
     foreach (strategy[l]) begin
       strategy[l].pct_malformed = 35;
