@@ -380,7 +380,8 @@ module tb_mrg_leg_lane;
     if (exp_pace.exists(cycle)) begin
       if (!pace_valid || pace.open !== exp_pace[cycle].open ||
           32'(pace.outcomes) != exp_pace[cycle].k)
-        fail($sformatf("pace %0b %p, expected %p", pace_valid, pace, exp_pace[cycle]));
+        fail($sformatf("pace %0b %p, expected open %0b k %0d", pace_valid, pace,
+                       exp_pace[cycle].open, exp_pace[cycle].k));
       exp_pace.delete(cycle);
     end else if (pace_valid) fail("pace without an arrival two cycles earlier");
 
