@@ -317,7 +317,7 @@ Large-build directed cases
 Multi-leg tests
 ~~~~~~~~~~~~~~~
 
-The group tests are in ``dv/tb/tb_mrg_tests_legs.svh``. Each runs on the small build and again as ``NAME_large``, except ``legs_lanes_large`` and ``legs_throughput_large``, which need four lanes. Until the multi-leg RTL is merged these tests fail against the design, because the single-order RTL rejects type ``0x04`` as a ``FIELD`` error, does not widen the held-``tlast`` rule and does not map ``LEG_RECORDS``, ``LEG_TIMEOUT``, ``LEG_FREE`` and ``REJECT_21`` to ``REJECT_23``.
+The group tests are in ``dv/tb/tb_mrg_tests_legs.svh``. Each runs on the small build and again as ``NAME_large``, except ``legs_lanes_large`` and ``legs_throughput_large``, which need four lanes.
 
 The stimulus is a group object with its legs as messages, the framing of each leg (beats, ``tkeep``) and the submitted messages, from which the outcomes are found. ``group_of`` builds ``n`` legs with one session, account and ID, ``set_leg`` sets a leg's side, instrument, price and quantity with fresh user data, and ``add_message`` puts any message among the legs. ``send_group`` sends them back to back on a lane, from a given cycle and with a given number of idle cycles between messages, so that the arrival of every leg is known in advance. A broken sequence is built by replacing or changing one message, and a stray leg by sending a leg with an index other than 0 on an idle lane. ``leg_report`` sends a report with the leg index in beat 0. In the random tests the strategy engine starts a group in ``pct_group`` percent of its messages and breaks ``pct_group_break`` percent of them, and the TCP engine acknowledges, fills leg by leg (partial, overfilled, full, short full and on done or missing legs), cancels and rejects groups.
 
