@@ -1,8 +1,4 @@
 // Lane part of the multi-leg unit
-//
-// Classifies every arrival of its lane in A + 1 (leg of the open group, new group, broken
-// sequence, timeout, single message), holds legs 0 to n - 2 of a group in one of two banks
-// with their lane results, and passes one lane result per unit to mrg_dec in A + 6.
 
 module mrg_leg_lane
   import mrg_pkg::*;
