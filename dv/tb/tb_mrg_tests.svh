@@ -685,6 +685,13 @@
     cycle_limit = 40000;
     exchange.enabled = 0;
     boot();
+
+    // Check the band from the initialization at the top price. The last instrument is
+    // used because the sweep of its own commit reaches it last.
+    config_instrument(Instruments - 1, 1, 0, 0, 1, 100000, 64'd1 << 50);
+    order_case(plain_new(new_id(), 0, 0, 1, 32'hFFFF_FFFF, Instruments - 1), ReasonPriceBand,
+               "no market data yet, price 2^32 - 1");
+
     setup_standard();
     config_instrument(instrument, 1, 0, 3, 1, 100000, 64'd1 << 50);
     price = 20000;
