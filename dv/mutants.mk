@@ -3,6 +3,7 @@
 MUTANT_DIR := $(BUILD)/mut
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_WAIVERS := dv/mutants/waivers.tsv
+MUTANT_OPEN := dv/mutants/open.tsv
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_ROWS ?=
 
@@ -10,7 +11,7 @@ MUTANT_ROWS ?=
 # test is the same rule as in make test
 MUTANT_ENV = MUTANT_MAKE='$(MAKE) --no-print-directory -f $(abspath $(firstword $(MAKEFILE_LIST)))' \
 	MUTANT_TESTS='$(TESTS)' MUTANT_DIR='$(MUTANT_DIR)' MUTANT_TABLE='$(MUTANT_TABLE)' \
-	MUTANT_WAIVERS='$(MUTANT_WAIVERS)' MUTANT_JOBS='$(MUTANT_JOBS)' \
+	MUTANT_WAIVERS='$(MUTANT_WAIVERS)' MUTANT_OPEN='$(MUTANT_OPEN)' MUTANT_JOBS='$(MUTANT_JOBS)' \
 	MUTANT_CHECK_FAILED='$(SIM_CHECK_FAILED)'
 
 .PHONY: mutants

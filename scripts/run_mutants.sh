@@ -21,8 +21,10 @@
 # is line gone when no line or more than one does. A row whose test does not
 # exist or fails on the unmodified design does not run. A survivor whose
 # waiver cites an eqy job is equivalent once that job passes in the row's
-# tree. Every outcome other than killed, equivalent or a survivor waived for a
-# written reason fails the run.
+# tree. A survivor listed in the open list (MUTANT_OPEN) is still run and
+# reported, as open, because it still needs a test or a proof, and it does not
+# fail the run. Every other outcome than killed, equivalent, open or a survivor
+# waived for a written reason fails the run.
 set -euo pipefail
 
 cd "$(dirname "$0")/.."
@@ -42,6 +44,7 @@ done
 : "${MUTANT_TESTS?mutants: MUTANT_TESTS is not set, so run make mutants}"
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
+open_list=${MUTANT_OPEN:-dv/mutants/open.tsv}
 out=${MUTANT_DIR:-build/mut}
 jobs=${MUTANT_JOBS:-$(nproc)}
 base_limit=${MUTANT_BASE_TIMEOUT:-1800}
@@ -112,6 +115,27 @@ for id in "${!wanted[@]}"; do
     exit 1
   fi
 done
+# Read the open survivors, each with what it still needs
+declare -A open=()
+if [ -f "$open_list" ]; then
+  while IFS=$'\t' read -r id need; do
+    case $id in '' | '#'*) continue ;; esac
+    if [ -z "${need// /}" ]; then
+      echo "mutants: open row $id in $open_list says nothing of what it needs" >&2
+      exit 1
+    fi
+    if [ -n "${waived[$id]:-}" ]; then
+      echo "mutants: row $id is both waived and open" >&2
+      exit 1
+    fi
+    if ! grep -q "^$id"$'\t' "$table"; then
+      echo "mutants: open row $id names no row of $table" >&2
+      exit 1
+    fi
+    open[$id]=$need
+  done <"$open_list"
+fi
+
 for id in "${!waived[@]}"; do
   if ! grep -q "^$id"$'\t' "$table"; then
     echo "mutants: waiver $id names no row of $table" >&2
@@ -312,7 +336,7 @@ done
 wait
 
 # Write the results and count them. Only a survivor may rest on a waiver.
-passed=0 failed=0 killed=0 proved=0 waived_count=0 survived=0 other=0
+passed=0 failed=0 killed=0 proved=0 waived_count=0 survived=0 open_count=0 other=0
 printf 'id\tunit\ttest\tfile\tline\tplace\tresult\tseconds\twaiver\n' >"$results"
 for id in "${ids[@]}"; do
   place=ok line=${row_line[$id]} result=error seconds=
@@ -326,6 +350,9 @@ for id in "${ids[@]}"; do
     proved=$((proved + 1))
   elif [ "$result" = survived ] && [ -n "$waiver" ] && [ -z "${proof[$id]:-}" ]; then
     waived_count=$((waived_count + 1))
+  elif [ "$result" = survived ] && [ -n "${open[$id]:-}" ]; then
+    open_count=$((open_count + 1))
+    result="survived, open"
   elif [[ $result == survived* ]]; then
     survived=$((survived + 1))
   else
@@ -340,6 +367,6 @@ failed=$((survived + other))
 # Summarize
 echo "mutants: results in $results"
 echo "mutants: ${#ids[@]} rows, $killed killed, $proved proved equivalent, $waived_count waived," \
-  "$survived survived, $other not run, not built or timed out" | tee "$out/summary.txt"
+  "$survived survived, $open_count open, $other not run, not built or timed out" | tee "$out/summary.txt"
 echo "$passed passed, $failed failed" | tee -a "$out/summary.txt"
 [ "$failed" -eq 0 ]
