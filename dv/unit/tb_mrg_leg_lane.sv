@@ -434,6 +434,8 @@ module tb_mrg_leg_lane;
     bit is_unit;
     exp_unit_t u;
     int unsigned gap_k;
+    event_t ev;
+    cres_t r;
 
     errors = 0;
     cycle = 0;
@@ -480,9 +482,11 @@ module tb_mrg_leg_lane;
           add_scenario();
           scenarios_done++;
         end
+        // Assign rather than initialize these, because an initializer in an initial block is
+        // static and runs once at time zero (Verilator does so, other simulators may not)
         if (plan.size() != 0) begin
-          event_t ev = plan.pop_front();
-          cres_t r = random_res();
+          ev = plan.pop_front();
+          r = random_res();
           // A timeout needs an open group, otherwise it is dropped from the plan
           if (ev.is_timeout && !m_open) begin
             next_arrival = cycle + 1;
