@@ -1019,19 +1019,21 @@ module tb_mrg_expo;
     drain();
   endtask
 
-  // Per-leg releases summed by side, and the position change of the filled leg
+  // Per-leg releases summed by side, and the position change of the filled leg. The expected
+  // result type is declared here because Verilator cannot emit a typedef local to a task.
+  typedef struct {
+    bit valid;
+    bit group;
+    int unsigned account;
+    big_t buy;
+    big_t sell;
+    big_t released;
+    bit pos_valid;
+    bit pos_sell;
+    big_t pos_delta;
+  } amt_expect_t;
+
   task automatic test_report_amounts(input int unsigned count);
-    typedef struct {
-      bit valid;
-      bit group;
-      int unsigned account;
-      big_t buy;
-      big_t sell;
-      big_t released;
-      bit pos_valid;
-      bit pos_sell;
-      big_t pos_delta;
-    } amt_expect_t;
     amt_expect_t expect_q[$];
     int unsigned group_count = 0;
     $display("[%0d] report amounts: %0d results, one multiplier per leg", cycle, count);
