@@ -510,17 +510,21 @@ module mrg_expo_ord
 
   for (genvar side = 0; side < Sides; side++) begin : g_side_check
     logic read_q;
+    logic read_q2;
     logic [TotalWidth-1:0] shadow_expected;
 
+    // Keep the read flag two cycles in registers of this iteration. Verilator shares
+    // one $past register across the iterations of a generate loop.
     always_ff @(posedge clk) begin
-      read_q <= read_side[side];
+      read_q  <= read_side[side];
+      read_q2 <= read_q;
     end
 
     assign open_after[side] = reserved_wr_data[side] - released_q[side][StageCommit];
     assign shadow_expected  = shadow_q[side][acct_q[StageCommit]] + TotalWidth'(amount[side]);
 
     // Open totals stay below 2^63 when read and after every accept
-    assert property (@(posedge clk) disable iff (!rst_n) $past(read_q) |-> open_q[side] < OpenBound)
+    assert property (@(posedge clk) disable iff (!rst_n) read_q2 |-> open_q[side] < OpenBound)
     else $error("mrg_expo_ord: open total read at or above 2^63");
 
     assert property (@(posedge clk) disable iff (!rst_n)
