@@ -843,6 +843,15 @@
       wait_cycles(60);
     end
 
+    // Send a cancel with zero price and quantity, which a cancel ignores
+    begin
+      longint unsigned target = new_id();
+      $display("cycle %0d: cancel with zero price and quantity", cycle);
+      order_case(plain_new(target), 0, "order for the cancel with zero fields");
+      order_case(order_of(TypeCancel, 0, 0, base_instrument, 0, 0, target), 0,
+                 "cancel with zero price and quantity");
+    end
+
     // Mixed traffic with many framing errors
     foreach (strategy[l]) begin
       strategy[l].pct_malformed = 35;
