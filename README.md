@@ -1,14 +1,16 @@
 # Merenguix-PTR
 
-Merenguix-PTR is an inline pre-trade risk gate in SystemVerilog. It sits between a strategy engine and an order-entry TCP engine and checks every order, cancel and replace at one order per clock at 390.625 MHz. Orders are checked against a price collar scaled by each instrument's live volatility, fat-finger limits, per-account exposure, duplicate client order IDs and rate throttles, and are then released unchanged or answered with a reject message. Execution reports release the exposure that orders reserved, and trade and quote updates drive the collar.
+Merenguix-PTR is an inline pre-trade risk gate in SystemVerilog. It sits between a strategy engine and an order-entry TCP engine and checks every order, cancel and replace at one order per clock at 390.625 MHz. Orders are checked against a price collar scaled by each instrument's live volatility, fat-finger limits, per-account exposure, duplicate client order IDs and rate throttles, and are then released unchanged or answered with a reject message. Multi-leg orders of two to four legs are checked leg by leg and accepted or rejected as one. Execution reports release the exposure that orders reserved, and trade and quote updates drive the collar.
 
 ```
- ord_in[i] ─► mrg_ord_rx ─► mrg_ref ─► mrg_collar ─┐
-                                                   ▼
-                                mrg_dec serializer ─► mrg_oid ─┐
-                                                  ─► mrg_thr ─┼─► commit ─► mrg_dec release ─► ord_out[i] / rej_out[i]
-                                                  ─► mrg_expo ┘
- rpt_in[j] ─► mrg_exec ─► merge ─► mrg_oid ─► amounts ─► mrg_expo
+ ord_in[i] ─► mrg_ord_rx ─► mrg_ref ─► mrg_collar ─► mrg_leg lane part
+                                                             │
+                     ┌───────────────────────────────────────┘
+                     ▼
+                     mrg_dec serializer ─► mrg_oid, mrg_leg table ─┐
+                                       ─► mrg_thr ─────────────────┼─► commit ─► mrg_dec release ─► ord_out[i] / rej_out[i]
+                                       ─► mrg_expo ────────────────┘
+ rpt_in[j] ─► mrg_exec ─► merge ─► mrg_oid, mrg_leg table ─► amounts ─► mrg_expo
  md_in[m]  ─► mrg_vol ─► variance ─► mrg_band ─► mrg_ref bands
  s_axil    ─► mrg_cfg ─► table commits, kill, counters
 ```
@@ -19,6 +21,7 @@ Merenguix-PTR is an inline pre-trade risk gate in SystemVerilog. It sits between
 - Fixed 32-byte messages on 64-bit AXI4-Stream lanes, AXI4-Lite registers with staged, atomic table commits, 64-bit counters.
 - Volatility band per instrument: cumulative warm-up, then an exponentially weighted variance with alpha = 2^-k per class, floor square root, class scaling and clamp.
 - Collar, maximum quantity and maximum notional checks, per-account exposure with check-and-reserve in serial lane order, a four-bank hashed open-order table with duplicate-ID rejects and order lifecycle, session and account token-bucket throttles, and a kill switch.
+- Multi-leg orders: two to four legs on one lane, each checked against its own instrument's band and fat-finger limits, one commit for the group with both exposure sides and n throttle tokens, per-leg releases by execution reports, a leg timeout, and the outcomes of all legs released back to back.
 - One fixed pass latency for accepts and rejects.
 - Registered ports: every ready and valid comes from a register, and no input reaches an output through logic alone.
 
@@ -50,7 +53,7 @@ make -j$(nproc) coverage mutants formal lint test elab
 | `elab` | both builds read as synthesis does, refusing latches, combinational loops, undriven or multiply driven nets and any path from an input port to an output port through logic alone |
 | `coverage` | every unit and top-level test under Verilator, merged line and branch points of `rtl/` per unit, and the count of every cover point of the testbench. It fails below 90% in any unit or in total, and on a cover point that no test hits. Exclusions and their reasons are in [dv/coverage_exclusions.txt](dv/coverage_exclusions.txt). |
 | `formal` | the SymbiYosys jobs of `dv/formal` (see [dv/formal/README.rst](dv/formal/README.rst)). An undecided induction, an unreached cover, a time-out or a tool error fails it. |
-| `mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its own test (see [dv/mutants/README.rst](dv/mutants/README.rst)) |
+| `mutants` | the 62 deliberate test bugs of `dv/mutants/mutants.tsv` (30 drawn first, 36 added for multi-leg orders, four left because their lines are gone), each applied to a copy of `rtl/` and run against its own test (see [dv/mutants/README.rst](dv/mutants/README.rst)) |
 
 The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synthesis, layout and equivalence of the reduced build), `gl-test` and `gl-xstart` (the small build's netlist). Which tool runs each step, and how long each took, is listed in [tools/README.rst](tools/README.rst). The test plan and the cover points are described in [doc/verification.rst](doc/verification.rst).
 
@@ -60,6 +63,7 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | --- | --- | --- | --- |
 | Pass latency, last beat in to first beat out, accepts and rejects | one fixed value, at most 24 cycles | 20 cycles for every message of every top-level test on both builds without output backpressure (200,004 of 200,004 in the throughput run), counted for a held runt from the end of its hold | `make test` |
 | Large-build throughput | four lanes each sending one order every four cycles, with full-rate reports and market data, no ingress backpressure | 200,000 orders in 200,036 cycles, no ingress backpressure | `make test` (`top_throughput_large_1`) |
+| Multi-leg release | outcome `i` of a group or sequence unit leaves from `A_last + 20 + 4i`, back to back on one output | 40,000 of 40,000 outcomes at that cycle, 9,152 of them legs held for their group, with groups on all four lanes, and 36,600 lane cycles of ingress hold past the single-message four cycles, which the held-`tlast` rule gives after a unit of several outcomes | `make test` (`top_legs_throughput_large_1`) |
 | Ingress readiness | `ord_in_tready` low only for initialization, a held `tlast` and egress room, in the cycles the specification gives | predicted from the rule and matched on every cycle of every top-level test of both builds, with random output backpressure in `backpressure`, `random` and their large copies (20,205 lane cycles predicted low for egress room in `backpressure.1`) | `make test` |
 | Combinational paths from an input port to an output port | none | none in either build (29 input and 19 output ports) | `make elab` |
 | Market-data visibility | every order arriving more than 40 cycles after the update | every order with an arrival cycle at least 34 cycles after the update's merge, which is at most 37 cycles after its last beat | `make test` (`top_band_live_1`) |
@@ -68,7 +72,7 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Open-order table fill | committed count with random IDs, no set-full reject | 8,192 random IDs, no `TABLE_FULL` | `make test` (`tb_mrg_oid`) |
 | Line and branch coverage of `rtl/`, and the testbench's cover points, over 68 unit and top-level runs under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.6% of line points (460 of 462) and 99.8% of branch points (555 of 556) in total, every unit at least 97.9%, 95 of 95 cover points hit | `make coverage` |
 | Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band proved by k-induction, reserved exposure equal to the sum over open orders to a bound of 26 cycles from reset, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29 | `make formal` |
-| Mutants | every one of 30 rows killed or proved equivalent, at most two waived | every one of 30 rows in the CI run of the release commit: 23 killed by their tests, m11, m13, m14 (built with two accounts), m22 and m32 proved equivalent by eqy, m08 and m23 waived with their reasons | `make mutants` |
+| Mutants | every row killed or proved equivalent, at most two waived | of the 62 rows, in one `.ci/run` on the multi-leg RTL: 48 killed by their tests, 8 proved equivalent by eqy, m08 and m23 waived with their reasons, m38, m46 and m49 open (see the known issues), and m58 survived and is killed since by a new case of `malformed` in a run of its own | `make mutants` |
 | Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | 721,696 cells (75,586 registers) and 17,008 register-file macros, +70 ps by the synthesis estimate of the layout, worst path from `u_vol.u_var.u_recip.recip[3]` to `u_vol.u_var.chunk_product7_q[1][39]` | `make synth` |
 | Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | 205,782 cells after synthesis and 307,923 after layout, 462 register-file macros, 300,634 of 300,634 nets routed, 0 violations, setup slack +159 ps (slow) and +1,061 ps (fast), hold slack +36 ps (slow) and +14 ps (fast), 17 minutes on three cores | `make pnr-layout` |
 | Equivalence of the routed reduced build with its RTL | every proof passes | the fourteen unit modules (the volatility unit as its four parts) and the top level proved against the RTL at `CFG_PNR`, the longest in 160 s, and the routed netlist proved against the synthesized one register by register in 20 s | `make pnr` |
@@ -80,7 +84,9 @@ The layout, its timing and the equivalence proofs run on the reduced build `mrg_
 
 ## Release status
 
-This is release 1.0, tagged `v1.0`. Every feature of the first, second and third releases is built and tested on both builds, the sign-off runs above passed, and the whole CI run (`.ci/run`) passed in a fresh clone on the release commit. The third release asks for a proof that reserved exposure always equals the sum over open orders. That property is proved only to a bound of 26 cycles from reset, and an induction did not close in two attempts (see the known issues). The release goes ahead with that bound stated.
+Release 1.0 is tagged `v1.0`. Every feature of the first, second and third releases is built and tested on both builds, the sign-off runs above passed, and the whole CI run (`.ci/run`) passed in a fresh clone on the release commit. The third release asks for a proof that reserved exposure always equals the sum over open orders. That property is proved only to a bound of 26 cycles from reset, and an induction did not close in two attempts (see the known issues). The release went ahead with that bound stated.
+
+Multi-leg orders were added after release 1.0 and are not part of a release yet. They are specified, built in both builds and scored by the model in directed, random and throughput tests on both builds, but their closure is not done: the formal jobs do not drive groups, and synthesis, layout, the equivalence proofs and the gate-level runs have not been repeated on the multi-leg RTL. The synthesis, layout, equivalence and gate-level rows above are those of the release 1.0 RTL.
 
 ## Known issues
 
@@ -88,7 +94,9 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 
 - Reserved exposure equal to the sum over open orders is checked by SymbiYosys only as a bounded model check of 26 cycles from reset at small sizes, with its supporting invariants checked in every cycle to a depth of 12 (`make formal`). k-induction did not close in two attempts. The second states a lemma that ties every lookup in flight in `mrg_oid_pipe` and `mrg_oid_commit` to the table (`make formal-oid.prove`), but its own induction step was not decided in 15 minutes, and the invariants that the `mrg_expo` and `mrg_exec_amt` pipelines need are not written. A bounded check that drives one order through new, acknowledged, partial fill, replace, replaced, cancel and cancelled with a second order on the account (`make formal-expo.lifecycle`) did not finish in 20 minutes and runs outside `make formal`. Only its cover, which reaches the whole lifecycle in cycle 29, is part of `make formal`. The same invariants run as concurrent SVA in every top-level test (see [dv/formal/README.rst](dv/formal/README.rst)).
 - The serializer order is proved unbounded with two lanes. A four-lane induction at depth 24 ran out of its 15-minute limit in its base case (step 15 of 24), so four lanes are reached by a cover task only.
-- The whole CI run took 30.5 minutes on 8 cores, half a minute over its aim of half an hour, in a run that shared the machine with other work. Pinned to two cores it took 94.5 minutes, inside the two-hour limit. There the mutants take one core for about an hour and bound the run.
+- The whole CI run took 30.5 minutes on 8 cores for release 1.0, half a minute over its aim of half an hour, in a run that shared the machine with other work. Pinned to two cores it took 94.5 minutes, inside the two-hour limit, and there the 30 mutant rows took one core for about an hour. The multi-leg draw doubled the table to 62 rows, and `.ci/run` has not been timed on two cores since, so it may now exceed the two-hour limit on a two-core machine. On 8 cores the mutants of one run took 25 minutes.
+- Multi-leg orders are not closed. No formal job drives groups: the ordering and exposure jobs tie the group and leg inputs of their wrappers off, so groups are checked only by the SVA checkers that the top-level tests bind in. Synthesis, layout, the equivalence proofs and the gate-level runs have not been repeated on the multi-leg RTL, so the new paths are not timed. Three of them are the ones to watch: the 64-bit ID compare of the lane part in `A + 1`, the free-list read enable that follows `commit_accept` late in the commit cycle, and the leg-record read address of a report, which comes through the catch-up chain of the open-order lookup.
+- Three mutants of the third draw survive and are listed as open in `dv/mutants/open.tsv`, with what each needs: m38 (`mrg_dec`, a lane default that reaches only unused queue slots), m46 (`mrg_leg`, the free-list head in the cycles after reset while its valid flag is low) and m49 (`mrg_leg`, a response field that only reports on single orders change and `mrg_oid` then ignores). Each needs a proof across more than one unit, or a unit with its memories from reset. They run in every `make mutants` and are reported as open without failing it.
 - Three line and branch points of `rtl/` are never reached: the default arm of the report-outcome case in `mrg_cfg`, the saturation of a queued message's age in `mrg_dec`, and the overflow arm of the market-data merge in `mrg_vol_merge`.
 - The proof of mutant m13 rests on the merge's own outputs. That `mrg_oid` takes a merged report only together with its valid flag is read from the RTL, not proved.
 - `make synth` on the full large build meets the clock by the synthesis estimate (+70 ps), not after layout. The small and large builds cannot be laid out with this router, because the 128x64 register file leaves M4 end-to-end spacing violations, so the layout runs on the reduced build.
