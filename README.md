@@ -70,7 +70,7 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Sigma against double precision after warm-up | within 1% or one tick | worst case 0.4% of the allowance over 2,773 trades | `make test` (`vol_numpy`) |
 | Floor square root | r^2 <= x < (r+1)^2 | 22,291 values, boundary sweep and random, none outside | `make test` (`tb_mrg_band_sqrt`, `vol_numpy`) |
 | Open-order table fill | committed count with random IDs, no set-full reject | 8,192 random IDs, no `TABLE_FULL` | `make test` (`tb_mrg_oid`) |
-| Line and branch coverage of `rtl/`, and the testbench's cover points, over 68 unit and top-level runs under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.6% of line points (460 of 462) and 99.8% of branch points (555 of 556) in total, every unit at least 97.9%, 95 of 95 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/`, and the testbench's cover points, over 102 unit and top-level runs under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.7% of line points (575 of 577) and 99.9% of branch points (711 of 712) in total on the multi-leg RTL, every unit at least 98.4%, 105 of 105 cover points hit | `make coverage` |
 | Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band proved by k-induction, reserved exposure equal to the sum over open orders to a bound of 26 cycles from reset, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29 | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | of the 62 rows, in one `.ci/run` on the multi-leg RTL: 48 killed by their tests, 8 proved equivalent by eqy, m08 and m23 waived with their reasons, m38, m46 and m49 open (see the known issues), and m58 survived and is killed since by a new case of `malformed` in a run of its own | `make mutants` |
 | Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | 721,696 cells (75,586 registers) and 17,008 register-file macros, +70 ps by the synthesis estimate of the layout, worst path from `u_vol.u_var.u_recip.recip[3]` to `u_vol.u_var.chunk_product7_q[1][39]` | `make synth` |
@@ -97,6 +97,7 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 - The whole CI run took 30.5 minutes on 8 cores for release 1.0, half a minute over its aim of half an hour, in a run that shared the machine with other work. Pinned to two cores it took 94.5 minutes, inside the two-hour limit, and there the 30 mutant rows took one core for about an hour. The multi-leg draw doubled the table to 62 rows, and `.ci/run` has not been timed on two cores since, so it may now exceed the two-hour limit on a two-core machine. On 8 cores the mutants of one run took 25 minutes.
 - Multi-leg orders are not closed. No formal job drives groups: the ordering and exposure jobs tie the group and leg inputs of their wrappers off, so groups are checked only by the SVA checkers that the top-level tests bind in. Synthesis, layout, the equivalence proofs and the gate-level runs have not been repeated on the multi-leg RTL, so the new paths are not timed. Three of them are the ones to watch: the 64-bit ID compare of the lane part in `A + 1`, the free-list read enable that follows `commit_accept` late in the commit cycle, and the leg-record read address of a report, which comes through the catch-up chain of the open-order lookup.
 - Three mutants of the third draw survive and are listed as open in `dv/mutants/open.tsv`, with what each needs: m38 (`mrg_dec`, a lane default that reaches only unused queue slots), m46 (`mrg_leg`, the free-list head in the cycles after reset while its valid flag is low) and m49 (`mrg_leg`, a response field that only reports on single orders change and `mrg_oid` then ignores). Each needs a proof across more than one unit, or a unit with its memories from reset. They run in every `make mutants` and are reported as open without failing it.
+- The top-level coverage models now take about 40 minutes each to build (2,384 s for the small build's in one run on six cores), because Verilator does not split the testbench's initial block, a coroutine that holds every test, and that one file compiled for over 20 minutes once the group tests were added. It now sets the least time of `make coverage`.
 - Three line and branch points of `rtl/` are never reached: the default arm of the report-outcome case in `mrg_cfg`, the saturation of a queued message's age in `mrg_dec`, and the overflow arm of the market-data merge in `mrg_vol_merge`.
 - The proof of mutant m13 rests on the merge's own outputs. That `mrg_oid` takes a merged report only together with its valid flag is read from the RTL, not proved.
 - `make synth` on the full large build meets the clock by the synthesis estimate (+70 ps), not after layout. The small and large builds cannot be laid out with this router, because the 128x64 register file leaves M4 end-to-end spacing violations, so the layout runs on the reduced build.
