@@ -115,6 +115,12 @@ for id in "${!wanted[@]}"; do
     exit 1
   fi
 done
+
+# Tell whether the table holds a row
+in_table() {
+  grep -q "^$1"$'\t' "$table"
+}
+
 # Read the open survivors, each with what it still needs
 declare -A open=()
 if [ -f "$open_list" ]; then
@@ -128,7 +134,7 @@ if [ -f "$open_list" ]; then
       echo "mutants: row $id is both waived and open" >&2
       exit 1
     fi
-    if ! grep -q "^$id"$'\t' "$table"; then
+    if ! in_table "$id"; then
       echo "mutants: open row $id names no row of $table" >&2
       exit 1
     fi
@@ -137,7 +143,7 @@ if [ -f "$open_list" ]; then
 fi
 
 for id in "${!waived[@]}"; do
-  if ! grep -q "^$id"$'\t' "$table"; then
+  if ! in_table "$id"; then
     echo "mutants: waiver $id names no row of $table" >&2
     exit 1
   fi
