@@ -57,7 +57,7 @@ module mrg_leg
   localparam int unsigned LaneStage = LaneResultOffset;
   localparam int unsigned BankStage = CommitOffset - 1;
   localparam int unsigned CommitStage = CommitOffset;
-  localparam int unsigned ReadStage = 3;
+  localparam int unsigned ReadStage = mrg_oid_pkg::OidViewStage;
   localparam int unsigned DataStage = ReadStage + 1;
   localparam int unsigned LastStage = RptCommitOffset - 1;
   localparam int unsigned FreeDelay = LegFreeVisible - 1;
