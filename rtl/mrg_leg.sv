@@ -66,6 +66,12 @@ module mrg_leg
   localparam int unsigned ReportBits = $bits(leg_report_t);
   localparam logic [IndexWidth-1:0] LastIndex = IndexWidth'(Records - 1);
 
+  // Refuse a record count at which the free list pointers would not wrap
+  if (Records < 2 || (Records & (Records - 1)) != 0 || Records > 2 ** LegRecordWidthMax)
+  begin : g_records_check
+    $error("mrg_leg: leg_records must be a power of two from 2 to %0d", 2 ** LegRecordWidthMax);
+  end
+
   // Record of a group as it moves to its commit
   typedef struct packed {
     logic [LegCountWidth-1:0] count;
