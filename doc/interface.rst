@@ -1007,7 +1007,7 @@ An access to an unmapped address, a write to a read-only register and a read of 
      - 0
      - See Counters
 
-``STATUS`` and ``LEG_FREE`` return the state in the cycle in which the read address is accepted. ``INIT_DONE`` covers the leg records, which the initialization frees, so ``LEG_FREE`` reads the build's count once ``INIT_DONE`` is set and no group has been accepted.
+``STATUS`` and ``LEG_FREE`` return the state in the cycle in which the read address is accepted. ``LEG_FREE`` reads 0 while ``INIT_DONE`` is clear. ``INIT_DONE`` covers the leg records, which the initialization frees, so ``LEG_FREE`` reads the build's count once ``INIT_DONE`` is set and no group has been accepted.
 
 Bits not listed read as zero and are ignored on writes. An index at or above the build's count is accepted, and its commit changes nothing and starts no re-band sweep. The staging registers keep their values after a commit. Each commit writes its record to every copy of its table in one cycle, so an order sees either the old record or the new one, never a mix. Class records reset to zero (``K`` then takes effect as 4, and the band is 0 ticks wide).
 

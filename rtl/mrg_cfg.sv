@@ -390,7 +390,7 @@ module mrg_cfg
       AddrCtrl: rd_value = {31'd0, staged.ctrl_kill};
       AddrStatus: rd_value = {28'd0, group_open_i, sweep_busy_i, kill_state_i, init_done_i};
       AddrLegTimeout: rd_value = 32'(staged.leg_timeout);
-      AddrLegFree: rd_value = 32'(leg_free_i);
+      AddrLegFree: rd_value = init_done_i ? 32'(leg_free_i) : '0;
       AddrInsIndex: rd_value = 32'(staged.ins_index);
       AddrInsFlags:
       rd_value = {24'd0, staged.ins_class, 2'd0, staged.ins_restricted, staged.ins_valid};
