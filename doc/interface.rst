@@ -610,7 +610,7 @@ Each order lane is idle or has one group open. A group is open in the cycles aft
      - Opens a group with that count, session, account and ID, and holds the leg
    * - idle
      - Leg with an index other than 0
-     - Unit of one message, rejected with ``LEG_SEQUENCE``
+     - Broken-sequence unit of one message, rejected with ``LEG_SEQUENCE``
    * - idle
      - Any other message, a leg with index 0 and a count outside 2 to 4 included
      - Single unit, checked as usual (such a leg fails ``FIELD``)
@@ -627,7 +627,7 @@ Each order lane is idle or has one group open. A group is open in the cycles aft
      - Timeout expiry
      - Unit of the held legs, rejected with ``LEG_SEQUENCE``. The lane becomes idle.
 
-A message that breaks a sequence is never checked or applied on its own, whether it is a new order, a cancel, a replace or leg 0 of another group. After a broken sequence the lane is idle, so the remaining legs of the broken group arrive with indices other than 0 and are rejected one at a time with ``LEG_SEQUENCE``.
+A message that breaks a sequence is never checked or applied on its own, whether it is a new order, a cancel, a replace or leg 0 of another group. After a broken sequence the lane is idle, so the remaining legs of the broken group arrive with indices other than 0 and are rejected one at a time with ``LEG_SEQUENCE``. Such a stray leg, with an index other than 0 on an idle lane, is a broken-sequence unit of one message and counts in ``GRP_BROKEN``.
 
 A leg with a fault of its own (``MALFORMED``, or ``FIELD`` for a range or a zero price or quantity) takes its place in the group when its type, index, count, session, account and ID fit, and the group is then rejected with the lowest reason among its legs and checks. Side, instrument, price and quantity are free in every leg, and two legs may name the same instrument.
 
@@ -1054,7 +1054,7 @@ Counters are 64 bits wide, wrap to zero after 2^64 - 1 and are cleared only by r
      - Groups rejected, counted once per group
    * - 10
      - ``GRP_BROKEN``
-     - Broken-sequence and timeout units
+     - Broken-sequence units (stray legs included) and timeout units
    * - 11
      - ``GRP_TIMEOUT``
      - Timeout units
