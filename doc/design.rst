@@ -289,7 +289,7 @@ Lane part of mrg_leg
 
 The lane part keeps the group header (open flag, count, index expected, session, account, ID) in registers. In ``A + 1`` it compares the registered message with the header (one 64-bit and a few short equalities), classifies the arrival by the table in the interface specification and drives ``unit`` to the serializer in the same cycle. It registers the new header and ``pace`` into ``A + 2``.
 
-Held legs are written into one of two banks per lane. A bank is taken by a group at its leg 0 and released after its commit, and the next group uses the other bank, so a bank is never rewritten before the commit that reads it (the group after next cannot write before ``A + 22``, and the commit is at most ``A + 14``). Each held leg stores its side and quantity from ``msg`` in ``A + 1`` and its tick size, unit notional, notional and lane reason from ``lane_res`` in ``A + 6``. In ``A + 7`` the bank's lowest reason and the buy or sell held total are updated, with a 65-bit add.
+Held legs are written into one of two banks per lane. A bank is taken by a group at its leg 0 and released after its commit, and the next group uses the other bank, so a bank is never rewritten before the commit that reads it. The commit reads the bank in ``C - 1``, at most ``A + 13`` for a group whose last leg arrives in ``A``. The earliest rewrite is at the end of ``A + 17``: the next leg 0 can arrive in ``A + 8`` and time out in ``A + 12`` with ``LEG_TIMEOUT`` at its minimum of 4, and the leg 0 after it then arrives in ``A + 16`` and writes the bank in ``A + 17``. ``mrg_leg_lane`` asserts that a bank is never opened while its group still waits for the bank read. Each held leg stores its side and quantity from ``msg`` in ``A + 1`` and its tick size, unit notional, notional and lane reason from ``lane_res`` in ``A + 6``. In ``A + 7`` the bank's lowest reason and the buy or sell held total are updated, with a 65-bit add.
 
 For the unit's last message the lane part passes the collar's ``lane_res`` to ``mrg_dec`` in ``A + 6`` with the reason replaced by the lowest of the held reason and its own, and with ``grp_lane`` from the bank. Leg ``n - 2`` arrives by ``A - 4``, so its result is in the bank by ``A + 3``, before the last leg's result is passed on. For a broken sequence the lane part forces the reason to ``LEG_SEQUENCE``, and for a timeout it produces the lane result itself in ``E + 6`` from a short delay line. The collar's results of held legs go only into the bank, so ``mrg_dec`` receives one lane result per unit. ``grp_lane`` carries the sides present among the held legs and their totals only; the last leg's side and notional are in the unit's own ``lane_res``.
 
@@ -298,7 +298,7 @@ A tag line of five registers carries each arrival from ``A + 1`` to ``A + 6``: w
 Bank read port
 ^^^^^^^^^^^^^^
 
-The shared part reads the held legs of a group from the lane part one cycle ahead of the commit. ``mrg_dec`` takes the bank of the group from ``unit_bank`` in ``A + 1`` and issues it in ``grp_iss.bank``. ``mrg_leg`` carries it with the issuing lane to ``C - 1`` and drives ``leg_bank_req`` (``leg_bank_req_t``: valid, lane and bank) to every lane part. The lane part whose number matches registers the terms of its held legs into ``leg_bank_rsp`` (``leg_bank_rsp_t``), and every other lane part registers zero, so ``mrg_top`` combines the lanes with an OR. In ``C``, ``legs[j]`` holds side, tick size, unit notional and quantity of held leg ``j``, valid for ``j`` from 0 to ``n - 2`` with ``n`` from ``grp_iss.tokens``. The response leaves a register, so the path into the leg record write at the end of ``C`` is the OR of the lanes and the leg select, and nothing is added to the commit loop. The bank holds its contents until the group after next on that lane writes leg 0, no earlier than ``A + 22``. Both types are in ``mrg_pkg`` and are type parameters of ``mrg_leg`` and ``mrg_leg_lane`` (``bank_req_t``, ``bank_rsp_t``).
+The shared part reads the held legs of a group from the lane part one cycle ahead of the commit. ``mrg_dec`` takes the bank of the group from ``unit_bank`` in ``A + 1`` and issues it in ``grp_iss.bank``. ``mrg_leg`` carries it with the issuing lane to ``C - 1`` and drives ``leg_bank_req`` (``leg_bank_req_t``: valid, lane and bank) to every lane part. The lane part whose number matches registers the terms of its held legs into ``leg_bank_rsp`` (``leg_bank_rsp_t``), and every other lane part registers zero, so ``mrg_top`` combines the lanes with an OR. In ``C``, ``legs[j]`` holds side, tick size, unit notional and quantity of held leg ``j``, valid for ``j`` from 0 to ``n - 2`` with ``n`` from ``grp_iss.tokens``. The response leaves a register, so the path into the leg record write at the end of ``C`` is the OR of the lanes and the leg select, and nothing is added to the commit loop. The bank holds its contents until the group after next on that lane writes leg 0, no earlier than the end of ``A + 17``. Both types are in ``mrg_pkg`` and are type parameters of ``mrg_leg`` and ``mrg_leg_lane`` (``bank_req_t``, ``bank_rsp_t``).
 
 Serializer and release
 ~~~~~~~~~~~~~~~~~~~~~~

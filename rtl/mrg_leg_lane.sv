@@ -359,6 +359,29 @@ module mrg_leg_lane
   assert property (@(posedge clk) disable iff (!rst_n)
       tag_res_valid && tag_res.group |-> !add_valid_q && !res_held)
   else $error("lane %0d: group result before its held legs", LANE);
+
+  // Track the banks of group units that still wait for the commit's bank read. A group whose
+  // last leg carries a lane reason issues without group fields and is never read.
+  logic [Banks-1:0] read_due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_due_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        if (bank_req_own && bank_req_i.bank == 1'(bank)) read_due_q[bank] <= 1'b0;
+        if (completes && msg_i.reason == '0 && bank_q == 1'(bank)) read_due_q[bank] <= 1'b1;
+      end
+    end
+  end
+
+  a_open_bank_read :
+  assert property (@(posedge clk) disable iff (!rst_n) opens |-> !read_due_q[hold_bank])
+  else $error("lane %0d: bank %0d opened before the commit of its group read it", LANE, hold_bank);
+
+  a_bank_read_due :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_req_own |-> read_due_q[bank_req_i.bank])
+  else $error("lane %0d: bank %0d read with no group waiting for it", LANE, bank_req_i.bank);
 `endif
 
 endmodule
