@@ -625,4 +625,17 @@ module mrg_top
       .leg_timeout_o  (leg_timeout)
   );
 
+`ifndef SYNTHESIS
+  // Only the requested lane answers the bank read, or the OR would mix two banks
+  logic [L-1:0] bank_rsp_nonzero;
+
+  for (genvar lane = 0; lane < L; lane++) begin : g_bank_rsp_nonzero
+    assign bank_rsp_nonzero[lane] = lane_bank_rsp[lane] != '0;
+  end
+
+  a_bank_rsp_one_lane :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) $onehot0(bank_rsp_nonzero))
+  else $error("mrg_top: bank read answered by lanes %b", bank_rsp_nonzero);
+`endif
+
 endmodule
