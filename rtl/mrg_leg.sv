@@ -521,53 +521,95 @@ module mrg_leg
     if (group_accept) record_free[head_q.index[IndexWidth-1:0]] <= 1'b0;
   end
 
+  a_free_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       init_done_q && list_push |-> !record_free[list_push_ref.index[IndexWidth-1:0]])
   else $error("mrg_leg: record freed while free");
 
+  a_take_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       group_accept |-> record_free[head_q.index[IndexWidth-1:0]])
   else $error("mrg_leg: record taken while in use");
 
   // A group commit takes a valid head
+  a_accept_head :
   assert property (@(posedge clk) disable iff (!rst_n) group_accept |-> head_valid_q)
   else $error("mrg_leg: group accepted with no free record");
 
   // The queue and the list agree with the free count
-  assert property (@(posedge clk) disable iff (!rst_n) init_done_q |-> head_valid_q == (free_count_q != '0))
+  a_head_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done_q |-> head_valid_q == (free_count_q != '0))
   else $error("mrg_leg: head of the free list out of step with the free count");
 
+  a_queue_order :
   assert property (@(posedge clk) disable iff (!rst_n) next_valid_q |-> head_valid_q)
   else $error("mrg_leg: read-ahead queue has a gap");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
-      init_done_q
-  ) |-> head_valid_q && next_valid_q)
+  // verilog_format: off
+  a_queue_primed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(init_done_q) |-> head_valid_q && next_valid_q)
   else $error("mrg_leg: free list not primed at the end of the sweep");
+  // verilog_format: on
 
   // The list never overflows or underflows
-  assert property (@(posedge clk) disable iff (!rst_n) list_push |-> (32'(list_count_q) < Records) || list_read)
+  a_list_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      list_push |-> (32'(list_count_q) < Records) || list_read)
   else $error("mrg_leg: free list overflow");
 
+  a_free_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_count_q) <= Records)
   else $error("mrg_leg: more free records than the build has");
 
   // Records and counts fit the build
+  a_report_wr_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       report_wr_i.valid |-> init_done_q && (32'(report_wr_i.index) < Records))
   else $error("mrg_leg: report write out of range or during initialization");
 
+  a_group_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       group_commit |-> (32'(stage_q[CommitStage].count) >= LegMin) &&
       (32'(stage_q[CommitStage].count) <= LegMax))
   else $error("mrg_leg: group commit with a leg count outside 2 to 4");
 
+  a_track_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       track_valid_q[LastStage] && track_last.group |-> 32'(track_last.index) < Records)
   else $error("mrg_leg: report tracks a record out of range");
 
+  a_report_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) rpt_req_valid_i |-> init_done_q)
   else $error("mrg_leg: report before initialization");
+
+  // verilog_format: off
+  // The bank is read in the cycle before the commit of its group
+  a_bank_before_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_req_o.valid |=> group_commit && stage_q[CommitStage].lane == $past(bank_req_o.lane) &&
+      stage_q[CommitStage].bank == $past(bank_req_o.bank))
+  else $error("mrg_leg: bank read not followed by its group commit");
+
+  a_commit_after_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_commit |-> $past(bank_req_o.valid))
+  else $error("mrg_leg: group commit without a bank read");
+
+  // verilog_format: on
+
+  // A leg record write of the report commit follows a report in the last tracking stage
+  logic track_last_valid;
+
+  assign track_last_valid = track_valid_q[LastStage];
+
+  // verilog_format: off
+  a_track_at_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_wr_i.valid |-> $past(track_last_valid))
+  else $error("mrg_leg: report commit out of step with the last tracking stage");
+  // verilog_format: on
 `endif
 
 endmodule
