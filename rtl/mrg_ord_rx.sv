@@ -414,6 +414,11 @@ module mrg_ord_rx
       xfer && count_q == PriceBeat
   ))
   else $error("lane %0d: early strobe without a beat-1 transfer", LANE);
+
+  // No tlast is held in an expiry cycle, so none can be released in it
+  a_expire_nothing_held :
+  assert property (@(posedge clk) disable iff (!rst_n) expire |-> hold_q == '0 && !skid_valid_q)
+  else $error("lane %0d: leg timeout expired while a tlast was held", LANE);
 `endif
 
 endmodule
