@@ -289,7 +289,7 @@ Lane part of mrg_leg
 
 The lane part keeps the group header (open flag, count, index expected, session, account, ID) in registers. In ``A + 1`` it compares the registered message with the header (one 64-bit and a few short equalities), classifies the arrival by the table in the interface specification and drives ``unit`` to the serializer in the same cycle. It registers the new header and ``pace`` into ``A + 2``.
 
-Held legs are written into one of two banks per lane. A bank is taken by a group at its leg 0 and released after its commit, and the next group uses the other bank, so a bank is never rewritten before the commit that reads it. The commit reads the bank in ``C - 1``, at most ``A + 13`` for a group whose last leg arrives in ``A``. The earliest rewrite is at the end of ``A + 17``: the next leg 0 can arrive in ``A + 8`` and time out in ``A + 12`` with ``LEG_TIMEOUT`` at its minimum of 4, and the leg 0 after it then arrives in ``A + 16`` and writes the bank in ``A + 17``. ``mrg_leg_lane`` asserts that a bank is never opened while its group still waits for the bank read. Each held leg stores its side and quantity from ``msg`` in ``A + 1`` and its tick size, unit notional, notional and lane reason from ``lane_res`` in ``A + 6``. In ``A + 7`` the bank's lowest reason and the buy or sell held total are updated, with a 65-bit add.
+Held legs are written into one of two banks per lane. A bank is taken by a group at its leg 0 and released after its commit, and the next group uses the other bank, so a bank is never rewritten before the commit that reads it. The commit reads the bank in ``C - 1``, at most ``A + 13`` for a group whose last leg arrives in ``A``. The earliest rewrite is at the end of ``A + 17``: the next leg 0 can arrive in ``A + 8`` and time out in ``A + 12`` with ``LEG_TIMEOUT`` at its minimum of 4, and the leg 0 after it then arrives in ``A + 16`` and writes the bank in ``A + 17``. ``mrg_leg_lane`` asserts that a bank is never opened while its group still waits for the bank read. Each held leg stores its side and quantity from ``msg`` in ``A + 1`` and its tick size and unit notional from ``lane_res`` in ``A + 6``. Its notional and lane reason are not stored, but update the bank's lowest reason and the buy or sell held total in ``A + 7``, with a 65-bit add.
 
 For the unit's last message the lane part passes the collar's ``lane_res`` to ``mrg_dec`` in ``A + 6`` with the reason replaced by the lowest of the held reason and its own, and with ``grp_lane`` from the bank. Leg ``n - 2`` arrives by ``A - 4``, so its result is in the bank by ``A + 3``, before the last leg's result is passed on. For a broken sequence the lane part forces the reason to ``LEG_SEQUENCE``, and for a timeout it produces the lane result itself in ``E + 6`` from a short delay line. The collar's results of held legs go only into the bank, so ``mrg_dec`` receives one lane result per unit. ``grp_lane`` carries the sides present among the held legs and their totals only; the last leg's side and notional are in the unit's own ``lane_res``.
 

@@ -70,12 +70,10 @@ module mrg_leg_lane
 
   // One held leg
   typedef struct packed {
-    logic                   sell;
-    logic [QtyWidth-1:0]    qty;
-    logic [TickWidth-1:0]   tick;
-    logic [UnitWidth-1:0]   unit_notional;
-    logic [AmountWidth-1:0] notional;
-    logic [ReasonWidth-1:0] reason;
+    logic                 sell;
+    logic [QtyWidth-1:0]  qty;
+    logic [TickWidth-1:0] tick;
+    logic [UnitWidth-1:0] unit_notional;
   } held_t;
 
   // Group summary of one bank, over the legs whose results have come in
@@ -90,7 +88,6 @@ module mrg_leg_lane
   // Arrival tag, carried from A + 1 to the lane result in A + 6
   typedef struct packed {
     logic                     held;     // a leg held in its bank
-    logic                     passed;   // the last message of a unit
     logic                     group;    // a group's last leg
     logic                     forced;   // broken sequence: reason LEG_SEQUENCE
     logic                     timeout;  // timeout expiry: no message, no collar result
@@ -208,7 +205,6 @@ module mrg_leg_lane
   always_comb begin
     tag_d = '0;
     tag_d.held = hold;
-    tag_d.passed = !hold;
     tag_d.group = completes;
     tag_d.forced = breaks || stray || timeout_i;
     tag_d.timeout = timeout_i;
@@ -257,8 +253,6 @@ module mrg_leg_lane
     if (res_held) begin
       held_bank_q[tag_res.bank][tag_res.index].tick <= res_i.tick;
       held_bank_q[tag_res.bank][tag_res.index].unit_notional <= res_i.unit_notional;
-      held_bank_q[tag_res.bank][tag_res.index].notional <= res_i.notional;
-      held_bank_q[tag_res.bank][tag_res.index].reason <= res_i.reason;
       add_bank_q <= tag_res.bank;
       add_sell_q <= held_bank_q[tag_res.bank][tag_res.index].sell;
       add_notional_q <= res_i.notional;
@@ -291,7 +285,7 @@ module mrg_leg_lane
   summary_t res_summary;
 
   assign res_summary = summary_q[tag_res.bank];
-  assign res_valid_o = tag_res_valid && tag_res.passed;
+  assign res_valid_o = tag_res_valid && !tag_res.held;
 
   always_comb begin
     res_o = res_i;
