@@ -370,9 +370,11 @@ module mrg_leg
   assign free_count_o = init_done_q ? free_count_q : '0;
 
   // Accepted group write, seen by the report stages a cycle late
-  logic        order_seen_valid_q;
-  order_seen_t order_seen_q;
-  order_seen_t order_seen;
+  logic                                order_seen_valid_q;
+  logic        [          IdWidth-1:0] order_seen_id_q;
+  logic        [LegRecordWidthMax-1:0] order_seen_index_q;
+  leg_order_t                          order_seen_order_q;
+  order_seen_t                         order_seen;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,15 +385,16 @@ module mrg_leg
   end
 
   always_ff @(posedge clk) begin
-    order_seen_q.valid <= 1'b0;
-    order_seen_q.id    <= stage_q[CommitStage].id;
-    order_seen_q.index <= head_q.index;
-    order_seen_q.order <= group_order;
+    order_seen_id_q    <= stage_q[CommitStage].id;
+    order_seen_index_q <= head_q.index;
+    order_seen_order_q <= group_order;
   end
 
   always_comb begin
-    order_seen = order_seen_q;
     order_seen.valid = order_seen_valid_q;
+    order_seen.id    = order_seen_id_q;
+    order_seen.index = order_seen_index_q;
+    order_seen.order = order_seen_order_q;
   end
 
   // A group accepted under the report's ID replaces its record, with the old report
