@@ -398,7 +398,6 @@ package mrg_pkg;
     logic                     broken;
     logic                     timeout;
     logic [LegCountWidth-1:0] outcomes;
-    logic                     bank;
   } leg_unit_t;
 
   // Terms of one leg, held by the lane part and written to the leg record
