@@ -352,26 +352,20 @@ module mrg_ord_rx
   assert property (@(posedge clk) disable iff (!rst_n) !init_done_i |-> !s_tready_o)
   else $error("lane %0d: tready high during initialization", LANE);
 
+  // verilog_format: off
   a_ready_flop :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> s_tready_o == $past(
-      ready_d
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> s_tready_o == $past(ready_d))
   else $error("lane %0d: tready is not the registered ready", LANE);
 
   a_ready_causes :
-  assert property (@(posedge clk) disable iff (!rst_n) init_done_i && $past(
-      init_done_i
-  ) && !s_tready_o |-> skid_valid_q || first_beat)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done_i && $past(init_done_i) && !s_tready_o |-> skid_valid_q || first_beat)
   else $error("lane %0d: tready low inside a message with no beat held", LANE);
 
   a_held_beat_no_change :
-  assert property (@(posedge clk) disable iff (!rst_n) !xfer |=> $stable(
-      count_q
-  ) && $stable(
-      keep_bad_q
-  ) && !msg_valid_o)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !xfer |=> $stable(count_q) && $stable(keep_bad_q) && !msg_valid_o)
   else $error("lane %0d: receiver state changed without a transfer", LANE);
 
   // Held beat kept until taken and never overwritten
@@ -381,11 +375,7 @@ module mrg_ord_rx
 
   a_skid_no_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      skid_valid_q && !xfer |=> skid_valid_q && $stable(
-      skid_data_q
-  ) && $stable(
-      skid_keep_ok_q
-  ))
+      skid_valid_q && !xfer |=> skid_valid_q && $stable(skid_data_q) && $stable(skid_keep_ok_q))
   else $error("lane %0d: held beat dropped or changed", LANE);
 
   a_skid_only_tlast :
@@ -398,9 +388,8 @@ module mrg_ord_rx
 
   // A held beat leaves on the fourth cycle after the previous tlast
   a_skid_release :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
-      skid_valid_q
-  ) |-> ##[0:HoldMax-1] last_xfer)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(skid_valid_q) |-> ##[0:HoldMax-1] last_xfer)
   else $error("lane %0d: held beat released late", LANE);
 
   // k comes in A + 2 of every arrival, while the counter still holds the beat
@@ -410,10 +399,10 @@ module mrg_ord_rx
   else $error("lane %0d: pace not in A + 2 of an arrival", LANE);
 
   a_early_follows_beat1 :
-  assert property (@(posedge clk) disable iff (!rst_n) early_valid_o |-> $past(
-      xfer && count_q == PriceBeat
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      early_valid_o |-> $past(xfer && count_q == PriceBeat))
   else $error("lane %0d: early strobe without a beat-1 transfer", LANE);
+  // verilog_format: on
 
   // No tlast is held in an expiry cycle, so none can be released in it
   a_expire_nothing_held :
