@@ -37,9 +37,7 @@ module mrg_leg_lane
     output logic  pace_valid_o,
     output pace_t pace_o,
 
-    // A group is open in this cycle, as STATUS.GROUP_OPEN states it: from A + 1 of its leg 0
-    // up to and including the arrival of its unit. This is the next state of the open flag,
-    // for a register in mrg_cfg.
+    // Group open, for STATUS.GROUP_OPEN
     output logic open_o,
 
     // Lane result from the collar in A + 6, one per message
@@ -304,8 +302,7 @@ module mrg_leg_lane
     end
   end
 
-  // Bank read of a group commit on this lane. The response is a register, so the commit
-  // takes it straight into the leg record write.
+  // Bank read of a group commit on this lane
   logic      bank_req_own;
   bank_rsp_t bank_rsp_d;
   bank_rsp_t bank_rsp_q;
