@@ -1454,7 +1454,7 @@
     string both[] = '{
         "legs_registers", "legs_band", "legs_reasons", "legs_release", "legs_reports",
         "legs_sequence", "legs_timeout_backpressure", "legs_pacing", "legs_free_list", "legs_kill",
-        "legs_reset", "legs_throttle", "legs_random"
+        "legs_reset", "legs_throttle", "legs_random", "legs_init", "legs_stray"
     };
     string large_only[] = '{"legs_lanes_large", "legs_throughput_large"};
     string base = base_name(name);
@@ -1480,6 +1480,8 @@
       "legs_reset": test_legs_reset();
       "legs_throttle": test_legs_throttle();
       "legs_random": test_legs_random();
+      "legs_init": test_legs_init();
+      "legs_stray": test_legs_stray();
       default:
       case (test_name)
         "legs_lanes_large": test_legs_lanes_large();
@@ -1489,3 +1491,117 @@
     endcase
     if (known_legs_test(test_name)) test_done = 1;
   end
+
+  // legs_init: LEG_FREE reads 0 while STATUS.INIT_DONE is clear and the build's count once it is
+  // set. INIT_DONE only rises, so a LEG_FREE read is checked against the STATUS reads around it.
+  task automatic test_legs_init();
+    mrg_tb_axil_op status_reads[$];
+    mrg_tb_axil_op free_reads[$];
+    longint release_cycle;
+    longint clear_until = -1;
+    longint set_from = -1;
+    int reads_before = 0;
+    int late_before = 0;
+    int reads_after = 0;
+
+    cycle_limit = Build ? 60000 : 20000;
+    exchange.enabled = 0;
+    group_counters = 1;
+    apply_reset(8);
+    release_cycle = cycle;
+    $display("cycle %0d: reading STATUS and LEG_FREE through the initialization", cycle);
+
+    // Read both registers in pairs until the initialization ends, and a few pairs after
+    while (!init_done) begin
+      status_reads.push_back(reg_read_nb(RegStatus));
+      free_reads.push_back(reg_read_nb(RegLegFree));
+      wait_cycles(29);
+    end
+    $display("cycle %0d: initialization done, %0d cycles after reset", cycle,
+             init_done_cycle - leave_cycle);
+    for (int i = 0; i < 4; i++) begin
+      status_reads.push_back(reg_read_nb(RegStatus));
+      free_reads.push_back(reg_read_nb(RegLegFree));
+    end
+    wait_axil_idle();
+
+    // Find the last read that saw INIT_DONE clear and the first that saw it set
+    foreach (status_reads[i]) begin
+      longint at;
+      at = status_reads[i].accept_cycle;
+      if (status_reads[i].rdata[0]) begin
+        if (set_from < 0 || at < set_from) set_from = at;
+      end else if (at > clear_until) begin
+        clear_until = at;
+      end
+    end
+    if (clear_until < 0 || set_from < 0 || clear_until >= set_from)
+      fail("register", $sformatf("INIT_DONE read clear until %0d and set from %0d", clear_until,
+                                 set_from));
+
+    // Check each LEG_FREE read against the state on either side of it
+    foreach (free_reads[i]) begin
+      longint at;
+      int unsigned value;
+      at = free_reads[i].accept_cycle;
+      value = free_reads[i].rdata;
+      if (at <= clear_until) begin
+        reads_before++;
+        if (at > release_cycle + LegRecords + 2) late_before++;
+        if (value != 0)
+          fail("register", $sformatf("LEG_FREE read %0d in %0d, INIT_DONE still clear in %0d",
+                                     value, at, clear_until));
+      end else if (at >= set_from) begin
+        reads_after++;
+        if (value != LegRecords)
+          fail("register", $sformatf(
+               "LEG_FREE read %0d in %0d, INIT_DONE set from %0d, expected %0d", value, at,
+               set_from, LegRecords));
+      end else if (value != 0 && value != LegRecords) begin
+        fail("register", $sformatf("LEG_FREE read %0d in %0d, as INIT_DONE rose", value, at));
+      end
+    end
+    $display("cycle %0d: INIT_DONE clear until %0d, set from %0d, LEG_FREE read %0d and %0d times",
+             cycle, clear_until, set_from, reads_before, reads_after);
+
+    // The reads must cover the cycles after the leg records are swept and before INIT_DONE
+    if (late_before == 0 || reads_after == 0)
+      fail("intent", $sformatf(
+           "%0d LEG_FREE reads after the leg sweep and before INIT_DONE, %0d after", late_before,
+           reads_after));
+  endtask
+
+  // legs_stray: a leg other than leg 0 on an idle lane is a broken-sequence unit of one message
+  // and counts in GRP_BROKEN
+  task automatic test_legs_stray();
+    int counters[] = '{CntOrdRejected, CntGrpRejected, CntGrpBroken, CntGrpTimeout,
+                       CntRejectBase + ReasonLegSequence};
+    int deltas[] = '{2, 0, 2, 0, 2};
+    longint unsigned start_values[$];
+    mrg_tb_sent sent[2];
+
+    legs_boot(20000);
+    foreach (counters[i]) begin
+      longint unsigned value;
+      read_counter(counters[i], value);
+      start_values.push_back(value);
+    end
+
+    // Leg 1 of two and leg 3 of four, each on an idle lane
+    sent[0] = submit(leg_msg(1, 2, 0, 0, 0, base_instrument, base_price, 10, new_id(), new_tag()));
+    expect_outcome(sent[0], ReasonLegSequence, "stray leg 1 of 2");
+    sent[1] = submit(leg_msg(3, 4, 1, 0, 0, base_instrument, base_price, 10, new_id(), new_tag()));
+    expect_outcome(sent[1], ReasonLegSequence, "stray leg 3 of 4");
+    wait_cycles(30);
+
+    foreach (counters[i]) begin
+      longint unsigned value;
+      read_counter(counters[i], value);
+      if (value - start_values[i] != longint'(deltas[i]))
+        fail("counter", $sformatf("%s moved by %0d after two stray legs, expected %0d",
+                                  counter_name(counters[i]), value - start_values[i], deltas[i]));
+      else
+        $display("cycle %0d: %s moved by %0d after two stray legs", cycle,
+                 counter_name(counters[i]), value - start_values[i]);
+    end
+  endtask
