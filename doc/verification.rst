@@ -391,6 +391,14 @@ Every directed group case states its outcome per the specification. ``expect_gro
      -
      - ``legs_throughput_large``
      -
+   * - ``LEG_FREE`` and ``STATUS`` read in pairs from the first cycle after reset to after ``INIT_DONE``, each ``LEG_FREE`` read checked against the ``INIT_DONE`` reads around it (0 while clear, the build's count once set)
+     - ``legs_init``
+     - ``legs_init_large``
+     -
+   * - Two stray legs on an idle lane, with ``ORD_REJECTED``, ``GRP_BROKEN`` and ``REJECT_21`` read over the register port before and after (2 each) and ``GRP_REJECTED`` and ``GRP_TIMEOUT`` unchanged
+     - ``legs_stray``
+     - ``legs_stray_large``
+     - ``cp_reject_leg_sequence``
 
 The five findings on multi-leg orders in the design review each have a test of the same name and a cover point. ``cp_legs_pacing`` needs ``ord_in_tready`` low for four cycles after a ``tlast`` with both outputs ready, which only a unit of several outcomes causes. ``cp_legs_release`` needs a partial fill above a leg's remainder or a full fill below it. ``cp_legs_timeout_backpressure`` needs ``ord_in_tready`` low at a boundary between two legs of an open group while an output holds a message. ``cp_legs_throttle`` needs a leg rejected with ``THR_SESSION`` or ``THR_ACCOUNT``. ``cp_legs_free_list`` needs the last legs of groups on all four lanes in one cycle.
 

@@ -99,7 +99,8 @@ TB_TESTS := \
 	legs_throughput_large.1 \
 	legs_init.1 \
 	legs_init_large.1 \
-	legs_stray.1
+	legs_stray.1 \
+	legs_stray_large.1
 
 # Extra plusargs of a test, by name; NAME_large takes those of NAME unless it has its own
 TB_ARGS_backpressure := +ORDERS=10000
