@@ -414,6 +414,8 @@ With the multi-leg RTL integrated, ``make tb`` over the 89 entries of ``TB_TESTS
 
 After these changes, ``make -j4 tb`` gave 89 passed and 0 failed, and the model's own test passed.
 
+After ``LEG_FREE`` was gated with ``INIT_DONE`` and the multi-leg assertions were added, ``make lint`` and ``make elab`` were clean, and ``tb_mrg_leg``, ``tb_mrg_leg_large``, ``tb_mrg_leg_lane`` and ``tb_mrg_leg_top`` passed. Seventeen top-level runs passed: ``smoke``, ``random``, ``legs_registers``, ``legs_random``, ``legs_reports``, ``legs_sequence``, ``legs_reset``, ``legs_init``, ``legs_stray``, ``legs_timeout_backpressure`` and ``legs_pacing`` on the small build, and ``smoke_large``, ``legs_random_large``, ``legs_registers_large``, ``legs_init_large``, ``legs_stray_large`` and ``legs_lanes_large``, each with seed 1. On the RTL before the gate, ``legs_init`` failed with ``LEG_FREE`` at 1,024 from cycle 1,056 while ``INIT_DONE`` was still clear in cycle 2,040. The other entries of ``TB_TESTS``, the formal runs, the mutants and ``make coverage`` were not run on this version.
+
 In the last run of ``make coverage``, over 67 unit and top-level runs under Verilator, all 95 cover points were hit. The small build has 89 points and the large build all 95. That run came before the large build's top-level tests moved to the behavioural memories and before ``cp_lanes_exhaust_account``, ``cp_throttle_lanes`` and ``cp_cancel_under_kill`` were tied to the outcome as it leaves.
 
 The table below was recorded earlier, in one run of the 38 entries that ``TB_TESTS`` then held and of ``top_random_start_6`` in the simulator, where 94 of the 95 points were hit. It lists, for each point, the tests in which it was hit at least once. The large-build copies of the directed tests, ``counters_carry``, ``table_full_random``, ``counters``, ``md_commit_edge`` and ``release_position`` came later and are not in it. ``counters_carry`` hits ``cp_counter_high_nonzero``, the one point that was missing then.
