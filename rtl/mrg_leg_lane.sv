@@ -340,6 +340,11 @@ module mrg_leg_lane
       res_valid_i == (tag_res_valid && !tag_res.timeout))
   else $error("lane %0d: collar result not at A + 6 of its message", LANE);
 
+  // A held leg fits its bank, whose slots stop one short of the leg index range
+  a_hold_index :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> 32'(hold_index) < HeldMax)
+  else $error("lane %0d: held leg %0d past the bank's %0d slots", LANE, hold_index, HeldMax);
+
   // At most one unit per four cycles
   a_unit_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) arrive |=> !arrive [* (LegSpacing - 1)])
