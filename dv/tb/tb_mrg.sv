@@ -246,6 +246,7 @@ module tb_mrg;
   longint outputs_seen;
   longint outputs_matched;
   longint latency_hist[int];
+  longint unit_latency_hist[int][int];
   longint late_after_backlog;
   longint expected_reason[int];
   bit log_outcomes = 1;
@@ -915,6 +916,10 @@ module tb_mrg;
             else lane_last_arrival[l] = e.arrival;
             if (latency_hist.exists(int'(latency))) latency_hist[int'(latency)]++;
             else latency_hist[int'(latency)] = 1;
+            if (unit_latency_hist.exists(e.index) &&
+                unit_latency_hist[e.index].exists(int'(cycle - e.unit_arrival)))
+              unit_latency_hist[e.index][int'(cycle - e.unit_arrival)]++;
+            else unit_latency_hist[e.index][int'(cycle - e.unit_arrival)] = 1;
             if (strict_latency && latency != PassLatency)
               fail("latency", $sformatf(
                    "lane %0d: %s left after %0d cycles", l, expect_text(e), latency));

@@ -544,6 +544,12 @@
     line = "";
     foreach (latency_hist[l]) line = {line, $sformatf(" %0d:%0d", l, latency_hist[l])};
     $display("Pass latency (cycles:messages):%s", line);
+    if (held_legs != 0) begin
+      line = "";
+      foreach (unit_latency_hist[i, l])
+        line = {line, $sformatf(" %0d:%0d:%0d", i, l, unit_latency_hist[i][l])};
+      $display("Latency from the unit's arrival (outcome index:cycles:messages):%s", line);
+    end
     if (!strict_latency)
       $display(
           "Messages presented later than the earliest cycle the output allowed: %0d",
