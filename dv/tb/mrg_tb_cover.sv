@@ -174,6 +174,8 @@ module mrg_tb_cover
     CpLegsTimeoutBackpressure,
     CpLegsThrottle,
     CpLegsFreeList,
+    // Multi-leg cases across lanes
+    CpLegsLanesAccount,
     PointCount
   } point_e;
 
@@ -282,7 +284,8 @@ module mrg_tb_cover
       "cp_legs_release",
       "cp_legs_timeout_backpressure",
       "cp_legs_throttle",
-      "cp_legs_free_list"
+      "cp_legs_free_list",
+      "cp_legs_lanes_account"
   };
 
   // Cycles between a commit and an order still counted as close, and between two commits in a row
@@ -304,6 +307,7 @@ module mrg_tb_cover
     bit [255:0] beats;
     bit one_account;
     bit one_bucket;
+    bit group_account;
     bit kill;
   } waiting_t;
 
@@ -432,7 +436,8 @@ module mrg_tb_cover
   // Cover points that need more lanes than the build has
   function automatic bit applies(int point);
     case (point)
-      CpLanesExhaustAccount, CpSameIdTwoLanes, CpThrottleLanes: return Lanes > 1;
+      CpLanesExhaustAccount, CpSameIdTwoLanes, CpThrottleLanes, CpLegsLanesAccount:
+      return Lanes > 1;
       CpLegsFreeList: return Lanes == 4;
       CpTargetRace: return Lanes > 2;
       CpMdLanesOneInstrument: return MdLanes > 1;
@@ -534,6 +539,7 @@ module mrg_tb_cover
       bit any_order;
       bit one_account;
       bit one_bucket;
+      bit group_account;
       bit b_first;
       int commit_kind;
       arrival_cycle_t now;
@@ -743,6 +749,17 @@ module mrg_tb_cover
       // Lanes in one cycle
       one_account = Lanes > 1;
       one_bucket = Lanes > 1;
+      group_account = Lanes > 1;
+      begin
+        automatic bit any_leg = 0;
+        for (int l = 0; l < Lanes; l++) begin
+          automatic bit leg = ord_whole[l] && ord_beat0[l][7:0] == TypeLeg;
+          any_leg |= leg;
+          group_account &= (leg || (ord_whole[l] && is_order_kind(ord_beat0[l][7:0]))) &&
+              ord_beat0[l][47:32] == ord_beat0[0][47:32];
+        end
+        group_account &= any_leg;
+      end
       for (int l = 0; l < Lanes; l++) begin
         automatic bit order = ord_whole[l] && is_order_kind(ord_beat0[l][7:0]);
         one_account &= order && ord_beat0[l][47:32] == ord_beat0[0][47:32];
@@ -767,6 +784,7 @@ module mrg_tb_cover
             beats: {ord_in_tdata[l], ord_msg[l][191:0]},
             one_account: one_account,
             one_bucket: one_bucket,
+            group_account: group_account,
             kill: kill_now
         });
       end
@@ -780,6 +798,8 @@ module mrg_tb_cover
             automatic int reason = int'(outcome[31:24]);
             if (waiting[l][i].one_account && reason >= ReasonOpenBuy && reason <= ReasonShort)
               hit[CpLanesExhaustAccount] = 1;
+            if (waiting[l][i].group_account && reason >= ReasonOpenBuy && reason <= ReasonShort)
+              hit[CpLegsLanesAccount] = 1;
             if (waiting[l][i].one_bucket &&
                 (reason == ReasonThrSession || reason == ReasonThrAccount))
               hit[CpThrottleLanes] = 1;
@@ -1170,4 +1190,7 @@ module mrg_tb_cover
   cp_legs_timeout_backpressure: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpLegsTimeoutBackpressure]);
   cp_legs_throttle: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpLegsThrottle]);
   cp_legs_free_list: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpLegsFreeList]);
+
+  // Multi-leg cases across lanes
+  cp_legs_lanes_account: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpLegsLanesAccount]);
 endmodule
