@@ -82,6 +82,7 @@ TB_TESTS := \
 	legs_throttle.1 \
 	legs_random.1 \
 	legs_random.2 \
+	legs_leg_checks.1 \
 	legs_registers_large.1 \
 	legs_band_large.1 \
 	legs_reasons_large.1 \
@@ -95,6 +96,7 @@ TB_TESTS := \
 	legs_reset_large.1 \
 	legs_throttle_large.1 \
 	legs_random_large.1 \
+	legs_leg_checks_large.1 \
 	legs_lanes_large.1 \
 	legs_throughput_large.1
 

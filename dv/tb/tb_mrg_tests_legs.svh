@@ -1454,7 +1454,7 @@
     string both[] = '{
         "legs_registers", "legs_band", "legs_reasons", "legs_release", "legs_reports",
         "legs_sequence", "legs_timeout_backpressure", "legs_pacing", "legs_free_list", "legs_kill",
-        "legs_reset", "legs_throttle", "legs_random"
+        "legs_reset", "legs_throttle", "legs_random", "legs_leg_checks"
     };
     string large_only[] = '{"legs_lanes_large", "legs_throughput_large"};
     string base = base_name(name);
@@ -1480,6 +1480,7 @@
       "legs_reset": test_legs_reset();
       "legs_throttle": test_legs_throttle();
       "legs_random": test_legs_random();
+      "legs_leg_checks": test_legs_leg_checks();
       default:
       case (test_name)
         "legs_lanes_large": test_legs_lanes_large();
@@ -1489,3 +1490,95 @@
     endcase
     if (known_legs_test(test_name)) test_done = 1;
   end
+
+  // Hits of a cover point so far, by its label
+  function automatic longint cover_count(string label);
+    for (int i = 0; i < $size(u_cover.point_name); i++)
+      if (u_cover.point_name[i] == label) return u_cover.count[i];
+    fail("intent", $sformatf("no cover point %s", label));
+    return 0;
+  endfunction
+
+  // A cover point hit since the count taken before the case, once the outcomes have left
+  task automatic cover_expect(string label, longint previous, string what);
+    wait_cycles(40);
+    if (cover_count(label) <= previous) fail("intent", $sformatf("%s: %s not hit", what, label));
+    else $display("cycle %0d: %s: %s hit", cycle, what, label);
+  endtask
+
+  // A counter as the design reads it, against the model in the cycle of the read
+  task automatic counter_read_expect(int index, string what);
+    longint unsigned value;
+    longint accepted;
+    longint expected;
+    read_counter_at(index, value, accepted);
+    expected = mrg_model_counter_at(index, accepted);
+    if (value != ulong_t'(expected))
+      fail("counter", $sformatf("%s: %s read %0d in %0d, model %0d", what, counter_name(index),
+                                value, accepted, expected));
+    else $display("cycle %0d: %s: %s %0d in %0d", cycle, what, counter_name(index), value, accepted);
+  endtask
+
+  // legs_leg_checks: every lane check failing on one leg alone, at every leg position
+  task automatic test_legs_leg_checks();
+    string names[] = '{
+        "INSTRUMENT", "RESTRICTED", "PRICE_BAND above", "PRICE_BAND below",
+        "PRICE_BAND without a band", "MAX_QTY", "MAX_NOTIONAL", "FIELD instrument",
+        "FIELD price zero", "FIELD quantity zero", "MALFORMED tkeep", "KILL"
+    };
+    int reasons[] = '{
+        ReasonInstrument, ReasonRestricted, ReasonPriceBand, ReasonPriceBand, ReasonPriceBand,
+        ReasonMaxQty, ReasonMaxNotional, ReasonField, ReasonField, ReasonField, ReasonMalformed,
+        ReasonKill
+    };
+    int notional_ins = scaled(43);
+    int ins[4];
+    int cases = 0;
+    mrg_tb_group g;
+    longint start;
+
+    legs_boot(120000);
+    config_instrument(notional_ins, 1, 0, 2, 100, 1_000_000, 1_000_000);
+    trade_and_wait(notional_ins, 10000);
+    for (int j = 0; j < 4; j++) ins[j] = setup.traded[j];
+
+    for (int n = 2; n <= 4; n++) begin
+      for (int bad = 0; bad < n; bad++) begin
+        foreach (names[check]) begin
+          int own = ins[bad];
+          g = group_of(new_id(), n);
+          for (int j = 0; j < n; j++) set_leg(g, j, j % 2, ins[j], 0, 5 + j);
+          case (check)
+            0: set_leg(g, bad, bad % 2, scaled(41), 6000);
+            1: set_leg(g, bad, bad % 2, scaled(40));
+            2: set_leg(g, bad, bad % 2, own, band_high[own] + 1);
+            3: begin
+              if (band_low[own] == 0) continue;
+              set_leg(g, bad, bad % 2, own, band_low[own] - 1);
+            end
+            4: set_leg(g, bad, bad % 2, scaled(42), 1000);
+            5: set_leg(g, bad, bad % 2, own, 0, setup.instrument_records[own].max_qty + 1);
+            6: set_leg(g, bad, bad % 2, notional_ins, 0, 2);
+            7: set_leg(g, bad, bad % 2, Instruments, 1000);
+            8: g.legs[bad][95:64] = 0;
+            9: set_leg(g, bad, bad % 2, own, 0, 0);
+            10: g.bad_keep[bad] = 1 + bad % 3;
+            default: ;
+          endcase
+          start = cycle + 24;
+          if (check == 11) kill_pulse[start+3+4*bad] = 1;
+          send_group(g, start);
+          expect_group(g, reasons[check], $sformatf("%s on leg %0d of %0d alone", names[check], bad,
+                                                    n), start + 3 + 4 * (n - 1));
+          cases++;
+        end
+      end
+    end
+    if (cases < 100) fail("intent", $sformatf("only %0d cases ran", cases));
+
+    // Account out of range on every leg
+    g = group_of(new_id(), 3, Accounts);
+    start = cycle + 24;
+    send_group(g, start);
+    expect_group(g, ReasonField, "FIELD account on every leg", start + 11);
+  endtask
