@@ -1454,7 +1454,7 @@
     string both[] = '{
         "legs_registers", "legs_band", "legs_reasons", "legs_release", "legs_reports",
         "legs_sequence", "legs_timeout_backpressure", "legs_pacing", "legs_free_list", "legs_kill",
-        "legs_reset", "legs_throttle", "legs_random", "legs_leg_checks"
+        "legs_reset", "legs_throttle", "legs_random", "legs_leg_checks", "legs_release_limits"
     };
     string large_only[] = '{"legs_lanes_large", "legs_throughput_large"};
     string base = base_name(name);
@@ -1481,6 +1481,7 @@
       "legs_throttle": test_legs_throttle();
       "legs_random": test_legs_random();
       "legs_leg_checks": test_legs_leg_checks();
+      "legs_release_limits": test_legs_release_limits();
       default:
       case (test_name)
         "legs_lanes_large": test_legs_lanes_large();
@@ -1581,4 +1582,161 @@
     start = cycle + 24;
     send_group(g, start);
     expect_group(g, ReasonField, "FIELD account on every leg", start + 11);
+  endtask
+
+  // Orders at 1,000 a unit against the limit the design should have left: the room is accepted
+  // and one unit more is refused. The exchange then cancels the probe, so the account is as before.
+  task automatic probe_limit(int account, int instrument, bit sell, longint limit, longint open,
+                             string what);
+    longint room = (limit - open) / 1000;
+    longint unsigned probe = new_id();
+    string side = sell ? "open-sell" : "open-buy";
+    if (room > 0)
+      order_case(plain_new(probe, account, sell, uint_t'(room), 1000, instrument), 0, $sformatf(
+                 "%s: %0d units up to the %s limit", what, room, side));
+    order_case(plain_new(new_id(), account, sell, 1, 1000, instrument),
+               sell ? ReasonOpenSell : ReasonOpenBuy, $sformatf("%s: one unit over the %s limit",
+                                                               what, side));
+    if (room > 0) begin
+      send_report(report_of(RptCancelled, probe));
+      wait_cycles(30);
+    end
+  endtask
+
+  task automatic release_step(int account, int instrument, longint buy_limit, longint sell_limit,
+                              longint open_buy, longint open_sell, longint position, string what);
+    exposure_expect(account, open_buy, open_sell, position, what);
+    probe_limit(account, instrument, 0, buy_limit, open_buy, what);
+    probe_limit(account, instrument, 1, sell_limit, open_sell, what);
+  endtask
+
+  // legs_release_limits: every release of a fill or cancel probed at the limits it leaves
+  task automatic test_legs_release_limits();
+    int f = scaled(45);
+    int h = scaled(46);
+    int account = 27;
+    longint buy_limit = 200_000;
+    longint sell_limit = 150_000;
+    longint open_buy;
+    longint open_sell;
+    longint position;
+    longint previous_unexpected;
+    longint previous_unknown;
+    longint covered = cover_count("cp_legs_release");
+    longint unsigned id;
+    mrg_tb_group g;
+
+    legs_boot(160000);
+    flat_instrument(f);
+    config_instrument(h, 1, 0, 2, 2, 100000, 64'd1 << 50);
+    repeat (3) trade_and_wait(h, 1000);
+    config_account(account, buy_limit, sell_limit, 64'd1 << 50, 64'd1 << 50);
+    config_account(account + 1, buy_limit, sell_limit, 64'd1 << 50, 64'd1 << 50);
+
+    // Buy 100 of f (u = 1,000), sell 50 of h (u = 2,000), buy 40 of h
+    id = new_id();
+    g = group_of(id, 3, account);
+    set_leg(g, 0, 0, f, 1000, 100);
+    set_leg(g, 1, 1, h, 1000, 50);
+    set_leg(g, 2, 0, h, 1000, 40);
+    send_group(g);
+    expect_group(g, 0, "three legs on two sides");
+    open_buy = 180_000;
+    open_sell = 100_000;
+    position = 0;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position, "accepted");
+
+    previous_unexpected = mrg_model_counter(CntRptUnexpected);
+    leg_report(RptPartial, id, 0, 1001, 80);
+    open_buy -= 80_000;
+    position += 80 * 1001;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "partial fill of 80 of 100 on leg 0");
+    leg_report(RptPartial, id, 0, 999, 30);
+    open_buy -= 20_000;
+    position += 30 * 999;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "partial fill of 30 with 20 left on leg 0");
+    leg_report(RptFull, id, 0, 1000, 5);
+    position += 5 * 1000;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "full fill of 5 with nothing left on leg 0");
+    leg_report(RptPartial, id, 0, 1000, 1);
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "fill on leg 0 once done");
+    leg_report(RptFull, id, 1, 1000, 30);
+    open_sell -= 100_000;
+    position -= 30 * 1000 * 2;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "full fill of 30 of 50 on leg 1");
+    leg_report(RptPartial, id, 3, 1000, 1);
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "fill on leg 3 of three");
+    leg_report(RptPartial, id, 2, 1002, 10);
+    open_buy -= 20_000;
+    position += 10 * 1002 * 2;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "partial fill of 10 of 40 on leg 2");
+    leg_report(RptPartial, id, 2, 1000, 45);
+    open_buy -= 60_000;
+    position += 45 * 1000 * 2;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "partial fill of 45 with 30 left on leg 2");
+    counter_delta_expect(CntRptUnexpected, previous_unexpected, 2, "fills on a done or missing leg");
+    counter_read_expect(CntRptUnexpected, "fills on a done or missing leg");
+
+    // The full fill of leg 2 at zero closes the group
+    previous_unknown = mrg_model_counter(CntRptUnknown);
+    leg_report(RptFull, id, 2, 1000, 2);
+    position += 2 * 1000 * 2;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "full fill of 2 on leg 2 at zero, group closed");
+    leg_report(RptPartial, id, 1, 1000, 1);
+    wait_cycles(30);
+    counter_delta_expect(CntRptUnknown, previous_unknown, 1, "fill after the group closed");
+    counter_read_expect(CntRptUnknown, "fill after the group closed");
+
+    // Cancel of a four-leg group with legs partly filled, one leg done and one overfilled
+    account++;
+    id = new_id();
+    g = group_of(id, 4, account);
+    set_leg(g, 0, 0, f, 1000, 100);
+    set_leg(g, 1, 1, f, 1000, 60);
+    set_leg(g, 2, 0, h, 1000, 30);
+    set_leg(g, 3, 1, h, 1000, 20);
+    send_group(g);
+    expect_group(g, 0, "four legs to cancel");
+    open_buy = 160_000;
+    open_sell = 100_000;
+    position = 0;
+    leg_report(RptAck, id);
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position, "acknowledged");
+    leg_report(RptPartial, id, 0, 1000, 40);
+    open_buy -= 40_000;
+    position += 40_000;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "partial fill of 40 of 100 on leg 0");
+    leg_report(RptFull, id, 3, 1000, 10);
+    open_sell -= 40_000;
+    position -= 20_000;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "full fill of 10 of 20 on leg 3");
+    leg_report(RptPartial, id, 1, 1000, 70);
+    open_sell -= 60_000;
+    position -= 70_000;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "partial fill of 70 with 60 left on leg 1");
+    order_case(order_of(TypeCancel, 0, account, f, 0, 0, id), 0, "cancel of the group");
+    order_case(order_of(TypeCancel, 0, account, f, 0, 0, id), ReasonPending, "second cancel");
+    leg_report(RptPartial, id, 2, 1000, 10);
+    open_buy -= 20_000;
+    position += 20_000;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "fill of 10 of 30 on leg 2 with the cancel pending");
+    leg_report(RptCancelled, id);
+    open_buy = 0;
+    open_sell = 0;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "cancelled, legs 0 and 2 released");
+    cover_expect("cp_legs_release", covered, "overfills and short full fills");
   endtask
