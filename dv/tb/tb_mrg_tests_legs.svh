@@ -1454,7 +1454,8 @@
     string both[] = '{
         "legs_registers", "legs_band", "legs_reasons", "legs_release", "legs_reports",
         "legs_sequence", "legs_timeout_backpressure", "legs_pacing", "legs_free_list", "legs_kill",
-        "legs_reset", "legs_throttle", "legs_random", "legs_leg_checks", "legs_release_limits"
+        "legs_reset", "legs_throttle", "legs_random", "legs_leg_checks", "legs_release_limits",
+        "legs_group_replace"
     };
     string large_only[] = '{"legs_lanes_large", "legs_throughput_large"};
     string base = base_name(name);
@@ -1482,6 +1483,7 @@
       "legs_random": test_legs_random();
       "legs_leg_checks": test_legs_leg_checks();
       "legs_release_limits": test_legs_release_limits();
+      "legs_group_replace": test_legs_group_replace();
       default:
       case (test_name)
         "legs_lanes_large": test_legs_lanes_large();
@@ -1739,4 +1741,135 @@
     release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
                  "cancelled, legs 0 and 2 released");
     cover_expect("cp_legs_release", covered, "overfills and short full fills");
+  endtask
+
+  // legs_group_replace: a replace of a group, checked without MISMATCH, PENDING, BUSY or
+  // exposure, taking no token and changing nothing
+  task automatic test_legs_group_replace();
+    int f = scaled(45);
+    int notional_ins = scaled(43);
+    int account = 25;
+    int throttled = 26;
+    longint covered = cover_count("cp_reject_group_replace");
+    longint previous_applied;
+    longint previous_unexpected;
+    longint unsigned id;
+    longint start;
+    mrg_tb_group g;
+    mrg_tb_sent sent;
+
+    legs_boot(120000);
+    flat_instrument(f);
+    config_instrument(notional_ins, 1, 0, 2, 100, 1_000_000, 1_000_000);
+    trade_and_wait(notional_ins, 10000);
+    config_account(account, 30_000, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50);
+    config_account(throttled, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50, 1_000_000,
+                   3_000_000);
+    config_session(9, 1_000_000, 3_000_000);
+
+    id = new_id();
+    g = group_of(id, 2, account);
+    set_leg(g, 0, 0, f, 1000, 10);
+    set_leg(g, 1, 0, f, 1000, 10);
+    send_group(g);
+    expect_group(g, 0, "two buy legs of 10,000");
+
+    // Lane checks of the replace come before GROUP_REPLACE
+    order_case(order_of(TypeReplace, 0, account, f, 1000, 10, id), ReasonGroupReplace,
+               "replace of the group");
+    order_case(order_of(TypeReplace, 0, account, f, 1000, 10, id), ReasonMalformed,
+               "replace of the group in three beats", 0, 3);
+    order_case(order_of(TypeReplace, 0, account, f, 1000, 10, id, Sessions), ReasonField,
+               "replace of the group, session out of range");
+    order_case(order_of(TypeReplace, 0, account, f, 0, 10, id), ReasonField,
+               "replace of the group, price zero");
+    order_case(order_of(TypeReplace, 0, account, f, 1000, 0, id), ReasonField,
+               "replace of the group, quantity zero");
+    order_case(order_of(TypeReplace, 0, account, Instruments, 1000, 10, id), ReasonField,
+               "replace of the group, instrument out of range");
+    order_case(order_of(TypeReplace, 0, account, scaled(41), 6000, 10, id), ReasonInstrument,
+               "replace of the group on an instrument not valid");
+    order_case(order_of(TypeReplace, 0, account, scaled(40), mid_price(scaled(40)), 10, id),
+               ReasonRestricted, "replace of the group on a restricted instrument");
+    order_case(order_of(TypeReplace, 0, account, scaled(42), 1000, 10, id), ReasonPriceBand,
+               "replace of the group on an instrument without a band");
+    order_case(order_of(TypeReplace, 0, account, f, band_high[f] + 1, 10, id), ReasonPriceBand,
+               "replace of the group above the band");
+    order_case(order_of(TypeReplace, 0, account, f, 1000, 100_001, id), ReasonMaxQty,
+               "replace of the group above the maximum quantity");
+    order_case(order_of(TypeReplace, 0, account, notional_ins, mid_price(notional_ins), 2, id),
+               ReasonMaxNotional, "replace of the group above the maximum notional");
+    start = cycle + 24;
+    kill_pulse[start+3] = 1;
+    order_case(order_of(TypeReplace, 0, account, f, 1000, 10, id), ReasonKill,
+               "replace of the group with kill_i in its arrival", start);
+
+    // MISMATCH, exposure and BUSY are not checked
+    order_case(order_of(TypeReplace, 1, 5, setup.traded[1], mid_price(setup.traded[1]), 10, id),
+               ReasonGroupReplace, "replace of the group, other side, account and instrument");
+    order_case(order_of(TypeReplace, 0, account, f, 1000, 90_000, id), ReasonGroupReplace,
+               "replace of the group far above the open-buy limit");
+    start = cycle + 24;
+    leg_report(RptPartial, id, 0, 1000, 1, 0, start);
+    sent = submit(order_of(TypeReplace, 0, account, f, 1000, 10, id), start);
+    expect_outcome(sent, ReasonGroupReplace, "replace of the group with a fill in its BUSY window");
+
+    // The throttles are checked with one token and none is taken
+    for (int bucket = 0; bucket < 2; bucket++) begin
+      int session = bucket ? 0 : 9;
+      int owner = bucket ? throttled : 0;
+      int reason = bucket ? ReasonThrAccount : ReasonThrSession;
+      string name = bucket ? "account" : "session";
+      mrg_tb_group t = group_of(new_id(), 2, owner, session);
+      send_group(t);
+      expect_group(t, 0, $sformatf("group taking two of three %s tokens", name));
+      order_case(order_of(TypeReplace, 0, owner, base_instrument, base_price, 10, t.id, session),
+                 ReasonGroupReplace, $sformatf("replace of the group, one %s token left", name));
+      order_case(plain_new(new_id(), owner, 0, 10, 0, -1, session), 0, $sformatf(
+                 "order taking the last %s token", name));
+      order_case(plain_new(new_id(), owner, 0, 10, 0, -1, session), 0, $sformatf(
+                 "order conforming because the replace took no %s token", name));
+      order_case(plain_new(new_id(), owner, 0, 10, 0, -1, session), reason, $sformatf(
+                 "order with the %s bucket empty", name));
+      order_case(order_of(TypeReplace, 0, owner, base_instrument, base_price, 10, t.id, session),
+                 reason, $sformatf("replace of the group with the %s bucket empty", name));
+    end
+
+    // The group is unchanged: a fill applies, replaced and rejected-replace reports are
+    // unexpected, and the reservation is what the legs left
+    previous_applied = mrg_model_counter(CntRptApplied);
+    previous_unexpected = mrg_model_counter(CntRptUnexpected);
+    leg_report(RptPartial, id, 1, 1000, 4);
+    leg_report(RptReplaced, id);
+    leg_report(RptRejected, id, 0, 0, 0, 8'd3);
+    exposure_expect(account, 15_000, 0, 5_000, "group after the replaces, fills of 1 and 4");
+    counter_delta_expect(CntRptApplied, previous_applied, 1, "fill after the replaces");
+    counter_delta_expect(CntRptUnexpected, previous_unexpected, 2,
+                         "replaced and rejected-replace reports on a group");
+    counter_read_expect(CntRptApplied, "fill after the replaces");
+    counter_read_expect(CntRptUnexpected, "replaced and rejected-replace reports on a group");
+    probe_limit(account, f, 0, 30_000, 15_000, "group after the replaces");
+
+    // Once the group has closed its ID is unknown
+    leg_report(RptCancelled, id);
+    wait_cycles(30);
+    order_case(order_of(TypeReplace, 0, account, f, 1000, 10, id), ReasonUnknown,
+               "replace of the closed group");
+
+    // A replace that commits before the group finds no order, one right after it finds the group
+    if (Lanes > 1) begin
+      for (int same = 0; same <= 1; same++) begin
+        mrg_tb_group t = group_of(new_id(), 2);
+        start = cycle + 24;
+        send_group(t, start);
+        sent = submit(order_of(TypeReplace, 0, 0, base_instrument, base_price, 10, t.id),
+                      start + 3 + same, 1);
+        expect_group(t, 0, "group beside a replace on lane 1", start + 7);
+        expect_outcome(sent, same ? ReasonGroupReplace : ReasonUnknown, same ?
+                       "replace on lane 1 in the cycle of the last leg" :
+                       "replace on lane 1 a cycle before the last leg");
+        leg_report(RptCancelled, t.id);
+      end
+    end
+    cover_expect("cp_reject_group_replace", covered, "replaces of a group");
   endtask
