@@ -85,6 +85,7 @@ TB_TESTS := \
 	legs_leg_checks.1 \
 	legs_release_limits.1 \
 	legs_group_replace.1 \
+	legs_report_commit.1 \
 	legs_registers_large.1 \
 	legs_band_large.1 \
 	legs_reasons_large.1 \
@@ -101,6 +102,7 @@ TB_TESTS := \
 	legs_leg_checks_large.1 \
 	legs_release_limits_large.1 \
 	legs_group_replace_large.1 \
+	legs_report_commit_large.1 \
 	legs_lanes_large.1 \
 	legs_throughput_large.1
 

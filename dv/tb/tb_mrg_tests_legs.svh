@@ -1455,7 +1455,7 @@
         "legs_registers", "legs_band", "legs_reasons", "legs_release", "legs_reports",
         "legs_sequence", "legs_timeout_backpressure", "legs_pacing", "legs_free_list", "legs_kill",
         "legs_reset", "legs_throttle", "legs_random", "legs_leg_checks", "legs_release_limits",
-        "legs_group_replace"
+        "legs_group_replace", "legs_report_commit"
     };
     string large_only[] = '{"legs_lanes_large", "legs_throughput_large"};
     string base = base_name(name);
@@ -1484,6 +1484,7 @@
       "legs_leg_checks": test_legs_leg_checks();
       "legs_release_limits": test_legs_release_limits();
       "legs_group_replace": test_legs_group_replace();
+      "legs_report_commit": test_legs_report_commit();
       default:
       case (test_name)
         "legs_lanes_large": test_legs_lanes_large();
@@ -1872,4 +1873,53 @@
       end
     end
     cover_expect("cp_reject_group_replace", covered, "replaces of a group");
+  endtask
+
+  // legs_report_commit: reports whose commit falls just before, in and just after the group's
+  task automatic test_legs_report_commit();
+    mrg_tb_group g;
+    longint start;
+    longint previous_unknown;
+    longint previous_applied;
+
+    legs_boot(60000);
+
+    // Legs end in start + 3 and start + 7, so the group commits in C = start + 18. A report whose
+    // last beat is in start + 7 + delta commits in C + delta.
+    for (int delta = -3; delta <= 3; delta++) begin
+      string what = $sformatf("fill committing in C %s %0d", delta < 0 ? "-" : "+",
+                              delta < 0 ? -delta : delta);
+      g = group_of(new_id(), 2);
+      start = cycle + 24;
+      send_group(g, start);
+      previous_unknown = mrg_model_counter(CntRptUnknown);
+      previous_applied = mrg_model_counter(CntRptApplied);
+      leg_report(RptPartial, g.id, 1, 1000, 1, 0, start + 4 + delta);
+      expect_group(g, 0, what, start + 7);
+      wait_cycles(40);
+      counter_delta_expect(CntRptUnknown, previous_unknown, delta <= 0, what);
+      counter_delta_expect(CntRptApplied, previous_applied, delta > 0, what);
+      counter_read_expect(CntRptUnknown, what);
+      counter_read_expect(CntRptApplied, what);
+      leg_report(RptCancelled, g.id);
+      wait_cycles(30);
+    end
+
+    // Fills on every report lane in one cycle merge one cycle apart and commit in C - 1 to C + 2
+    if (ReportLanes > 1) begin
+      g = group_of(new_id(), 2);
+      start = cycle + 24;
+      send_group(g, start);
+      previous_unknown = mrg_model_counter(CntRptUnknown);
+      previous_applied = mrg_model_counter(CntRptApplied);
+      for (int p = 0; p < ReportLanes; p++) leg_report(RptPartial, g.id, p % 2, 1000, 1, 0,
+                                                       start + 3, p);
+      expect_group(g, 0, "fills on every report lane around the commit", start + 7);
+      wait_cycles(40);
+      counter_delta_expect(CntRptUnknown, previous_unknown, 2, "fills committing in C - 1 and C");
+      counter_delta_expect(CntRptApplied, previous_applied, ReportLanes - 2,
+                           "fills committing after C");
+      counter_read_expect(CntRptUnknown, "fills on every report lane");
+      counter_read_expect(CntRptApplied, "fills on every report lane");
+    end
   endtask
