@@ -1455,7 +1455,7 @@
         "legs_registers", "legs_band", "legs_reasons", "legs_release", "legs_reports",
         "legs_sequence", "legs_timeout_backpressure", "legs_pacing", "legs_free_list", "legs_kill",
         "legs_reset", "legs_throttle", "legs_random", "legs_leg_checks", "legs_release_limits",
-        "legs_group_replace", "legs_report_commit"
+        "legs_group_replace", "legs_report_commit", "legs_sequence_four"
     };
     string large_only[] = '{"legs_lanes_large", "legs_throughput_large"};
     string base = base_name(name);
@@ -1485,6 +1485,7 @@
       "legs_release_limits": test_legs_release_limits();
       "legs_group_replace": test_legs_group_replace();
       "legs_report_commit": test_legs_report_commit();
+      "legs_sequence_four": test_legs_sequence_four();
       default:
       case (test_name)
         "legs_lanes_large": test_legs_lanes_large();
@@ -1922,4 +1923,84 @@
       counter_read_expect(CntRptUnknown, "fills on every report lane");
       counter_read_expect(CntRptApplied, "fills on every report lane");
     end
+  endtask
+
+  // legs_sequence_four: breaks at every leg of a four-leg group, the strays after them, and the
+  // fields a leg may change freely
+  task automatic test_legs_sequence_four();
+    string kinds[] = '{
+        "index repeated", "index 0 again", "index out of turn", "count 3", "count 2",
+        "other session", "other account", "other ID", "new order with the group's ID",
+        "cancel of the group", "leg 0 of another group", "two-beat leg", "unknown type"
+    };
+    longint previous = mrg_model_counter(CntGrpBroken);
+    longint covered = cover_count("cp_reject_leg_sequence");
+    longint units = 0;
+
+    legs_boot(100000);
+    for (int at = 1; at <= 3; at++) begin
+      foreach (kinds[k]) begin
+        mrg_tb_group g = group_of(new_id(), 4, 1, 1);
+        msg_t breaker = g.legs[at];
+        mrg_tb_sent unit[$];
+        longint start = cycle + 24;
+        longint arrival = start + 3 + 4 * at;
+        string what = $sformatf("%s in place of leg %0d of 4", kinds[k], at);
+        case (k)
+          0: breaker[10:9] = 2'(at - 1);
+          1: breaker[10:9] = 0;
+          2: breaker[10:9] = at == 3 ? 2'd1 : 2'(at + 1);
+          3: breaker[13:11] = 3;
+          4: breaker[13:11] = 2;
+          5: breaker[23:16] = 2;
+          6: breaker[47:32] = 2;
+          7: breaker[191:128] = breaker[191:128] + 1;
+          8: breaker = order_of(TypeNew, 0, 1, base_instrument, base_price, 10, g.id, 1);
+          9: breaker = order_of(TypeCancel, 0, 1, base_instrument, 0, 0, g.id, 1);
+          10: breaker = leg_msg(0, 4, 0, 1, 1, base_instrument, base_price, 10, new_id(), new_tag());
+          11: g.nbeats[at] = 2;
+          default: breaker[7:0] = 8'h06;
+        endcase
+        g.legs[at] = breaker;
+        send_group(g, start);
+        for (int j = 0; j <= at; j++) unit.push_back(g.sent[j]);
+        expect_unit(unit, ReasonLegSequence, what, arrival);
+        units++;
+        for (int j = at + 1; j < 4; j++) begin
+          mrg_tb_sent stray[$];
+          stray.push_back(g.sent[j]);
+          expect_unit(stray, ReasonLegSequence, $sformatf("%s, leg %0d left over", what, j),
+                      arrival + 4 * (at + 1) + 4 * (j - at - 1));
+          units++;
+        end
+      end
+    end
+    counter_delta_expect(CntGrpBroken, previous, units, "broken units and strays");
+    counter_read_expect(CntGrpBroken, "broken units and strays");
+
+    // Strays of every index on an idle lane
+    for (int j = 1; j <= 3; j++) begin
+      longint start = cycle + 24;
+      mrg_tb_sent stray[$];
+      stray.push_back(submit(leg_msg(j, 4, 0, 1, 1, base_instrument, base_price, 10, new_id(),
+                                     new_tag()), start));
+      expect_unit(stray, ReasonLegSequence, $sformatf("stray leg %0d on an idle lane", j),
+                  start + 3);
+      expect_type_byte(stray[0], 8'h84, $sformatf("stray leg %0d", j));
+    end
+
+    // Side, instrument, price and quantity are free, and a leg's own fault keeps the sequence
+    for (int at = 1; at <= 3; at++) begin
+      mrg_tb_group g = group_of(new_id(), 4, 1, 1);
+      longint start = cycle + 24;
+      set_leg(g, at, 1, setup.traded[at], 0, 3 + at);
+      send_group(g, start);
+      expect_group(g, 0, $sformatf("leg %0d on another side and instrument", at), start + 15);
+      g = group_of(new_id(), 4, 1, 1);
+      start = cycle + 24;
+      set_leg(g, at, 0, base_instrument, 0, 0);
+      send_group(g, start);
+      expect_group(g, ReasonField, $sformatf("leg %0d with quantity zero", at), start + 15);
+    end
+    cover_expect("cp_reject_leg_sequence", covered, "broken sequences");
   endtask
