@@ -1455,7 +1455,7 @@
         "legs_registers", "legs_band", "legs_reasons", "legs_release", "legs_reports",
         "legs_sequence", "legs_timeout_backpressure", "legs_pacing", "legs_free_list", "legs_kill",
         "legs_reset", "legs_throttle", "legs_random", "legs_leg_checks", "legs_release_limits",
-        "legs_group_replace", "legs_report_commit", "legs_sequence_four"
+        "legs_group_replace", "legs_report_commit", "legs_sequence_four", "legs_timeout_paused"
     };
     string large_only[] = '{"legs_lanes_large", "legs_throughput_large"};
     string base = base_name(name);
@@ -1486,6 +1486,7 @@
       "legs_group_replace": test_legs_group_replace();
       "legs_report_commit": test_legs_report_commit();
       "legs_sequence_four": test_legs_sequence_four();
+      "legs_timeout_paused": test_legs_timeout_paused();
       default:
       case (test_name)
         "legs_lanes_large": test_legs_lanes_large();
@@ -2003,4 +2004,78 @@
       expect_group(g, ReasonField, $sformatf("leg %0d with quantity zero", at), start + 15);
     end
     cover_expect("cp_reject_leg_sequence", covered, "broken sequences");
+  endtask
+
+  // legs_timeout_paused: a lone leg's timeout pauses while the lane holds ord_in_tready low for
+  // egress room, and expires after exactly LEG_TIMEOUT ready cycles
+  task automatic test_legs_timeout_paused();
+    int timeout = 24;
+    int releases[] = '{6, 30, 90};
+    longint covered = cover_count("cp_legs_timeout_backpressure");
+
+    legs_boot(80000);
+    strict_latency = 0;
+    write_leg_timeout(timeout);
+    foreach (releases[r]) begin
+      mrg_tb_group g = group_of(new_id(), 2);
+      mrg_tb_sent unit[$];
+      longint start = cycle + 24;
+      longint arrival = -1;
+      longint expiry;
+      longint first_beat = -1;
+      int tlasts = 0;
+      int count = 0;
+      int lows = 0;
+      string what = $sformatf("lone leg 0, ord_out released %0d cycles after it", releases[r]);
+
+      // Six accepted orders fill ord_out while it is held, then leg 0 follows
+      ord_ready[0].ready_pct = 0;
+      for (int i = 0; i < 6; i++) void'(submit(plain_new(new_id()), i == 0 ? start : 0));
+      void'(g.legs.pop_back());
+      void'(g.nbeats.pop_back());
+      void'(g.bad_keep.pop_back());
+      send_group(g);
+
+      // Leg 0 arrives with the seventh last beat, four beats and never held
+      while (tlasts < 7) begin
+        @(negedge clk);
+        if (ord_in_tvalid[0] && ord_in_tready[0] && ord_in_tlast[0]) begin
+          tlasts++;
+          arrival = cycle;
+        end
+      end
+
+      // Count the ready cycles after it; ord_out is released on the way
+      while (count < timeout) begin
+        @(negedge clk);
+        if (cycle == arrival + releases[r]) ord_ready[0].ready_pct = 100;
+        if (ord_in_tready[0]) count++;
+        else lows++;
+      end
+      expiry = cycle;
+      ord_ready[0].ready_pct = 100;
+      $display("cycle %0d: %s: leg 0 in %0d, %0d cycles not ready, expiry due in %0d", cycle, what,
+               arrival, lows, expiry);
+
+      // The reject leaves on an idle rej_out at E + 20
+      while (first_beat < 0 && cycle <= expiry + 4 * PassLatency) begin
+        @(negedge clk);
+        if (rej_out_tvalid[0] && rej_out_tdata[0][7:0] == (8'h80 | TypeLeg) &&
+            int'(rej_out_tdata[0][31:24]) == ReasonLegSequence &&
+            rej_out_tdata[0][63:32] == g.legs[0][63:32])
+          first_beat = cycle;
+      end
+      if (lows == 0) fail("intent", $sformatf("%s: ord_in_tready never low while leg 0 was held", what));
+      if (arrival_own(g.sent[0]) != arrival)
+        fail("intent", $sformatf("%s: model places leg 0 in %0d, seen in %0d", what,
+                                 arrival_own(g.sent[0]), arrival));
+      if (first_beat != expiry + PassLatency)
+        fail("timeout", $sformatf("%s: reject presented in %0d, due in %0d from the expiry in %0d",
+                                  what, first_beat, expiry + PassLatency, expiry));
+      else $display("cycle %0d: %s: reject in %0d as due", cycle, what, first_beat);
+      unit.push_back(g.sent[0]);
+      expect_unit(unit, ReasonLegSequence, what, expiry);
+      wait_cycles(80);
+    end
+    cover_expect("cp_legs_timeout_backpressure", covered, "timeouts paused for egress room");
   endtask
