@@ -88,6 +88,7 @@ TB_TESTS := \
 	legs_report_commit.1 \
 	legs_sequence_four.1 \
 	legs_timeout_paused.1 \
+	legs_kill_middle.1 \
 	legs_registers_large.1 \
 	legs_band_large.1 \
 	legs_reasons_large.1 \
@@ -107,6 +108,7 @@ TB_TESTS := \
 	legs_report_commit_large.1 \
 	legs_sequence_four_large.1 \
 	legs_timeout_paused_large.1 \
+	legs_kill_middle_large.1 \
 	legs_lanes_large.1 \
 	legs_throughput_large.1
 

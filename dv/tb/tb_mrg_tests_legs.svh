@@ -1455,7 +1455,8 @@
         "legs_registers", "legs_band", "legs_reasons", "legs_release", "legs_reports",
         "legs_sequence", "legs_timeout_backpressure", "legs_pacing", "legs_free_list", "legs_kill",
         "legs_reset", "legs_throttle", "legs_random", "legs_leg_checks", "legs_release_limits",
-        "legs_group_replace", "legs_report_commit", "legs_sequence_four", "legs_timeout_paused"
+        "legs_group_replace", "legs_report_commit", "legs_sequence_four", "legs_timeout_paused",
+        "legs_kill_middle"
     };
     string large_only[] = '{"legs_lanes_large", "legs_throughput_large"};
     string base = base_name(name);
@@ -1487,6 +1488,7 @@
       "legs_report_commit": test_legs_report_commit();
       "legs_sequence_four": test_legs_sequence_four();
       "legs_timeout_paused": test_legs_timeout_paused();
+      "legs_kill_middle": test_legs_kill_middle();
       default:
       case (test_name)
         "legs_lanes_large": test_legs_lanes_large();
@@ -2078,4 +2080,53 @@
       wait_cycles(80);
     end
     cover_expect("cp_legs_timeout_backpressure", covered, "timeouts paused for egress room");
+  endtask
+
+  // legs_kill_middle: the kill state at a middle leg's arrival decides the group
+  task automatic test_legs_kill_middle();
+    int offsets[] = '{2, 3, 14, 15};
+    longint covered = cover_count("cp_reject_kill");
+    mrg_tb_group g;
+    longint start;
+
+    legs_boot(80000);
+
+    // kill_i in the arrival of leg 1 or 2 of four, then in every cycle of a group but its arrivals
+    for (int leg = 1; leg <= 2; leg++) begin
+      g = group_of(new_id(), 4);
+      start = cycle + 24;
+      kill_pulse[start+3+4*leg] = 1;
+      send_group(g, start);
+      expect_group(g, ReasonKill, $sformatf("kill_i in the arrival of leg %0d of 4", leg),
+                   start + 15);
+    end
+    g = group_of(new_id(), 4);
+    start = cycle + 24;
+    for (longint c = start - 2; c <= start + 18; c++)
+      if (c < start + 3 || c > start + 15 || (c - start - 3) % 4 != 0) kill_pulse[c] = 1;
+    send_group(g, start);
+    expect_group(g, 0, "kill_i in every cycle of the group but its arrivals", start + 15);
+
+    // CTRL.KILL set in W and cleared in W + 12 holds the kill state from W + 3 to W + 14. Leg 1
+    // of four arrives at W + offset, the other legs 24 cycles apart and outside that window.
+    foreach (offsets[i]) begin
+      bit killed = offsets[i] == 3 || offsets[i] == 14;
+      longint w = cycle + 80;
+      mrg_tb_axil_op set_op;
+      mrg_tb_axil_op clear_op;
+      g = group_of(new_id(), 4);
+      start = w + offsets[i] - 27;
+      send_group(g, start, 0, 20);
+      set_op = reg_write_nb(RegCtrl, 1, w);
+      clear_op = reg_write_nb(RegCtrl, 0, w + 12);
+      wait_op(set_op);
+      wait_op(clear_op);
+      if (set_op.w_cycle != w || clear_op.w_cycle != w + 12)
+        fail("intent", $sformatf("CTRL.KILL written in %0d and %0d, planned %0d and %0d",
+                                 set_op.w_cycle, clear_op.w_cycle, w, w + 12));
+      expect_group(g, killed ? ReasonKill : 0, $sformatf(
+                   "CTRL.KILL from W + 3 to W + 14, leg 1 of 4 in W + %0d", offsets[i]),
+                   start + 3 + 72);
+    end
+    cover_expect("cp_reject_kill", covered, "kill at a middle leg");
   endtask
