@@ -89,6 +89,7 @@ TB_TESTS := \
 	legs_sequence_four.1 \
 	legs_timeout_paused.1 \
 	legs_kill_middle.1 \
+	legs_rate.1 \
 	legs_registers_large.1 \
 	legs_band_large.1 \
 	legs_reasons_large.1 \
@@ -109,6 +110,7 @@ TB_TESTS := \
 	legs_sequence_four_large.1 \
 	legs_timeout_paused_large.1 \
 	legs_kill_middle_large.1 \
+	legs_rate_large.1 \
 	legs_lanes_large.1 \
 	legs_throughput_large.1
 
@@ -120,6 +122,7 @@ TB_ARGS_random_large := +ORDERS=20000
 TB_ARGS_throughput_large := +ORDERS=200000
 TB_ARGS_legs_random := +ORDERS=10000
 TB_ARGS_legs_throughput_large := +ORDERS=40000
+TB_ARGS_legs_rate := +ORDERS=20000
 
 TB_TOP := tb_mrg
 TB_MODEL := dv/model/mrg_model.c

@@ -1456,7 +1456,7 @@
         "legs_sequence", "legs_timeout_backpressure", "legs_pacing", "legs_free_list", "legs_kill",
         "legs_reset", "legs_throttle", "legs_random", "legs_leg_checks", "legs_release_limits",
         "legs_group_replace", "legs_report_commit", "legs_sequence_four", "legs_timeout_paused",
-        "legs_kill_middle"
+        "legs_kill_middle", "legs_rate"
     };
     string large_only[] = '{"legs_lanes_large", "legs_throughput_large"};
     string base = base_name(name);
@@ -1489,6 +1489,7 @@
       "legs_sequence_four": test_legs_sequence_four();
       "legs_timeout_paused": test_legs_timeout_paused();
       "legs_kill_middle": test_legs_kill_middle();
+      "legs_rate": test_legs_rate();
       default:
       case (test_name)
         "legs_lanes_large": test_legs_lanes_large();
@@ -2129,4 +2130,55 @@
                    start + 3 + 72);
     end
     cover_expect("cp_reject_kill", covered, "kill at a middle leg");
+  endtask
+
+  // legs_rate: every lane at full rate with groups, the latency of each outcome from its unit's
+  // arrival and the ingress hold that groups cause
+  task automatic test_legs_rate();
+    longint orders = plus_orders(20000);
+    longint first_cycle;
+    longint arrivals_before;
+    longint hold_before;
+
+    cycle_limit = 12 * orders / Lanes + 120000;
+    log_outcomes = 0;
+    group_counters = 1;
+    boot();
+    setup_standard();
+    foreach (strategy[l]) strategy[l].pct_group = 25;
+    exchange.enabled = 1;
+    exchange.pct_filler = 100;
+    exchange.latency_min = 20;
+    exchange.latency_max = 400;
+    first_cycle = cycle;
+    arrivals_before = orders_in;
+    hold_before = group_hold_cycles;
+    start_traffic(orders, 100, 64'd1 << 40, 100);
+    while (orders_left > 0) @(negedge clk);
+    md_left = 0;
+    exchange.pct_filler = 0;
+    wait_inputs_idle();
+    $display("cycle %0d: %0d messages in %0d cycles, %0.3f per cycle on %0d lanes", cycle,
+             orders_in - arrivals_before, cycle - first_cycle,
+             real'(orders_in - arrivals_before) / real'(cycle - first_cycle), Lanes);
+    $display("cycle %0d: %0d held legs; groups held ingress for %0d lane cycles, %0.2f%% of the run",
+             cycle, held_legs, group_hold_cycles - hold_before,
+             100.0 * real'(group_hold_cycles - hold_before) / real'((cycle - first_cycle) * Lanes));
+    while (mrg_model_group_open(cycle - 1) != 0) @(negedge clk);
+    wait_cycles(80);
+
+    // Outcome i of every unit left at A + 20 + 4i, and four-leg groups were among them
+    for (int i = 0; i < 4; i++) begin
+      longint seen[int];
+      int due = PassLatency + 4 * i;
+      if (unit_latency_hist.exists(i)) seen = unit_latency_hist[i];
+      if (!seen.exists(due))
+        fail("intent", $sformatf("no outcome %0d of a unit left at A + %0d", i, due));
+      foreach (seen[latency])
+        if (latency != due)
+          fail("latency", $sformatf("%0d outcomes of index %0d left at A + %0d, due at A + %0d",
+                                    seen[latency], i, latency, due));
+      if (seen.exists(due))
+        $display("cycle %0d: %0d outcomes of index %0d at A + %0d", cycle, seen[due], i, due);
+    end
   endtask
