@@ -1456,7 +1456,7 @@
         "legs_sequence", "legs_timeout_backpressure", "legs_pacing", "legs_free_list", "legs_kill",
         "legs_reset", "legs_throttle", "legs_random", "legs_leg_checks", "legs_release_limits",
         "legs_group_replace", "legs_report_commit", "legs_sequence_four", "legs_timeout_paused",
-        "legs_kill_middle", "legs_rate"
+        "legs_kill_middle", "legs_rate", "legs_timeout_exact"
     };
     string large_only[] = '{"legs_lanes_large", "legs_throughput_large"};
     string base = base_name(name);
@@ -1490,6 +1490,7 @@
       "legs_timeout_paused": test_legs_timeout_paused();
       "legs_kill_middle": test_legs_kill_middle();
       "legs_rate": test_legs_rate();
+      "legs_timeout_exact": test_legs_timeout_exact();
       default:
       case (test_name)
         "legs_lanes_large": test_legs_lanes_large();
@@ -2180,5 +2181,51 @@
                                     seen[latency], i, latency, due));
       if (seen.exists(due))
         $display("cycle %0d: %0d outcomes of index %0d at A + %0d", cycle, seen[due], i, due);
+    end
+  endtask
+
+  // First cycle in which rej_out of a lane presents the reject of a message, found by its beat 0
+  task automatic reject_cycle(int lane, msg_t m, int reason, longint limit, output longint seen);
+    seen = -1;
+    while (seen < 0 && cycle <= limit) begin
+      @(negedge clk);
+      if (rej_out_tvalid[lane] && rej_out_tdata[lane][7:0] == (8'h80 | m[7:0]) &&
+          int'(rej_out_tdata[lane][31:24]) == reason && rej_out_tdata[lane][63:32] == m[63:32] &&
+          rej_out_tdata[lane][23:8] == m[23:8])
+        seen = cycle;
+    end
+  endtask
+
+  // legs_timeout_exact: timeouts with every output ready, seen at the ports
+  task automatic test_legs_timeout_exact();
+    int values[] = '{0, 4, 5, 37};
+
+    legs_boot(60000);
+    foreach (values[v]) begin
+      int threshold = values[v] < 4 ? 4 : values[v];
+      write_leg_timeout(values[v]);
+      for (int held = 1; held <= 3; held++) begin
+        mrg_tb_group g = group_of(new_id(), 4);
+        mrg_tb_sent unit[$];
+        longint start = cycle + 24;
+        longint expiry = start + 3 + 4 * (held - 1) + threshold;
+        string what = $sformatf("%0d legs held, LEG_TIMEOUT %0d", held, values[v]);
+        while (g.legs.size() > held) begin
+          void'(g.legs.pop_back());
+          void'(g.nbeats.pop_back());
+          void'(g.bad_keep.pop_back());
+        end
+        send_group(g, start);
+        for (int j = 0; j < held; j++) begin
+          longint seen;
+          reject_cycle(0, g.legs[j], ReasonLegSequence, expiry + 4 * PassLatency, seen);
+          if (seen != expiry + PassLatency + 4 * j)
+            fail("timeout", $sformatf("%s: leg %0d's reject presented in %0d, due in %0d", what, j,
+                                      seen, expiry + PassLatency + 4 * j));
+          else $display("cycle %0d: %s: leg %0d's reject in %0d as due", cycle, what, j, seen);
+          unit.push_back(g.sent[j]);
+        end
+        expect_unit(unit, ReasonLegSequence, what, expiry);
+      end
     end
   endtask
