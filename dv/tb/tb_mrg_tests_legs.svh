@@ -1456,7 +1456,7 @@
         "legs_sequence", "legs_timeout_backpressure", "legs_pacing", "legs_free_list", "legs_kill",
         "legs_reset", "legs_throttle", "legs_random", "legs_leg_checks", "legs_release_limits",
         "legs_group_replace", "legs_report_commit", "legs_sequence_four", "legs_timeout_paused",
-        "legs_kill_middle", "legs_rate", "legs_timeout_exact"
+        "legs_kill_middle", "legs_rate", "legs_timeout_exact", "legs_group_full"
     };
     string large_only[] = '{"legs_lanes_large", "legs_throughput_large"};
     string base = base_name(name);
@@ -1491,6 +1491,7 @@
       "legs_kill_middle": test_legs_kill_middle();
       "legs_rate": test_legs_rate();
       "legs_timeout_exact": test_legs_timeout_exact();
+      "legs_group_full": test_legs_group_full();
       default:
       case (test_name)
         "legs_lanes_large": test_legs_lanes_large();
@@ -2228,4 +2229,88 @@
         expect_unit(unit, ReasonLegSequence, what, expiry);
       end
     end
+  endtask
+
+  // legs_group_full: GROUP_FULL below every other group check, changing nothing, and records
+  // freed by fills
+  task automatic test_legs_group_full();
+    int f = scaled(45);
+    int tight = 29;
+    longint covered = cover_count("cp_reject_group_full");
+    mrg_tb_group g;
+    mrg_tb_group victim;
+    longint start;
+
+    legs_boot(Build ? 160000 : 80000);
+    flat_instrument(f);
+    config_account(tight, 5_000, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50);
+    config_session(10, 1_000_000, 1_000_000);
+
+    // Every record taken, the last by a group that fills will close
+    fill_records(LegRecords - 1, 0);
+    victim = group_of(new_id(), 2);
+    send_group(victim);
+    expect_group(victim, 0, "group taking the last record");
+    leg_free_expect(after_commits(victim), 0, "every record taken");
+
+    // Other group checks rank above GROUP_FULL
+    g = group_of(new_id(), 2, tight);
+    set_leg(g, 0, 0, f, 1000, 3);
+    set_leg(g, 1, 0, f, 1000, 3);
+    send_group(g);
+    expect_group(g, ReasonOpenBuy, "OPEN_BUY with every record taken");
+    g = group_of(victim.id, 3);
+    send_group(g);
+    expect_group(g, ReasonDuplicate, "DUPLICATE with every record taken");
+    g = group_of(new_id(), 3, 0, 10);
+    send_group(g);
+    expect_group(g, ReasonThrSession, "THR_SESSION for three tokens with every record taken");
+    g = group_of(new_id(), 2);
+    set_leg(g, 1, 0, f, 1011);
+    send_group(g);
+    expect_group(g, ReasonPriceBand, "PRICE_BAND with every record taken");
+
+    // A group refused for GROUP_FULL takes no token and reserves nothing
+    for (int i = 0; i < 2; i++) begin
+      g = group_of(new_id(), 2, 0, 10);
+      send_group(g);
+      expect_group(g, ReasonGroupFull, $sformatf("GROUP_FULL %0d on a bucket with two tokens", i));
+    end
+    g = group_of(new_id(), 2, tight);
+    set_leg(g, 0, 0, f, 1000, 2);
+    set_leg(g, 1, 0, f, 1000, 2);
+    send_group(g);
+    expect_group(g, ReasonGroupFull, "GROUP_FULL within the open-buy limit");
+    probe_limit(tight, f, 0, 5_000, 0, "after GROUP_FULL");
+
+    // Fills close the last group: a record freed at merge R is seen by commits from R + 12
+    for (int late = 0; late <= 1; late++) begin
+      leg_report(RptFull, victim.id, 0, 1000, 10);
+      wait_cycles(30);
+      leg_free_expect(0, 0, $sformatf("leg 0 of the last group filled, round %0d", late));
+      start = cycle + 20;
+      leg_report(RptFull, victim.id, 1, 1000, 10, 0, start + 2 - late);
+      g = group_of(new_id(), 2);
+      send_group(g, start);
+      expect_group(g, late ? 0 : ReasonGroupFull, $sformatf(
+                   "group committing in R + %0d of the closing fill", 11 + late), start + 7);
+      if (late == 0) begin
+        victim = group_of(new_id(), 2);
+        send_group(victim);
+        expect_group(victim, 0, "the record freed by fills taken");
+      end else begin
+        victim = g;
+      end
+    end
+    leg_free_expect(after_commits(victim), 0, "every record taken again");
+
+    // With a record free again, the bucket still holds both tokens
+    leg_report(RptRejected, victim.id, 0, 0, 0, 8'd1);
+    wait_cycles(30);
+    leg_free_expect(0, 1, "one record free");
+    g = group_of(new_id(), 2, 0, 10);
+    send_group(g);
+    expect_group(g, 0, "group taking both tokens the refused groups left");
+    leg_free_expect(after_commits(g), 0, "the free record taken");
+    cover_expect("cp_reject_group_full", covered, "GROUP_FULL");
   endtask
