@@ -92,6 +92,7 @@ TB_TESTS := \
 	legs_rate.1 \
 	legs_timeout_exact.1 \
 	legs_group_full.1 \
+	legs_reset_records.1 \
 	legs_registers_large.1 \
 	legs_band_large.1 \
 	legs_reasons_large.1 \
@@ -115,6 +116,7 @@ TB_TESTS := \
 	legs_rate_large.1 \
 	legs_timeout_exact_large.1 \
 	legs_group_full_large.1 \
+	legs_reset_records_large.1 \
 	legs_lanes_large.1 \
 	legs_throughput_large.1
 

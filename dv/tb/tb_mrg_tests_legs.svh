@@ -1456,7 +1456,8 @@
         "legs_sequence", "legs_timeout_backpressure", "legs_pacing", "legs_free_list", "legs_kill",
         "legs_reset", "legs_throttle", "legs_random", "legs_leg_checks", "legs_release_limits",
         "legs_group_replace", "legs_report_commit", "legs_sequence_four", "legs_timeout_paused",
-        "legs_kill_middle", "legs_rate", "legs_timeout_exact", "legs_group_full"
+        "legs_kill_middle", "legs_rate", "legs_timeout_exact", "legs_group_full",
+        "legs_reset_records"
     };
     string large_only[] = '{"legs_lanes_large", "legs_throughput_large"};
     string base = base_name(name);
@@ -1492,6 +1493,7 @@
       "legs_rate": test_legs_rate();
       "legs_timeout_exact": test_legs_timeout_exact();
       "legs_group_full": test_legs_group_full();
+      "legs_reset_records": test_legs_reset_records();
       default:
       case (test_name)
         "legs_lanes_large": test_legs_lanes_large();
@@ -2313,4 +2315,88 @@
     expect_group(g, 0, "group taking both tokens the refused groups left");
     leg_free_expect(after_commits(g), 0, "the free record taken");
     cover_expect("cp_reject_group_full", covered, "GROUP_FULL");
+  endtask
+
+  // legs_reset_records: reset with records taken, outcomes held and legs held, then every access
+  // in the first cycle after it
+  task automatic test_legs_reset_records();
+    mrg_tb_group g;
+    mrg_tb_axil_op read_free;
+    mrg_tb_axil_op read_status;
+    mrg_tb_axil_op write_timeout;
+    mrg_tb_sent first_leg;
+    longint outputs = cover_count("cp_reset_outputs_pending");
+    longint first;
+    longint start;
+    int length;
+
+    legs_boot(80000);
+    strict_latency = 0;
+    length = int'(init_done_cycle - leave_cycle);
+    write_leg_timeout(200);
+    for (int n = 2; n <= 4; n++) begin
+      g = group_of(new_id(), n);
+      send_group(g);
+      expect_group(g, 0, $sformatf("%0d legs before the reset", n));
+    end
+    leg_free_expect(after_commits(g), LegRecords - 3, "three groups before the reset");
+
+    // Four outcomes held on ord_out and two legs of another group held at the reset
+    wait_cycles(40);
+    ord_ready[0].ready_pct = 0;
+    g = group_of(new_id(), 4);
+    start = cycle + 24;
+    send_group(g, start);
+    g = group_of(new_id(), 3);
+    void'(g.legs.pop_back());
+    void'(g.nbeats.pop_back());
+    void'(g.bad_keep.pop_back());
+    send_group(g, start + 40);
+    wait_until(start + 40 + 12);
+    @(negedge clk);
+    if (mrg_model_group_open(cycle - 1) == 0 || !ord_out_tvalid[0])
+      fail("intent", "no group open or no outcome held at the reset");
+    rst_n = 1'b0;
+    ord_ready[0].ready_pct = 100;
+    wait_cycles(4);
+    rst_n = 1'b1;
+    first = cycle + 1 + length;
+    wait_cycles(4);
+    $display("cycle %0d: reset with outcomes and legs held, first cycle after initialization %0d",
+             cycle, first);
+
+    // LEG_FREE, STATUS, a LEG_TIMEOUT write and a leg 0 in the first cycle
+    read_free = reg_read_nb(RegLegFree, first);
+    write_timeout = reg_write_nb(RegLegTimeout, 8, first);
+    first_leg = submit(leg_msg(0, 2, 0, 0, 0, base_instrument, base_price, 10, new_id(),
+                               new_tag()));
+    wait_init();
+    read_status = reg_read_nb(RegStatus, first + 1);
+    wait_op(read_free);
+    wait_op(write_timeout);
+    wait_op(read_status);
+    if (read_free.accept_cycle != first || write_timeout.accept_cycle != first)
+      fail("intent", $sformatf("LEG_FREE read accepted in %0d and LEG_TIMEOUT write in %0d, planned %0d",
+                               read_free.accept_cycle, write_timeout.accept_cycle, first));
+    if (read_free.rdata != LegRecords)
+      fail("register", $sformatf("LEG_FREE %0d in the first cycle after the reset, expected %0d",
+                                 read_free.rdata, LegRecords));
+    if (read_status.rdata[3:0] != 4'b0001)
+      fail("register", $sformatf("STATUS 0x%08h in %0d, expected INIT_DONE alone",
+                                 read_status.rdata, read_status.accept_cycle));
+
+    // The lone leg 0 taken in the first cycle times out after the threshold written beside it
+    begin
+      mrg_tb_sent unit[$];
+      unit.push_back(first_leg);
+      expect_unit(unit, ReasonLegSequence, "leg 0 in the first cycle, LEG_TIMEOUT 8 written then",
+                  first + 3 + 8);
+    end
+    cover_expect("cp_reset_outputs_pending", outputs, "reset with group outcomes held");
+    setup_standard();
+    pick_base();
+    g = group_of(new_id(), 4);
+    send_group(g);
+    expect_group(g, 0, "four legs after the reset");
+    leg_free_expect(after_commits(g), LegRecords - 1, "one group since the reset");
   endtask
