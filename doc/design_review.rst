@@ -144,27 +144,27 @@ The design of multi-leg orders was reviewed in the same way, against the require
      - Holding ``tready`` low for ``4(n - 1)`` cycles after a group's last leg does not keep the next arrival at ``A + 4n``. A two-leg group at 0 and 4 is rejected, and a one-beat runt with ``tlast`` in cycle 9 is due out in 29 while leg 1's reject takes 28 to 31. A late leg just after a timeout gets no hold at all, and two lanes timing out at once push the serializer wait to 4.
      - high
      - The held-tlast rule is widened: a lane holds a ``tlast`` until ``Ap + 4k``, with ``k`` the outcomes of its previous unit. A timeout expiry is an arrival, and a ``tlast`` in the expiry cycle takes precedence.
-     - ``legs_pacing`` (runts and short messages right after groups, broken sequences and timeouts on every lane at once, pass latency checked on every outcome)
+     - ``legs_pacing`` (runts and short messages right after groups, broken sequences and timeouts on every lane at once, pass latency checked on every outcome), cover point ``cp_legs_pacing``
    * - 21
      - A fill released its quantity times the unit notional. Partial fills of 80 and 30 on a buy leg of 100 released 110u, and a full fill of 30 after 60 left 10u reserved after the group closed.
      - medium
      - A fill releases the change in the leg's reservation, with remainder ``max(Qj - q, 0)``, and a full fill releases the whole remainder. A fill for a leg index of ``n`` or more is unexpected.
-     - ``legs_release`` (overfills, short full fills and fills on done legs, scored), and the exposure property of the formal proof with group entries
+     - ``legs_release`` (overfills, short full fills and fills on done legs, scored), ``legs_release_limits`` (every release probed at the limits it leaves), and the exposure property of the formal proof with group entries, cover point ``cp_legs_release``
    * - 22
      - The leg timeout ran while the gate itself held ``ord_in_tready`` low for egress credit, so a well-formed three-leg group sent under output backpressure timed out.
      - medium
      - The timeout counts only cycles in which the lane holds ``tready`` high.
-     - ``legs_timeout_backpressure`` (``ord_out_tready`` held low long enough to drop ``ord_in_tready`` between legs, and timeouts at the threshold)
+     - ``legs_timeout_backpressure`` (``ord_out_tready`` held low long enough to drop ``ord_in_tready`` between legs, and timeouts at the threshold), ``legs_timeout_paused`` (the expiry counted from the ready cycles at the port), cover point ``cp_legs_timeout_backpressure``
    * - 23
      - A group took one throttle token for ``n`` messages, so with one order per microsecond configured, one four-leg group per microsecond put 4,000 messages per millisecond on the session.
      - medium
      - A group takes ``n`` tokens: it conforms when ``TAT + (n - 1)T <= t + B`` and sets ``TAT = max(TAT, t) + nT``, with ``nT`` formed before the loop.
-     - ``legs_throttle`` (session and account buckets at their limit with groups of two to four legs among single orders)
+     - ``legs_throttle`` (session and account buckets at their limit with groups of two to four legs among single orders), cover point ``cp_legs_throttle``
    * - 24
      - One prefetched free-list head cannot serve groups that commit in consecutive cycles, because the read that refills it follows the previous pop. Four lanes completing groups in one cycle would share a record or see an empty list that is not empty.
      - low
      - The free list is read ahead into a queue of two registers with one read in flight, and the commit tests the head's valid bit.
-     - ``legs_free_list`` (four lanes completing groups in one cycle, and a record freed just before a group commits with the list otherwise empty, ``GROUP_FULL`` scored)
+     - ``legs_free_list`` (four lanes completing groups in one cycle, and a record freed just before a group commits with the list otherwise empty, ``GROUP_FULL`` scored), cover point ``cp_legs_free_list`` (large build)
 
 The review found no fault in a group and single orders on one account in the same cycle, two groups with one ID on two lanes, reports before a group's commit, a fill racing a group cancel, a reset in mid-group, a kill at any leg's arrival, output backpressure during a release, the egress credit with both outputs ready, the 200,000-order run and the dependent leg-record read, which fits before the report commit at ``R + 9``.
 
