@@ -382,17 +382,174 @@ Every directed group case states its outcome per the specification. ``expect_gro
    * - A group and single orders on one account, two groups with one ID, and four groups completing in one cycle
      -
      - ``legs_lanes_large``
-     - ``cp_lanes_exhaust_account``, ``cp_same_id_two_lanes``, ``cp_legs_free_list``
+     - ``cp_legs_lanes_account``, ``cp_same_id_two_lanes``, ``cp_legs_free_list``
+   * - Each of the twelve lane checks (``FIELD`` three ways, ``KILL``, ``INSTRUMENT``, ``RESTRICTED``, ``PRICE_BAND`` above, below and without a band, ``MAX_QTY``, ``MAX_NOTIONAL``, ``MALFORMED``) failing on one leg alone, at every position of groups of two to four legs on four instruments, and ``FIELD`` for the account
+     - ``legs_leg_checks``
+     - ``legs_leg_checks_large``
+     -
+   * - Every release of a fill or a cancel, probed with orders at the open-buy and open-sell limits it leaves: overfills, short full fills, fills on done and missing legs, a group closed by a full fill at zero, and a four-leg group cancelled with legs partly filled, one done and one overfilled
+     - ``legs_release_limits``
+     - ``legs_release_limits_large``
+     - ``cp_legs_release``
+   * - A replace of a group: every lane check ranked above ``GROUP_REPLACE``, no ``MISMATCH``, exposure or ``BUSY`` check, one token checked and none taken from a session or an account bucket, the group unchanged after it (a fill applies, replaced and rejected-replace reports are unexpected, the open buy probed at its limit), a closed group's ID unknown, and on four lanes a replace one cycle before and in the cycle of the last leg
+     - ``legs_group_replace``
+     - ``legs_group_replace_large``
+     - ``cp_reject_group_replace``
+   * - Fills committing from ``C - 3`` to ``C + 3`` of the group's commit, and on the large build fills on all four report lanes in one cycle committing from ``C - 1`` to ``C + 2``, with ``RPT_UNKNOWN`` and ``RPT_APPLIED`` read from the design after each case
+     - ``legs_report_commit``
+     - ``legs_report_commit_large``
+     -
+   * - Thirteen ways to break a four-leg group at legs 1, 2 and 3, each stray that follows at its planned arrival, strays of every index on an idle lane, and the fields that a leg may change freely
+     - ``legs_sequence_four``
+     - ``legs_sequence_four_large``
+     - ``cp_reject_leg_sequence``
+   * - Timeouts of one to three held legs at ``LEG_TIMEOUT`` 0, 4, 5 and 37 with every output ready, each reject's first beat seen on ``rej_out`` at ``E + 20 + 4i``
+     - ``legs_timeout_exact``
+     - ``legs_timeout_exact_large``
+     -
+   * - A lone leg's timeout paused while the lane holds ``ord_in_tready`` low for egress room, with the expiry counted from the port's ready cycles and the reject seen on ``rej_out`` at ``E + 20``
+     - ``legs_timeout_paused``
+     - ``legs_timeout_paused_large``
+     - ``cp_legs_timeout_backpressure``
+   * - ``kill_i`` at leg 1 or leg 2 of four alone, ``kill_i`` in every cycle of a group but its arrivals, and ``CTRL.KILL`` set in ``W`` and cleared in ``W + 12`` with leg 1 in ``W + 2``, ``W + 3``, ``W + 14`` and ``W + 15``
+     - ``legs_kill_middle``
+     - ``legs_kill_middle_large``
+     - ``cp_reject_kill``
+   * - ``GROUP_FULL`` below ``OPEN_BUY``, ``DUPLICATE``, ``THR_SESSION`` and ``PRICE_BAND``, taking no token and reserving nothing, a record freed by the full fill that closes a group for commits in ``R + 11`` and ``R + 12``, and ``LEG_FREE`` through the recovery
+     - ``legs_group_full``
+     - ``legs_group_full_large``
+     - ``cp_reject_group_full``
+   * - Reset with three records taken, four group outcomes held on ``ord_out`` and two legs held, then a ``LEG_FREE`` read, a ``LEG_TIMEOUT`` write and a leg 0 in the first cycle, and ``STATUS`` in the next
+     - ``legs_reset_records``
+     - ``legs_reset_records_large``
+     - ``cp_reset_outputs_pending``
    * - Groups, broken groups, cancels, replaces, reports and market data under random output backpressure
      - ``legs_random`` (seeds 1 and 2)
      - ``legs_random_large``
      - every multi-leg point
    * - Throughput with groups, the latency of every outcome at ``A + 20 + 4i`` and the ingress hold that groups cause
-     -
-     - ``legs_throughput_large``
+     - ``legs_rate``
+     - ``legs_throughput_large``, ``legs_rate_large``
      -
 
-The five findings on multi-leg orders in the design review each have a test of the same name and a cover point. ``cp_legs_pacing`` needs ``ord_in_tready`` low for four cycles after a ``tlast`` with both outputs ready, which only a unit of several outcomes causes. ``cp_legs_release`` needs a partial fill above a leg's remainder or a full fill below it. ``cp_legs_timeout_backpressure`` needs ``ord_in_tready`` low at a boundary between two legs of an open group while an output holds a message. ``cp_legs_throttle`` needs a leg rejected with ``THR_SESSION`` or ``THR_ACCOUNT``. ``cp_legs_free_list`` needs the last legs of groups on all four lanes in one cycle.
+The five findings on multi-leg orders in the design review each have a test of the same name and a cover point. ``cp_legs_pacing`` needs ``ord_in_tready`` low for four cycles after a ``tlast`` with both outputs ready, which only a unit of several outcomes causes. ``cp_legs_release`` needs a partial fill above a leg's remainder or a full fill below it. ``cp_legs_timeout_backpressure`` needs ``ord_in_tready`` low at a boundary between two legs of an open group while an output holds a message. ``cp_legs_throttle`` needs a leg rejected with ``THR_SESSION`` or ``THR_ACCOUNT``. ``cp_legs_free_list`` needs the last legs of groups on all four lanes in one cycle. ``cp_legs_lanes_account`` needs the last beats of a new order, replace or leg on every lane in one cycle, all on one account and at least one of them a leg, and an exposure reject among their outcomes. ``cp_lanes_exhaust_account`` counts new orders and replaces only, so a group does not reach it.
+
+Several of the newer tests check that their case happened beyond the model's outcome. ``cover_expect`` fails a test whose cover point was not hit during it, ``counter_read_expect`` reads a counter from the design and compares it with the model in the cycle of the read, and ``reject_cycle`` finds the first cycle in which ``rej_out`` presents a given reject. Every run that scores a group prints the latency of each outcome from its unit's arrival, by outcome index, under ``Latency from the unit's arrival``.
+
+Required multi-leg cases
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table maps each case that multi-leg orders must be tested for to the tests that cover it on each build. Every test named here is scored by the model on every output and checks ``ord_in_tready`` on every cycle. The last column says how the test shows that the case was reached, beyond the model's outcome for each message. A cover point marked required fails its test when the test did not hit it. Cases 3, 4, 5 and 13 need several order lanes, so they run on the large build only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 26 22 22 26
+
+   * - No.
+     - Case
+     - Small build
+     - Large build
+     - Case reached
+   * - 1
+     - Legs in band on three instruments and out of band on the fourth, the group rejected whole
+     - ``legs_band``, ``legs_leg_checks``
+     - ``legs_band_large``, ``legs_leg_checks_large``
+     - ``PRICE_BAND`` on every leg at the planned unit arrival (``legs_leg_checks``)
+   * - 2
+     - Every per-leg check failing alone
+     - ``legs_leg_checks``, ``legs_reasons``, ``legs_kill``
+     - ``legs_leg_checks_large``, ``legs_reasons_large``, ``legs_kill_large``
+     - The reason of every leg at the planned unit arrival, at every leg position, and at least 100 cases run
+   * - 3
+     - A group and single orders from other lanes on one account in one cycle exhausting its limit
+     - not applicable
+     - ``legs_lanes_large``
+     - ``cp_legs_lanes_account``, and the reason of each lane in lane order
+   * - 4
+     - Groups on all four lanes completing in one cycle
+     - not applicable
+     - ``legs_lanes_large``, ``legs_free_list_large``
+     - ``cp_legs_free_list``, and the unit arrival of each lane
+   * - 5
+     - Two groups with one ID on two lanes
+     - not applicable
+     - ``legs_lanes_large``
+     - ``cp_same_id_two_lanes``, and the unit arrival of each group
+   * - 6
+     - Fills of single legs, with overfills and short full fills
+     - ``legs_release``, ``legs_release_limits``
+     - ``legs_release_large``, ``legs_release_limits_large``
+     - ``cp_legs_release`` (required by ``legs_release_limits``), and orders at the open-buy and open-sell limits after every report
+   * - 7
+     - A cancel of a group with legs partly filled
+     - ``legs_reports``, ``legs_release_limits``
+     - ``legs_reports_large``, ``legs_release_limits_large``
+     - Orders at both limits after the cancel and after the cancelled report
+   * - 8
+     - A replace of a group
+     - ``legs_group_replace``, ``legs_reasons``, ``legs_reports``
+     - ``legs_group_replace_large``, ``legs_reasons_large``, ``legs_reports_large``
+     - ``cp_reject_group_replace`` (required), counters read from the design, and the open buy at its limit
+   * - 9
+     - Reports for a group before its commit
+     - ``legs_report_commit``, ``legs_reports``
+     - ``legs_report_commit_large``, ``legs_reports_large``
+     - ``RPT_UNKNOWN`` and ``RPT_APPLIED`` read from the design after every case
+   * - 10
+     - Sequence errors of every kind
+     - ``legs_sequence``, ``legs_sequence_four``, ``legs_reasons``
+     - ``legs_sequence_large``, ``legs_sequence_four_large``, ``legs_reasons_large``
+     - ``cp_reject_leg_sequence`` (required), the planned arrival of every broken unit and stray, and ``GRP_BROKEN`` read from the design
+   * - 11
+     - The timeout with and without output backpressure
+     - ``legs_timeout_backpressure``, ``legs_timeout_exact``, ``legs_timeout_paused``
+     - the same tests with ``_large``
+     - ``cp_legs_timeout_backpressure`` (required), not-ready cycles counted during the hold, and each reject's first beat seen on ``rej_out`` at ``E + 20 + 4i``
+   * - 12
+     - Runts and short messages right after groups
+     - ``legs_pacing``
+     - ``legs_pacing_large``
+     - ``cp_legs_pacing``, and every held message's arrival at ``A + 4k``
+   * - 13
+     - Sequence units and timeouts on every lane at once
+     - not applicable
+     - ``legs_pacing_large``
+     - The planned expiry on each of the four lanes, and the arrival of the runt behind it
+   * - 14
+     - ``GROUP_FULL`` and its recovery
+     - ``legs_free_list``, ``legs_group_full``
+     - ``legs_free_list_large``, ``legs_group_full_large``
+     - ``cp_reject_group_full`` (required by ``legs_group_full``), and ``LEG_FREE`` read at planned cycles
+   * - 15
+     - A kill at a middle leg's arrival
+     - ``legs_kill``, ``legs_kill_middle``
+     - ``legs_kill_large``, ``legs_kill_middle_large``
+     - ``cp_reject_kill`` (required), and the ``CTRL.KILL`` writes found in their planned cycles
+   * - 16
+     - Reset in the middle of a group, and an access in the first cycle after it
+     - ``legs_reset``, ``legs_reset_records``
+     - ``legs_reset_large``, ``legs_reset_records_large``
+     - ``cp_reset_mid_message``, ``cp_reset_outputs_pending`` (required), and every access accepted in its planned cycle
+   * - 17
+     - Throttles at their limit with groups
+     - ``legs_throttle``
+     - ``legs_throttle_large``
+     - ``cp_legs_throttle``, and at least ten rounds within a cycle of the bucket's edge with both outcomes seen
+   * - 18
+     - A seeded random test of groups of two to four legs among single orders, cancels, replaces, reports and market data under random output backpressure
+     - ``legs_random`` (seeds 1 and 2)
+     - ``legs_random_large``
+     - Groups accepted and broken, and the egress buffers left short of room at least once
+   * - 19
+     - A throughput run with groups, with the latency of every outcome from ``A`` and the ingress hold that groups cause, beside the 200,000-order single-order run
+     - ``legs_rate``
+     - ``legs_throughput_large``, ``legs_rate_large``, ``throughput_large``
+     - Every outcome index 0 to 3 seen at ``A + 20 + 4i`` and at no other latency (``legs_rate``)
+   * - 20
+     - Findings 20 to 24 of the design review, each with its test and a cover point
+     - ``legs_pacing``, ``legs_release``, ``legs_timeout_backpressure``, ``legs_throttle``, ``legs_free_list``
+     - the same tests with ``_large``
+     - ``cp_legs_pacing``, ``cp_legs_release``, ``cp_legs_timeout_backpressure``, ``cp_legs_throttle``, ``cp_legs_free_list`` (large build only)
 
 Results
 -------
