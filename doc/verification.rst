@@ -563,6 +563,44 @@ With the multi-leg RTL integrated, ``make tb`` over the 89 entries of ``TB_TESTS
 
 After these changes, ``make -j4 tb`` gave 89 passed and 0 failed, and the model's own test passed.
 
+The multi-leg tests were then audited against the required cases (see Required multi-leg cases), and 22 entries were added: eleven tests on both builds. ``make -j3 test TESTS="..." CHECKS=`` over all 111 entries of ``TB_TESTS`` gave 111 passed and 0 failed in 1,262 s, and all 106 cover points were hit in at least one of those runs. No new test found a fault in the design. The throughput figures of that run are in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Messages
+     - Cycles
+     - Per cycle
+     - Latency from the unit's arrival (outcome index: cycles)
+     - Ingress hold past four cycles
+   * - ``throughput_large``
+     - 200,000
+     - 200,036
+     - 1.000
+     - 0: 20 (every outcome)
+     - none
+   * - ``legs_throughput_large``
+     - 40,000
+     - 49,174
+     - 0.813
+     - 0: 20, 1: 24, 2: 28, 3: 32 (30,849, 4,588, 3,045 and 1,518 outcomes)
+     - 36,600 lane cycles, 18.61% of the run
+   * - ``legs_rate_large``
+     - 20,000
+     - 26,735
+     - 0.748
+     - 0: 20, 1: 24, 2: 28, 3: 32
+     - 26,864 lane cycles, 25.12%
+   * - ``legs_rate`` (one lane)
+     - 20,000
+     - 106,990
+     - 0.187
+     - 0: 20, 1: 24, 2: 28, 3: 32
+     - 26,984 lane cycles, 25.22%
+
+The unit testbenches, the formal runs, the mutants and ``make coverage`` were not run on this version. Verilator read the small build's testbench with the new tests and began its C++ build, which was stopped before it finished, so no test has run under Verilator with them.
+
 In the last run of ``make coverage``, over 67 unit and top-level runs under Verilator, all 95 cover points were hit. The small build has 89 points and the large build all 95. That run came before the large build's top-level tests moved to the behavioural memories and before ``cp_lanes_exhaust_account``, ``cp_throttle_lanes`` and ``cp_cancel_under_kill`` were tied to the outcome as it leaves.
 
 The table below was recorded earlier, in one run of the 38 entries that ``TB_TESTS`` then held and of ``top_random_start_6`` in the simulator, where 94 of the 95 points were hit. It lists, for each point, the tests in which it was hit at least once. The large-build copies of the directed tests, ``counters_carry``, ``table_full_random``, ``counters``, ``md_commit_edge`` and ``release_position`` came later and are not in it. ``counters_carry`` hits ``cp_counter_high_nonzero``, the one point that was missing then.
