@@ -439,7 +439,7 @@ Several of the newer tests check that their case happened beyond the model's out
 Required multi-leg cases
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table maps each case that multi-leg orders must be tested for to the tests that cover it on each build. Every test named here is scored by the model on every output and checks ``ord_in_tready`` on every cycle. The last column says how the test shows that the case was reached, beyond the model's outcome for each message. A cover point marked required fails its test when the test did not hit it. Cases 3, 4, 5 and 13 need several order lanes, so they run on the large build only.
+The table maps each case that multi-leg orders must be tested for to the tests that cover it on each build. Every test named here is scored by the model on every output and checks ``ord_in_tready`` on every cycle. Tests that hold an output low (``legs_timeout_backpressure``, ``legs_timeout_paused``, ``legs_reset_records`` and ``legs_random``) check each outcome's first beat only as no earlier than ``A + 20``, so ``legs_timeout_paused`` finds its reject's cycle at ``rej_out`` itself. The last column says how the test shows that the case was reached, beyond the model's outcome for each message. A cover point marked required fails its test when the test did not hit it. Cases 3, 4, 5 and 13 need several order lanes, so they run on the large build only.
 
 .. list-table::
    :header-rows: 1
@@ -599,7 +599,7 @@ The multi-leg tests were then audited against the required cases (see Required m
      - 0: 20, 1: 24, 2: 28, 3: 32
      - 26,984 lane cycles, 25.22%
 
-The unit testbenches, the formal runs, the mutants and ``make coverage`` were not run on this version. Verilator read the small build's testbench with the new tests and began its C++ build, which was stopped before it finished, so no test has run under Verilator with them.
+Under Verilator, the 22 new entries and ``legs_lanes_large`` passed with the models of ``make coverage`` built at ``COVERAGE_OPT=-O0`` instead of ``-O2``, to shorten the build (735 s small, 728 s large), and the cover points that they require were hit there too. The unit testbenches, the formal runs, the mutants and ``make coverage`` itself were not run on this version.
 
 In the last run of ``make coverage``, over 67 unit and top-level runs under Verilator, all 95 cover points were hit. The small build has 89 points and the large build all 95. That run came before the large build's top-level tests moved to the behavioural memories and before ``cp_lanes_exhaust_account``, ``cp_throttle_lanes`` and ``cp_cancel_under_kill`` were tied to the outcome as it leaves.
 
