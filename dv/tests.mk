@@ -82,6 +82,17 @@ TB_TESTS := \
 	legs_throttle.1 \
 	legs_random.1 \
 	legs_random.2 \
+	legs_leg_checks.1 \
+	legs_release_limits.1 \
+	legs_group_replace.1 \
+	legs_report_commit.1 \
+	legs_sequence_four.1 \
+	legs_timeout_paused.1 \
+	legs_kill_middle.1 \
+	legs_rate.1 \
+	legs_timeout_exact.1 \
+	legs_group_full.1 \
+	legs_reset_records.1 \
 	legs_registers_large.1 \
 	legs_band_large.1 \
 	legs_reasons_large.1 \
@@ -95,6 +106,17 @@ TB_TESTS := \
 	legs_reset_large.1 \
 	legs_throttle_large.1 \
 	legs_random_large.1 \
+	legs_leg_checks_large.1 \
+	legs_release_limits_large.1 \
+	legs_group_replace_large.1 \
+	legs_report_commit_large.1 \
+	legs_sequence_four_large.1 \
+	legs_timeout_paused_large.1 \
+	legs_kill_middle_large.1 \
+	legs_rate_large.1 \
+	legs_timeout_exact_large.1 \
+	legs_group_full_large.1 \
+	legs_reset_records_large.1 \
 	legs_lanes_large.1 \
 	legs_throughput_large.1 \
 	legs_init.1 \
@@ -110,6 +132,7 @@ TB_ARGS_random_large := +ORDERS=20000
 TB_ARGS_throughput_large := +ORDERS=200000
 TB_ARGS_legs_random := +ORDERS=10000
 TB_ARGS_legs_throughput_large := +ORDERS=40000
+TB_ARGS_legs_rate := +ORDERS=20000
 
 TB_TOP := tb_mrg
 TB_MODEL := dv/model/mrg_model.c

@@ -1454,7 +1454,10 @@
     string both[] = '{
         "legs_registers", "legs_band", "legs_reasons", "legs_release", "legs_reports",
         "legs_sequence", "legs_timeout_backpressure", "legs_pacing", "legs_free_list", "legs_kill",
-        "legs_reset", "legs_throttle", "legs_random", "legs_init", "legs_stray"
+        "legs_reset", "legs_throttle", "legs_random", "legs_leg_checks", "legs_release_limits",
+        "legs_group_replace", "legs_report_commit", "legs_sequence_four", "legs_timeout_paused",
+        "legs_kill_middle", "legs_rate", "legs_timeout_exact", "legs_group_full",
+        "legs_reset_records", "legs_init", "legs_stray"
     };
     string large_only[] = '{"legs_lanes_large", "legs_throughput_large"};
     string base = base_name(name);
@@ -1482,6 +1485,17 @@
       "legs_random": test_legs_random();
       "legs_init": test_legs_init();
       "legs_stray": test_legs_stray();
+      "legs_leg_checks": test_legs_leg_checks();
+      "legs_release_limits": test_legs_release_limits();
+      "legs_group_replace": test_legs_group_replace();
+      "legs_report_commit": test_legs_report_commit();
+      "legs_sequence_four": test_legs_sequence_four();
+      "legs_timeout_paused": test_legs_timeout_paused();
+      "legs_kill_middle": test_legs_kill_middle();
+      "legs_rate": test_legs_rate();
+      "legs_timeout_exact": test_legs_timeout_exact();
+      "legs_group_full": test_legs_group_full();
+      "legs_reset_records": test_legs_reset_records();
       default:
       case (test_name)
         "legs_lanes_large": test_legs_lanes_large();
@@ -1604,4 +1618,901 @@
         $display("cycle %0d: %s moved by %0d after two stray legs", cycle,
                  counter_name(counters[i]), value - start_values[i]);
     end
+  endtask
+
+  // Hits of a cover point so far, by its label
+  function automatic longint cover_count(string label);
+    for (int i = 0; i < $size(u_cover.point_name); i++)
+      if (u_cover.point_name[i] == label) return u_cover.count[i];
+    fail("intent", $sformatf("no cover point %s", label));
+    return 0;
+  endfunction
+
+  // A cover point hit since the count taken before the case, once the outcomes have left
+  task automatic cover_expect(string label, longint previous, string what);
+    wait_cycles(40);
+    if (cover_count(label) <= previous) fail("intent", $sformatf("%s: %s not hit", what, label));
+    else $display("cycle %0d: %s: %s hit", cycle, what, label);
+  endtask
+
+  // A counter as the design reads it, against the model in the cycle of the read
+  task automatic counter_read_expect(int index, string what);
+    longint unsigned value;
+    longint accepted;
+    longint expected;
+    read_counter_at(index, value, accepted);
+    expected = mrg_model_counter_at(index, accepted);
+    if (value != ulong_t'(expected))
+      fail("counter", $sformatf("%s: %s read %0d in %0d, model %0d", what, counter_name(index),
+                                value, accepted, expected));
+    else $display("cycle %0d: %s: %s %0d in %0d", cycle, what, counter_name(index), value, accepted);
+  endtask
+
+  // legs_leg_checks: every lane check failing on one leg alone, at every leg position
+  task automatic test_legs_leg_checks();
+    string names[] = '{
+        "INSTRUMENT", "RESTRICTED", "PRICE_BAND above", "PRICE_BAND below",
+        "PRICE_BAND without a band", "MAX_QTY", "MAX_NOTIONAL", "FIELD instrument",
+        "FIELD price zero", "FIELD quantity zero", "MALFORMED tkeep", "KILL"
+    };
+    int reasons[] = '{
+        ReasonInstrument, ReasonRestricted, ReasonPriceBand, ReasonPriceBand, ReasonPriceBand,
+        ReasonMaxQty, ReasonMaxNotional, ReasonField, ReasonField, ReasonField, ReasonMalformed,
+        ReasonKill
+    };
+    int notional_ins = scaled(43);
+    int ins[4];
+    int cases = 0;
+    mrg_tb_group g;
+    longint start;
+
+    legs_boot(120000);
+    config_instrument(notional_ins, 1, 0, 2, 100, 1_000_000, 1_000_000);
+    trade_and_wait(notional_ins, 10000);
+    for (int j = 0; j < 4; j++) ins[j] = setup.traded[j];
+
+    for (int n = 2; n <= 4; n++) begin
+      for (int bad = 0; bad < n; bad++) begin
+        foreach (names[check]) begin
+          int own = ins[bad];
+          g = group_of(new_id(), n);
+          for (int j = 0; j < n; j++) set_leg(g, j, j % 2, ins[j], 0, 5 + j);
+          case (check)
+            0: set_leg(g, bad, bad % 2, scaled(41), 6000);
+            1: set_leg(g, bad, bad % 2, scaled(40));
+            2: set_leg(g, bad, bad % 2, own, band_high[own] + 1);
+            3: begin
+              if (band_low[own] == 0) continue;
+              set_leg(g, bad, bad % 2, own, band_low[own] - 1);
+            end
+            4: set_leg(g, bad, bad % 2, scaled(42), 1000);
+            5: set_leg(g, bad, bad % 2, own, 0, setup.instrument_records[own].max_qty + 1);
+            6: set_leg(g, bad, bad % 2, notional_ins, 0, 2);
+            7: set_leg(g, bad, bad % 2, Instruments, 1000);
+            8: g.legs[bad][95:64] = 0;
+            9: set_leg(g, bad, bad % 2, own, 0, 0);
+            10: g.bad_keep[bad] = 1 + bad % 3;
+            default: ;
+          endcase
+          start = cycle + 24;
+          if (check == 11) kill_pulse[start+3+4*bad] = 1;
+          send_group(g, start);
+          expect_group(g, reasons[check], $sformatf("%s on leg %0d of %0d alone", names[check], bad,
+                                                    n), start + 3 + 4 * (n - 1));
+          cases++;
+        end
+      end
+    end
+    if (cases < 100) fail("intent", $sformatf("only %0d cases ran", cases));
+
+    // Account out of range on every leg
+    g = group_of(new_id(), 3, Accounts);
+    start = cycle + 24;
+    send_group(g, start);
+    expect_group(g, ReasonField, "FIELD account on every leg", start + 11);
+  endtask
+
+  // Orders at 1,000 a unit against the limit the design should have left: the room is accepted
+  // and one unit more is refused. The exchange then cancels the probe, so the account is as before.
+  task automatic probe_limit(int account, int instrument, bit sell, longint limit, longint open,
+                             string what);
+    longint room = (limit - open) / 1000;
+    longint unsigned probe = new_id();
+    string side = sell ? "open-sell" : "open-buy";
+    if (room > 0)
+      order_case(plain_new(probe, account, sell, uint_t'(room), 1000, instrument), 0, $sformatf(
+                 "%s: %0d units up to the %s limit", what, room, side));
+    order_case(plain_new(new_id(), account, sell, 1, 1000, instrument),
+               sell ? ReasonOpenSell : ReasonOpenBuy, $sformatf("%s: one unit over the %s limit",
+                                                               what, side));
+    if (room > 0) begin
+      send_report(report_of(RptCancelled, probe));
+      wait_cycles(30);
+    end
+  endtask
+
+  task automatic release_step(int account, int instrument, longint buy_limit, longint sell_limit,
+                              longint open_buy, longint open_sell, longint position, string what);
+    exposure_expect(account, open_buy, open_sell, position, what);
+    probe_limit(account, instrument, 0, buy_limit, open_buy, what);
+    probe_limit(account, instrument, 1, sell_limit, open_sell, what);
+  endtask
+
+  // legs_release_limits: every release of a fill or cancel probed at the limits it leaves
+  task automatic test_legs_release_limits();
+    int f = scaled(45);
+    int h = scaled(46);
+    int account = 27;
+    longint buy_limit = 200_000;
+    longint sell_limit = 150_000;
+    longint open_buy;
+    longint open_sell;
+    longint position;
+    longint previous_unexpected;
+    longint previous_unknown;
+    longint covered = cover_count("cp_legs_release");
+    longint unsigned id;
+    mrg_tb_group g;
+
+    legs_boot(160000);
+    flat_instrument(f);
+    config_instrument(h, 1, 0, 2, 2, 100000, 64'd1 << 50);
+    repeat (3) trade_and_wait(h, 1000);
+    config_account(account, buy_limit, sell_limit, 64'd1 << 50, 64'd1 << 50);
+    config_account(account + 1, buy_limit, sell_limit, 64'd1 << 50, 64'd1 << 50);
+
+    // Buy 100 of f (u = 1,000), sell 50 of h (u = 2,000), buy 40 of h
+    id = new_id();
+    g = group_of(id, 3, account);
+    set_leg(g, 0, 0, f, 1000, 100);
+    set_leg(g, 1, 1, h, 1000, 50);
+    set_leg(g, 2, 0, h, 1000, 40);
+    send_group(g);
+    expect_group(g, 0, "three legs on two sides");
+    open_buy = 180_000;
+    open_sell = 100_000;
+    position = 0;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position, "accepted");
+
+    previous_unexpected = mrg_model_counter(CntRptUnexpected);
+    leg_report(RptPartial, id, 0, 1001, 80);
+    open_buy -= 80_000;
+    position += 80 * 1001;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "partial fill of 80 of 100 on leg 0");
+    leg_report(RptPartial, id, 0, 999, 30);
+    open_buy -= 20_000;
+    position += 30 * 999;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "partial fill of 30 with 20 left on leg 0");
+    leg_report(RptFull, id, 0, 1000, 5);
+    position += 5 * 1000;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "full fill of 5 with nothing left on leg 0");
+    leg_report(RptPartial, id, 0, 1000, 1);
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "fill on leg 0 once done");
+    leg_report(RptFull, id, 1, 1000, 30);
+    open_sell -= 100_000;
+    position -= 30 * 1000 * 2;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "full fill of 30 of 50 on leg 1");
+    leg_report(RptPartial, id, 3, 1000, 1);
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "fill on leg 3 of three");
+    leg_report(RptPartial, id, 2, 1002, 10);
+    open_buy -= 20_000;
+    position += 10 * 1002 * 2;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "partial fill of 10 of 40 on leg 2");
+    leg_report(RptPartial, id, 2, 1000, 45);
+    open_buy -= 60_000;
+    position += 45 * 1000 * 2;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "partial fill of 45 with 30 left on leg 2");
+    counter_delta_expect(CntRptUnexpected, previous_unexpected, 2, "fills on a done or missing leg");
+    counter_read_expect(CntRptUnexpected, "fills on a done or missing leg");
+
+    // The full fill of leg 2 at zero closes the group
+    previous_unknown = mrg_model_counter(CntRptUnknown);
+    leg_report(RptFull, id, 2, 1000, 2);
+    position += 2 * 1000 * 2;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "full fill of 2 on leg 2 at zero, group closed");
+    leg_report(RptPartial, id, 1, 1000, 1);
+    wait_cycles(30);
+    counter_delta_expect(CntRptUnknown, previous_unknown, 1, "fill after the group closed");
+    counter_read_expect(CntRptUnknown, "fill after the group closed");
+
+    // Cancel of a four-leg group with legs partly filled, one leg done and one overfilled
+    account++;
+    id = new_id();
+    g = group_of(id, 4, account);
+    set_leg(g, 0, 0, f, 1000, 100);
+    set_leg(g, 1, 1, f, 1000, 60);
+    set_leg(g, 2, 0, h, 1000, 30);
+    set_leg(g, 3, 1, h, 1000, 20);
+    send_group(g);
+    expect_group(g, 0, "four legs to cancel");
+    open_buy = 160_000;
+    open_sell = 100_000;
+    position = 0;
+    leg_report(RptAck, id);
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position, "acknowledged");
+    leg_report(RptPartial, id, 0, 1000, 40);
+    open_buy -= 40_000;
+    position += 40_000;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "partial fill of 40 of 100 on leg 0");
+    leg_report(RptFull, id, 3, 1000, 10);
+    open_sell -= 40_000;
+    position -= 20_000;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "full fill of 10 of 20 on leg 3");
+    leg_report(RptPartial, id, 1, 1000, 70);
+    open_sell -= 60_000;
+    position -= 70_000;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "partial fill of 70 with 60 left on leg 1");
+    order_case(order_of(TypeCancel, 0, account, f, 0, 0, id), 0, "cancel of the group");
+    order_case(order_of(TypeCancel, 0, account, f, 0, 0, id), ReasonPending, "second cancel");
+    leg_report(RptPartial, id, 2, 1000, 10);
+    open_buy -= 20_000;
+    position += 20_000;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "fill of 10 of 30 on leg 2 with the cancel pending");
+    leg_report(RptCancelled, id);
+    open_buy = 0;
+    open_sell = 0;
+    release_step(account, f, buy_limit, sell_limit, open_buy, open_sell, position,
+                 "cancelled, legs 0 and 2 released");
+    cover_expect("cp_legs_release", covered, "overfills and short full fills");
+  endtask
+
+  // legs_group_replace: a replace of a group, checked without MISMATCH, PENDING, BUSY or
+  // exposure, taking no token and changing nothing
+  task automatic test_legs_group_replace();
+    int f = scaled(45);
+    int notional_ins = scaled(43);
+    int account = 25;
+    int throttled = 26;
+    longint covered = cover_count("cp_reject_group_replace");
+    longint previous_applied;
+    longint previous_unexpected;
+    longint unsigned id;
+    longint start;
+    mrg_tb_group g;
+    mrg_tb_sent sent;
+
+    legs_boot(120000);
+    flat_instrument(f);
+    config_instrument(notional_ins, 1, 0, 2, 100, 1_000_000, 1_000_000);
+    trade_and_wait(notional_ins, 10000);
+    config_account(account, 30_000, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50);
+    config_account(throttled, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50, 1_000_000,
+                   3_000_000);
+    config_session(9, 1_000_000, 3_000_000);
+
+    id = new_id();
+    g = group_of(id, 2, account);
+    set_leg(g, 0, 0, f, 1000, 10);
+    set_leg(g, 1, 0, f, 1000, 10);
+    send_group(g);
+    expect_group(g, 0, "two buy legs of 10,000");
+
+    // Lane checks of the replace come before GROUP_REPLACE
+    order_case(order_of(TypeReplace, 0, account, f, 1000, 10, id), ReasonGroupReplace,
+               "replace of the group");
+    order_case(order_of(TypeReplace, 0, account, f, 1000, 10, id), ReasonMalformed,
+               "replace of the group in three beats", 0, 3);
+    order_case(order_of(TypeReplace, 0, account, f, 1000, 10, id, Sessions), ReasonField,
+               "replace of the group, session out of range");
+    order_case(order_of(TypeReplace, 0, account, f, 0, 10, id), ReasonField,
+               "replace of the group, price zero");
+    order_case(order_of(TypeReplace, 0, account, f, 1000, 0, id), ReasonField,
+               "replace of the group, quantity zero");
+    order_case(order_of(TypeReplace, 0, account, Instruments, 1000, 10, id), ReasonField,
+               "replace of the group, instrument out of range");
+    order_case(order_of(TypeReplace, 0, account, scaled(41), 6000, 10, id), ReasonInstrument,
+               "replace of the group on an instrument not valid");
+    order_case(order_of(TypeReplace, 0, account, scaled(40), mid_price(scaled(40)), 10, id),
+               ReasonRestricted, "replace of the group on a restricted instrument");
+    order_case(order_of(TypeReplace, 0, account, scaled(42), 1000, 10, id), ReasonPriceBand,
+               "replace of the group on an instrument without a band");
+    order_case(order_of(TypeReplace, 0, account, f, band_high[f] + 1, 10, id), ReasonPriceBand,
+               "replace of the group above the band");
+    order_case(order_of(TypeReplace, 0, account, f, 1000, 100_001, id), ReasonMaxQty,
+               "replace of the group above the maximum quantity");
+    order_case(order_of(TypeReplace, 0, account, notional_ins, mid_price(notional_ins), 2, id),
+               ReasonMaxNotional, "replace of the group above the maximum notional");
+    start = cycle + 24;
+    kill_pulse[start+3] = 1;
+    order_case(order_of(TypeReplace, 0, account, f, 1000, 10, id), ReasonKill,
+               "replace of the group with kill_i in its arrival", start);
+
+    // MISMATCH, exposure and BUSY are not checked
+    order_case(order_of(TypeReplace, 1, 5, setup.traded[1], mid_price(setup.traded[1]), 10, id),
+               ReasonGroupReplace, "replace of the group, other side, account and instrument");
+    order_case(order_of(TypeReplace, 0, account, f, 1000, 90_000, id), ReasonGroupReplace,
+               "replace of the group far above the open-buy limit");
+    start = cycle + 24;
+    leg_report(RptPartial, id, 0, 1000, 1, 0, start);
+    sent = submit(order_of(TypeReplace, 0, account, f, 1000, 10, id), start);
+    expect_outcome(sent, ReasonGroupReplace, "replace of the group with a fill in its BUSY window");
+
+    // The throttles are checked with one token and none is taken
+    for (int bucket = 0; bucket < 2; bucket++) begin
+      int session = bucket ? 0 : 9;
+      int owner = bucket ? throttled : 0;
+      int reason = bucket ? ReasonThrAccount : ReasonThrSession;
+      string name = bucket ? "account" : "session";
+      mrg_tb_group t = group_of(new_id(), 2, owner, session);
+      send_group(t);
+      expect_group(t, 0, $sformatf("group taking two of three %s tokens", name));
+      order_case(order_of(TypeReplace, 0, owner, base_instrument, base_price, 10, t.id, session),
+                 ReasonGroupReplace, $sformatf("replace of the group, one %s token left", name));
+      order_case(plain_new(new_id(), owner, 0, 10, 0, -1, session), 0, $sformatf(
+                 "order taking the last %s token", name));
+      order_case(plain_new(new_id(), owner, 0, 10, 0, -1, session), 0, $sformatf(
+                 "order conforming because the replace took no %s token", name));
+      order_case(plain_new(new_id(), owner, 0, 10, 0, -1, session), reason, $sformatf(
+                 "order with the %s bucket empty", name));
+      order_case(order_of(TypeReplace, 0, owner, base_instrument, base_price, 10, t.id, session),
+                 reason, $sformatf("replace of the group with the %s bucket empty", name));
+    end
+
+    // The group is unchanged: a fill applies, replaced and rejected-replace reports are
+    // unexpected, and the reservation is what the legs left
+    previous_applied = mrg_model_counter(CntRptApplied);
+    previous_unexpected = mrg_model_counter(CntRptUnexpected);
+    leg_report(RptPartial, id, 1, 1000, 4);
+    leg_report(RptReplaced, id);
+    leg_report(RptRejected, id, 0, 0, 0, 8'd3);
+    exposure_expect(account, 15_000, 0, 5_000, "group after the replaces, fills of 1 and 4");
+    counter_delta_expect(CntRptApplied, previous_applied, 1, "fill after the replaces");
+    counter_delta_expect(CntRptUnexpected, previous_unexpected, 2,
+                         "replaced and rejected-replace reports on a group");
+    counter_read_expect(CntRptApplied, "fill after the replaces");
+    counter_read_expect(CntRptUnexpected, "replaced and rejected-replace reports on a group");
+    probe_limit(account, f, 0, 30_000, 15_000, "group after the replaces");
+
+    // Once the group has closed its ID is unknown
+    leg_report(RptCancelled, id);
+    wait_cycles(30);
+    order_case(order_of(TypeReplace, 0, account, f, 1000, 10, id), ReasonUnknown,
+               "replace of the closed group");
+
+    // A replace that commits before the group finds no order, one right after it finds the group
+    if (Lanes > 1) begin
+      for (int same = 0; same <= 1; same++) begin
+        mrg_tb_group t = group_of(new_id(), 2);
+        start = cycle + 24;
+        send_group(t, start);
+        sent = submit(order_of(TypeReplace, 0, 0, base_instrument, base_price, 10, t.id),
+                      start + 3 + same, 1);
+        expect_group(t, 0, "group beside a replace on lane 1", start + 7);
+        expect_outcome(sent, same ? ReasonGroupReplace : ReasonUnknown, same ?
+                       "replace on lane 1 in the cycle of the last leg" :
+                       "replace on lane 1 a cycle before the last leg");
+        leg_report(RptCancelled, t.id);
+      end
+    end
+    cover_expect("cp_reject_group_replace", covered, "replaces of a group");
+  endtask
+
+  // legs_report_commit: reports whose commit falls just before, in and just after the group's
+  task automatic test_legs_report_commit();
+    mrg_tb_group g;
+    longint start;
+    longint previous_unknown;
+    longint previous_applied;
+
+    legs_boot(60000);
+
+    // Legs end in start + 3 and start + 7, so the group commits in C = start + 18. A report whose
+    // last beat is in start + 7 + delta commits in C + delta.
+    for (int delta = -3; delta <= 3; delta++) begin
+      string what = $sformatf("fill committing in C %s %0d", delta < 0 ? "-" : "+",
+                              delta < 0 ? -delta : delta);
+      g = group_of(new_id(), 2);
+      start = cycle + 24;
+      send_group(g, start);
+      previous_unknown = mrg_model_counter(CntRptUnknown);
+      previous_applied = mrg_model_counter(CntRptApplied);
+      leg_report(RptPartial, g.id, 1, 1000, 1, 0, start + 4 + delta);
+      expect_group(g, 0, what, start + 7);
+      wait_cycles(40);
+      counter_delta_expect(CntRptUnknown, previous_unknown, delta <= 0, what);
+      counter_delta_expect(CntRptApplied, previous_applied, delta > 0, what);
+      counter_read_expect(CntRptUnknown, what);
+      counter_read_expect(CntRptApplied, what);
+      leg_report(RptCancelled, g.id);
+      wait_cycles(30);
+    end
+
+    // Fills on every report lane in one cycle merge one cycle apart and commit in C - 1 to C + 2
+    if (ReportLanes > 1) begin
+      g = group_of(new_id(), 2);
+      start = cycle + 24;
+      send_group(g, start);
+      previous_unknown = mrg_model_counter(CntRptUnknown);
+      previous_applied = mrg_model_counter(CntRptApplied);
+      for (int p = 0; p < ReportLanes; p++) leg_report(RptPartial, g.id, p % 2, 1000, 1, 0,
+                                                       start + 3, p);
+      expect_group(g, 0, "fills on every report lane around the commit", start + 7);
+      wait_cycles(40);
+      counter_delta_expect(CntRptUnknown, previous_unknown, 2, "fills committing in C - 1 and C");
+      counter_delta_expect(CntRptApplied, previous_applied, ReportLanes - 2,
+                           "fills committing after C");
+      counter_read_expect(CntRptUnknown, "fills on every report lane");
+      counter_read_expect(CntRptApplied, "fills on every report lane");
+    end
+  endtask
+
+  // legs_sequence_four: breaks at every leg of a four-leg group, the strays after them, and the
+  // fields a leg may change freely
+  task automatic test_legs_sequence_four();
+    string kinds[] = '{
+        "index repeated", "index 0 again", "index out of turn", "count 3", "count 2",
+        "other session", "other account", "other ID", "new order with the group's ID",
+        "cancel of the group", "leg 0 of another group", "two-beat leg", "unknown type"
+    };
+    longint previous = mrg_model_counter(CntGrpBroken);
+    longint covered = cover_count("cp_reject_leg_sequence");
+    longint units = 0;
+
+    legs_boot(100000);
+    for (int at = 1; at <= 3; at++) begin
+      foreach (kinds[k]) begin
+        mrg_tb_group g = group_of(new_id(), 4, 1, 1);
+        msg_t breaker = g.legs[at];
+        mrg_tb_sent unit[$];
+        longint start = cycle + 24;
+        longint arrival = start + 3 + 4 * at;
+        string what = $sformatf("%s in place of leg %0d of 4", kinds[k], at);
+        case (k)
+          0: breaker[10:9] = 2'(at - 1);
+          1: breaker[10:9] = 0;
+          2: breaker[10:9] = at == 3 ? 2'd1 : 2'(at + 1);
+          3: breaker[13:11] = 3;
+          4: breaker[13:11] = 2;
+          5: breaker[23:16] = 2;
+          6: breaker[47:32] = 2;
+          7: breaker[191:128] = breaker[191:128] + 1;
+          8: breaker = order_of(TypeNew, 0, 1, base_instrument, base_price, 10, g.id, 1);
+          9: breaker = order_of(TypeCancel, 0, 1, base_instrument, 0, 0, g.id, 1);
+          10: breaker = leg_msg(0, 4, 0, 1, 1, base_instrument, base_price, 10, new_id(), new_tag());
+          11: g.nbeats[at] = 2;
+          default: breaker[7:0] = 8'h06;
+        endcase
+        g.legs[at] = breaker;
+        send_group(g, start);
+        for (int j = 0; j <= at; j++) unit.push_back(g.sent[j]);
+        expect_unit(unit, ReasonLegSequence, what, arrival);
+        units++;
+        for (int j = at + 1; j < 4; j++) begin
+          mrg_tb_sent stray[$];
+          stray.push_back(g.sent[j]);
+          expect_unit(stray, ReasonLegSequence, $sformatf("%s, leg %0d left over", what, j),
+                      arrival + 4 * (at + 1) + 4 * (j - at - 1));
+          units++;
+        end
+      end
+    end
+    counter_delta_expect(CntGrpBroken, previous, units, "broken units and strays");
+    counter_read_expect(CntGrpBroken, "broken units and strays");
+
+    // Strays of every index on an idle lane
+    for (int j = 1; j <= 3; j++) begin
+      longint start = cycle + 24;
+      mrg_tb_sent stray[$];
+      stray.push_back(submit(leg_msg(j, 4, 0, 1, 1, base_instrument, base_price, 10, new_id(),
+                                     new_tag()), start));
+      expect_unit(stray, ReasonLegSequence, $sformatf("stray leg %0d on an idle lane", j),
+                  start + 3);
+      expect_type_byte(stray[0], 8'h84, $sformatf("stray leg %0d", j));
+    end
+
+    // Side, instrument, price and quantity are free, and a leg's own fault keeps the sequence
+    for (int at = 1; at <= 3; at++) begin
+      mrg_tb_group g = group_of(new_id(), 4, 1, 1);
+      longint start = cycle + 24;
+      set_leg(g, at, 1, setup.traded[at], 0, 3 + at);
+      send_group(g, start);
+      expect_group(g, 0, $sformatf("leg %0d on another side and instrument", at), start + 15);
+      g = group_of(new_id(), 4, 1, 1);
+      start = cycle + 24;
+      set_leg(g, at, 0, base_instrument, 0, 0);
+      send_group(g, start);
+      expect_group(g, ReasonField, $sformatf("leg %0d with quantity zero", at), start + 15);
+    end
+    cover_expect("cp_reject_leg_sequence", covered, "broken sequences");
+  endtask
+
+  // legs_timeout_paused: a lone leg's timeout pauses while the lane holds ord_in_tready low for
+  // egress room, and expires after exactly LEG_TIMEOUT ready cycles
+  task automatic test_legs_timeout_paused();
+    int timeout = 24;
+    int releases[] = '{6, 30, 90};
+    longint covered = cover_count("cp_legs_timeout_backpressure");
+
+    legs_boot(80000);
+    strict_latency = 0;
+    write_leg_timeout(timeout);
+    foreach (releases[r]) begin
+      mrg_tb_group g = group_of(new_id(), 2);
+      mrg_tb_sent unit[$];
+      longint start = cycle + 24;
+      longint arrival = -1;
+      longint expiry;
+      longint first_beat = -1;
+      int tlasts = 0;
+      int count = 0;
+      int lows = 0;
+      string what = $sformatf("lone leg 0, ord_out released %0d cycles after it", releases[r]);
+
+      // Six accepted orders fill ord_out while it is held, then leg 0 follows
+      ord_ready[0].ready_pct = 0;
+      for (int i = 0; i < 6; i++) void'(submit(plain_new(new_id()), i == 0 ? start : 0));
+      void'(g.legs.pop_back());
+      void'(g.nbeats.pop_back());
+      void'(g.bad_keep.pop_back());
+      send_group(g);
+
+      // Leg 0 arrives with the seventh last beat, four beats and never held
+      while (tlasts < 7) begin
+        @(negedge clk);
+        if (ord_in_tvalid[0] && ord_in_tready[0] && ord_in_tlast[0]) begin
+          tlasts++;
+          arrival = cycle;
+        end
+      end
+
+      // Count the ready cycles after it; ord_out is released on the way
+      while (count < timeout) begin
+        @(negedge clk);
+        if (cycle == arrival + releases[r]) ord_ready[0].ready_pct = 100;
+        if (ord_in_tready[0]) count++;
+        else lows++;
+      end
+      expiry = cycle;
+      ord_ready[0].ready_pct = 100;
+      $display("cycle %0d: %s: leg 0 in %0d, %0d cycles not ready, expiry due in %0d", cycle, what,
+               arrival, lows, expiry);
+
+      // The reject leaves on an idle rej_out at E + 20
+      while (first_beat < 0 && cycle <= expiry + 4 * PassLatency) begin
+        @(negedge clk);
+        if (rej_out_tvalid[0] && rej_out_tdata[0][7:0] == (8'h80 | TypeLeg) &&
+            int'(rej_out_tdata[0][31:24]) == ReasonLegSequence &&
+            rej_out_tdata[0][63:32] == g.legs[0][63:32])
+          first_beat = cycle;
+      end
+      if (lows == 0) fail("intent", $sformatf("%s: ord_in_tready never low while leg 0 was held", what));
+      if (arrival_own(g.sent[0]) != arrival)
+        fail("intent", $sformatf("%s: model places leg 0 in %0d, seen in %0d", what,
+                                 arrival_own(g.sent[0]), arrival));
+      if (first_beat != expiry + PassLatency)
+        fail("timeout", $sformatf("%s: reject presented in %0d, due in %0d from the expiry in %0d",
+                                  what, first_beat, expiry + PassLatency, expiry));
+      else $display("cycle %0d: %s: reject in %0d as due", cycle, what, first_beat);
+      unit.push_back(g.sent[0]);
+      expect_unit(unit, ReasonLegSequence, what, expiry);
+      wait_cycles(80);
+    end
+    cover_expect("cp_legs_timeout_backpressure", covered, "timeouts paused for egress room");
+  endtask
+
+  // legs_kill_middle: the kill state at a middle leg's arrival decides the group
+  task automatic test_legs_kill_middle();
+    int offsets[] = '{2, 3, 14, 15};
+    longint covered = cover_count("cp_reject_kill");
+    mrg_tb_group g;
+    longint start;
+
+    legs_boot(80000);
+
+    // kill_i in the arrival of leg 1 or 2 of four, then in every cycle of a group but its arrivals
+    for (int leg = 1; leg <= 2; leg++) begin
+      g = group_of(new_id(), 4);
+      start = cycle + 24;
+      kill_pulse[start+3+4*leg] = 1;
+      send_group(g, start);
+      expect_group(g, ReasonKill, $sformatf("kill_i in the arrival of leg %0d of 4", leg),
+                   start + 15);
+    end
+    g = group_of(new_id(), 4);
+    start = cycle + 24;
+    for (longint c = start - 2; c <= start + 18; c++)
+      if (c < start + 3 || c > start + 15 || (c - start - 3) % 4 != 0) kill_pulse[c] = 1;
+    send_group(g, start);
+    expect_group(g, 0, "kill_i in every cycle of the group but its arrivals", start + 15);
+
+    // CTRL.KILL set in W and cleared in W + 12 holds the kill state from W + 3 to W + 14. Leg 1
+    // of four arrives at W + offset, the other legs 24 cycles apart and outside that window.
+    foreach (offsets[i]) begin
+      bit killed = offsets[i] == 3 || offsets[i] == 14;
+      longint w = cycle + 80;
+      mrg_tb_axil_op set_op;
+      mrg_tb_axil_op clear_op;
+      g = group_of(new_id(), 4);
+      start = w + offsets[i] - 27;
+      send_group(g, start, 0, 20);
+      set_op = reg_write_nb(RegCtrl, 1, w);
+      clear_op = reg_write_nb(RegCtrl, 0, w + 12);
+      wait_op(set_op);
+      wait_op(clear_op);
+      if (set_op.w_cycle != w || clear_op.w_cycle != w + 12)
+        fail("intent", $sformatf("CTRL.KILL written in %0d and %0d, planned %0d and %0d",
+                                 set_op.w_cycle, clear_op.w_cycle, w, w + 12));
+      expect_group(g, killed ? ReasonKill : 0, $sformatf(
+                   "CTRL.KILL from W + 3 to W + 14, leg 1 of 4 in W + %0d", offsets[i]),
+                   start + 3 + 72);
+    end
+    cover_expect("cp_reject_kill", covered, "kill at a middle leg");
+  endtask
+
+  // legs_rate: every lane at full rate with groups, the latency of each outcome from its unit's
+  // arrival and the ingress hold that groups cause
+  task automatic test_legs_rate();
+    longint orders = plus_orders(20000);
+    longint first_cycle;
+    longint arrivals_before;
+    longint hold_before;
+
+    cycle_limit = 12 * orders / Lanes + 120000;
+    log_outcomes = 0;
+    group_counters = 1;
+    boot();
+    setup_standard();
+    foreach (strategy[l]) strategy[l].pct_group = 25;
+    exchange.enabled = 1;
+    exchange.pct_filler = 100;
+    exchange.latency_min = 20;
+    exchange.latency_max = 400;
+    first_cycle = cycle;
+    arrivals_before = orders_in;
+    hold_before = group_hold_cycles;
+    start_traffic(orders, 100, 64'd1 << 40, 100);
+    while (orders_left > 0) @(negedge clk);
+    md_left = 0;
+    exchange.pct_filler = 0;
+    wait_inputs_idle();
+    $display("cycle %0d: %0d messages in %0d cycles, %0.3f per cycle on %0d lanes", cycle,
+             orders_in - arrivals_before, cycle - first_cycle,
+             real'(orders_in - arrivals_before) / real'(cycle - first_cycle), Lanes);
+    $display("cycle %0d: %0d held legs; groups held ingress for %0d lane cycles, %0.2f%% of the run",
+             cycle, held_legs, group_hold_cycles - hold_before,
+             100.0 * real'(group_hold_cycles - hold_before) / real'((cycle - first_cycle) * Lanes));
+    while (mrg_model_group_open(cycle - 1) != 0) @(negedge clk);
+    wait_cycles(80);
+
+    // Outcome i of every unit left at A + 20 + 4i, and four-leg groups were among them
+    for (int i = 0; i < 4; i++) begin
+      longint seen[int];
+      int due = PassLatency + 4 * i;
+      if (unit_latency_hist.exists(i)) seen = unit_latency_hist[i];
+      if (!seen.exists(due))
+        fail("intent", $sformatf("no outcome %0d of a unit left at A + %0d", i, due));
+      foreach (seen[latency])
+        if (latency != due)
+          fail("latency", $sformatf("%0d outcomes of index %0d left at A + %0d, due at A + %0d",
+                                    seen[latency], i, latency, due));
+      if (seen.exists(due))
+        $display("cycle %0d: %0d outcomes of index %0d at A + %0d", cycle, seen[due], i, due);
+    end
+  endtask
+
+  // First cycle in which rej_out of a lane presents the reject of a message, found by its beat 0
+  task automatic reject_cycle(int lane, msg_t m, int reason, longint limit, output longint seen);
+    seen = -1;
+    while (seen < 0 && cycle <= limit) begin
+      @(negedge clk);
+      if (rej_out_tvalid[lane] && rej_out_tdata[lane][7:0] == (8'h80 | m[7:0]) &&
+          int'(rej_out_tdata[lane][31:24]) == reason && rej_out_tdata[lane][63:32] == m[63:32] &&
+          rej_out_tdata[lane][23:8] == m[23:8])
+        seen = cycle;
+    end
+  endtask
+
+  // legs_timeout_exact: timeouts with every output ready, seen at the ports
+  task automatic test_legs_timeout_exact();
+    int values[] = '{0, 4, 5, 37};
+
+    legs_boot(60000);
+    foreach (values[v]) begin
+      int threshold = values[v] < 4 ? 4 : values[v];
+      write_leg_timeout(values[v]);
+      for (int held = 1; held <= 3; held++) begin
+        mrg_tb_group g = group_of(new_id(), 4);
+        mrg_tb_sent unit[$];
+        longint start = cycle + 24;
+        longint expiry = start + 3 + 4 * (held - 1) + threshold;
+        string what = $sformatf("%0d legs held, LEG_TIMEOUT %0d", held, values[v]);
+        while (g.legs.size() > held) begin
+          void'(g.legs.pop_back());
+          void'(g.nbeats.pop_back());
+          void'(g.bad_keep.pop_back());
+        end
+        send_group(g, start);
+        for (int j = 0; j < held; j++) begin
+          longint seen;
+          reject_cycle(0, g.legs[j], ReasonLegSequence, expiry + 4 * PassLatency, seen);
+          if (seen != expiry + PassLatency + 4 * j)
+            fail("timeout", $sformatf("%s: leg %0d's reject presented in %0d, due in %0d", what, j,
+                                      seen, expiry + PassLatency + 4 * j));
+          else $display("cycle %0d: %s: leg %0d's reject in %0d as due", cycle, what, j, seen);
+          unit.push_back(g.sent[j]);
+        end
+        expect_unit(unit, ReasonLegSequence, what, expiry);
+      end
+    end
+  endtask
+
+  // legs_group_full: GROUP_FULL below every other group check, changing nothing, and records
+  // freed by fills
+  task automatic test_legs_group_full();
+    int f = scaled(45);
+    int tight = 29;
+    longint covered = cover_count("cp_reject_group_full");
+    mrg_tb_group g;
+    mrg_tb_group victim;
+    longint start;
+
+    legs_boot(Build ? 160000 : 80000);
+    flat_instrument(f);
+    config_account(tight, 5_000, 64'd1 << 50, 64'd1 << 50, 64'd1 << 50);
+    config_session(10, 1_000_000, 1_000_000);
+
+    // Every record taken, the last by a group that fills will close
+    fill_records(LegRecords - 1, 0);
+    victim = group_of(new_id(), 2);
+    send_group(victim);
+    expect_group(victim, 0, "group taking the last record");
+    leg_free_expect(after_commits(victim), 0, "every record taken");
+
+    // Other group checks rank above GROUP_FULL
+    g = group_of(new_id(), 2, tight);
+    set_leg(g, 0, 0, f, 1000, 3);
+    set_leg(g, 1, 0, f, 1000, 3);
+    send_group(g);
+    expect_group(g, ReasonOpenBuy, "OPEN_BUY with every record taken");
+    g = group_of(victim.id, 3);
+    send_group(g);
+    expect_group(g, ReasonDuplicate, "DUPLICATE with every record taken");
+    g = group_of(new_id(), 3, 0, 10);
+    send_group(g);
+    expect_group(g, ReasonThrSession, "THR_SESSION for three tokens with every record taken");
+    g = group_of(new_id(), 2);
+    set_leg(g, 1, 0, f, 1011);
+    send_group(g);
+    expect_group(g, ReasonPriceBand, "PRICE_BAND with every record taken");
+
+    // A group refused for GROUP_FULL takes no token and reserves nothing
+    for (int i = 0; i < 2; i++) begin
+      g = group_of(new_id(), 2, 0, 10);
+      send_group(g);
+      expect_group(g, ReasonGroupFull, $sformatf("GROUP_FULL %0d on a bucket with two tokens", i));
+    end
+    g = group_of(new_id(), 2, tight);
+    set_leg(g, 0, 0, f, 1000, 2);
+    set_leg(g, 1, 0, f, 1000, 2);
+    send_group(g);
+    expect_group(g, ReasonGroupFull, "GROUP_FULL within the open-buy limit");
+    probe_limit(tight, f, 0, 5_000, 0, "after GROUP_FULL");
+
+    // Fills close the last group: a record freed at merge R is seen by commits from R + 12
+    for (int late = 0; late <= 1; late++) begin
+      leg_report(RptFull, victim.id, 0, 1000, 10);
+      wait_cycles(30);
+      leg_free_expect(0, 0, $sformatf("leg 0 of the last group filled, round %0d", late));
+      start = cycle + 20;
+      leg_report(RptFull, victim.id, 1, 1000, 10, 0, start + 2 - late);
+      g = group_of(new_id(), 2);
+      send_group(g, start);
+      expect_group(g, late ? 0 : ReasonGroupFull, $sformatf(
+                   "group committing in R + %0d of the closing fill", 11 + late), start + 7);
+      if (late == 0) begin
+        victim = group_of(new_id(), 2);
+        send_group(victim);
+        expect_group(victim, 0, "the record freed by fills taken");
+      end else begin
+        victim = g;
+      end
+    end
+    leg_free_expect(after_commits(victim), 0, "every record taken again");
+
+    // With a record free again, the bucket still holds both tokens
+    leg_report(RptRejected, victim.id, 0, 0, 0, 8'd1);
+    wait_cycles(30);
+    leg_free_expect(0, 1, "one record free");
+    g = group_of(new_id(), 2, 0, 10);
+    send_group(g);
+    expect_group(g, 0, "group taking both tokens the refused groups left");
+    leg_free_expect(after_commits(g), 0, "the free record taken");
+    cover_expect("cp_reject_group_full", covered, "GROUP_FULL");
+  endtask
+
+  // legs_reset_records: reset with records taken, outcomes held and legs held, then every access
+  // in the first cycle after it
+  task automatic test_legs_reset_records();
+    mrg_tb_group g;
+    mrg_tb_axil_op read_free;
+    mrg_tb_axil_op read_status;
+    mrg_tb_axil_op write_timeout;
+    mrg_tb_sent first_leg;
+    longint outputs = cover_count("cp_reset_outputs_pending");
+    longint first;
+    longint start;
+    int length;
+
+    legs_boot(80000);
+    strict_latency = 0;
+    length = int'(init_done_cycle - leave_cycle);
+    write_leg_timeout(200);
+    for (int n = 2; n <= 4; n++) begin
+      g = group_of(new_id(), n);
+      send_group(g);
+      expect_group(g, 0, $sformatf("%0d legs before the reset", n));
+    end
+    leg_free_expect(after_commits(g), LegRecords - 3, "three groups before the reset");
+
+    // Four outcomes held on ord_out and two legs of another group held at the reset
+    wait_cycles(40);
+    ord_ready[0].ready_pct = 0;
+    g = group_of(new_id(), 4);
+    start = cycle + 24;
+    send_group(g, start);
+    g = group_of(new_id(), 3);
+    void'(g.legs.pop_back());
+    void'(g.nbeats.pop_back());
+    void'(g.bad_keep.pop_back());
+    send_group(g, start + 40);
+    wait_until(start + 40 + 12);
+    @(negedge clk);
+    if (mrg_model_group_open(cycle - 1) == 0 || !ord_out_tvalid[0])
+      fail("intent", "no group open or no outcome held at the reset");
+    rst_n = 1'b0;
+    ord_ready[0].ready_pct = 100;
+    wait_cycles(4);
+    rst_n = 1'b1;
+    first = cycle + 1 + length;
+    wait_cycles(4);
+    $display("cycle %0d: reset with outcomes and legs held, first cycle after initialization %0d",
+             cycle, first);
+
+    // LEG_FREE, STATUS, a LEG_TIMEOUT write and a leg 0 in the first cycle
+    read_free = reg_read_nb(RegLegFree, first);
+    write_timeout = reg_write_nb(RegLegTimeout, 8, first);
+    first_leg = submit(leg_msg(0, 2, 0, 0, 0, base_instrument, base_price, 10, new_id(),
+                               new_tag()));
+    wait_init();
+    read_status = reg_read_nb(RegStatus, first + 1);
+    wait_op(read_free);
+    wait_op(write_timeout);
+    wait_op(read_status);
+    if (read_free.accept_cycle != first || write_timeout.accept_cycle != first)
+      fail("intent", $sformatf("LEG_FREE read accepted in %0d and LEG_TIMEOUT write in %0d, planned %0d",
+                               read_free.accept_cycle, write_timeout.accept_cycle, first));
+    if (read_free.rdata != LegRecords)
+      fail("register", $sformatf("LEG_FREE %0d in the first cycle after the reset, expected %0d",
+                                 read_free.rdata, LegRecords));
+    if (read_status.rdata[3:0] != 4'b0001)
+      fail("register", $sformatf("STATUS 0x%08h in %0d, expected INIT_DONE alone",
+                                 read_status.rdata, read_status.accept_cycle));
+
+    // The lone leg 0 taken in the first cycle times out after the threshold written beside it
+    begin
+      mrg_tb_sent unit[$];
+      unit.push_back(first_leg);
+      expect_unit(unit, ReasonLegSequence, "leg 0 in the first cycle, LEG_TIMEOUT 8 written then",
+                  first + 3 + 8);
+    end
+    cover_expect("cp_reset_outputs_pending", outputs, "reset with group outcomes held");
+    setup_standard();
+    pick_base();
+    g = group_of(new_id(), 4);
+    send_group(g);
+    expect_group(g, 0, "four legs after the reset");
+    leg_free_expect(after_commits(g), LegRecords - 1, "one group since the reset");
   endtask
