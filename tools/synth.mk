@@ -40,8 +40,8 @@ SYN_small_TOP := mrg_small
 SYN_small_LIST := rtl/small.f
 SYN_pnr_TOP := mrg_pnr
 SYN_pnr_LIST := rtl/pnr.f
-SYN_pnr_UNITS := mrg_ord_rx mrg_collar mrg_ref mrg_dec mrg_oid mrg_exec mrg_thr mrg_expo \
-	mrg_vol_rx mrg_vol_merge mrg_vol_state mrg_vol_var mrg_band mrg_cfg
+SYN_pnr_UNITS := mrg_ord_rx mrg_collar mrg_leg_lane mrg_ref mrg_dec mrg_leg mrg_oid mrg_exec \
+	mrg_thr mrg_expo mrg_vol_rx mrg_vol_merge mrg_vol_state mrg_vol_var mrg_band mrg_cfg
 SYN_pnr_OPTIONS = $(addprefix inplace=,$(SYN_pnr_UNITS))
 
 # Synthesize one build with the project's script
@@ -106,6 +106,9 @@ EQ_DIR := $(PNR_DIR)/eqcheck
 EQ_SYNTH ?= synth-pnr
 EQ_HIER_NETLIST := $(SYN_DIR)/pnr/$(PNR_TOP).v
 EQ_CFG := CFG=mrg_pkg::CFG_PNR
+# The lane part of the multi-leg unit has no size of its own and takes no
+# CFG, and a parameter that the top lacks stops the reference (SV-001).
+EQ_NO_CFG_UNITS := mrg_leg_lane
 EQ_THREADS ?= $(SYNTH_THREADS)
 SYN_NOTHING :=
 comma := ,
@@ -164,7 +167,7 @@ EQ_UNIT_TARGETS := $(addprefix pnr-eqcheck-unit-,$(EQ_UNITS))
 $(EQ_UNIT_TARGETS): pnr-eqcheck-unit-%: $(EQ_SYNTH)
 	@rm -rf $(EQ_DIR)/unit/$*
 	@mkdir -p $(EQ_DIR)/unit/$*/in
-	@$(call EQ_REF,$*,$(SYN_MACRO_MODELS) $(SYN_pnr_LIST),$(SYN_MACROS),$(EQ_DIR)/unit/$*/in/ref.v,$(EQ_CFG)) \
+	@$(call EQ_REF,$*,$(SYN_MACRO_MODELS) $(SYN_pnr_LIST),$(SYN_MACROS),$(EQ_DIR)/unit/$*/in/ref.v,$(if $(filter $*,$(EQ_NO_CFG_UNITS)),,$(EQ_CFG))) \
 		> $(EQ_DIR)/unit/$*/ref.log 2>&1 || { tail -n 20 $(EQ_DIR)/unit/$*/ref.log; echo "eqcheck: reference of $* FAILED"; exit 1; }
 	@$(call EQ_MODULE,$(EQ_HIER_NETLIST),$*,$(EQ_DIR)/unit/$*/in/syn.v)
 	@$(call EQ_JOB,'in/ref.v','in/syn.v',$*,$(EQ_RTL_KEYS)) > $(EQ_DIR)/unit/$*/job.yaml
