@@ -36,3 +36,4 @@ group wide_o
 use sby
 engine abc scorr; orpos; pdr
 depth 20
+timeout 1200

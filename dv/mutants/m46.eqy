@@ -47,3 +47,4 @@ depth 3
 use sby
 engine abc scorr; orpos; pdr
 depth 20
+timeout 1200
