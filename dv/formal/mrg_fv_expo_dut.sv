@@ -8,13 +8,15 @@ module mrg_fv_expo_dut
 #(
     localparam mrg_cfg_t CFG = FvExpoCfg,
     localparam int unsigned Accounts = CFG.accounts,
-    localparam int unsigned Sets = CFG.oid_sets
+    localparam int unsigned Sets = CFG.oid_sets,
+    localparam int unsigned Records = FvExpoLegRecords
 ) (
     input logic clk,
     input logic rst_n,
 
     output logic oid_init_done_o,
     output logic expo_init_done_o,
+    output logic leg_init_done_o,
 
     // Account limits
     input logic     acct_wr_valid_i,
@@ -23,17 +25,24 @@ module mrg_fv_expo_dut
     // Order stream, as the decision unit presents it
     input  logic                        iss_valid_i,
     input  ord_iss_t                    iss_i,
+    input  grp_iss_t                    grp_iss_i,
     input  logic                        iss_lane_valid_i,
     input  lane_res_t                   iss_lane_i,
+    input  grp_lane_t                   grp_lane_i,
     output logic      [ReasonWidth-1:0] oid_reason_o,
     output logic      [ReasonWidth-1:0] expo_reason_o,
+    output logic      [ReasonWidth-1:0] leg_reason_o,
     input  logic                        commit_valid_i,
     input  logic                        commit_accept_i,
 
+    // Held legs of the committing group, as the lane part returns them
+    input leg_bank_rsp_t bank_rsp_i,
+
     // Merged execution reports
-    input  logic     rpt_valid_i,
-    input  rpt_iss_t rpt_i,
-    output logic     rpt_applied_o,
+    input  logic                       rpt_valid_i,
+    input  rpt_iss_t                   rpt_i,
+    input  logic     [RptLegWidth-1:0] rpt_leg_i,
+    output logic                       rpt_applied_o,
 
     // Exposure totals, order copy and report copy of the released totals
     output logic [Accounts-1:0][  TotalWidth-1:0] reserved_buy_o,
@@ -49,6 +58,10 @@ module mrg_fv_expo_dut
     output oid_request_t [Sets-1:0][OidSlots-1:0] request_copy_o,
     output oid_report_t  [Sets-1:0][OidSlots-1:0] report_copy_o,
 
+    // Leg records
+    output leg_order_t  [Records-1:0] leg_order_o,
+    output leg_report_t [Records-1:0] leg_report_o,
+
     // Table clear
     output logic oid_init_set_o,
     output logic expo_init_busy_o,
@@ -57,14 +70,14 @@ module mrg_fv_expo_dut
     // Report result and the valid bits of the release stages after it
     output logic         rpt_res_valid_o,
     output oid_rpt_res_t rpt_res_o,
+    output grp_rpt_res_t grp_res_o,
     output logic [  5:0] release_valid_o,
 
-    // Reserved total write of an accepted order
-    output logic                   reserve_commit_o,
-    output logic                   reserve_account_o,
-    output logic                   reserve_sell_o,
-    output logic [ TotalWidth-1:0] reserve_data_o,
-    output logic [AmountWidth-1:0] reserve_amount_o,
+    // Reserved total writes of an accepted order, buy side first
+    output logic [1:0]                   reserve_side_o,
+    output logic                         reserve_account_o,
+    output logic [1:0][ TotalWidth-1:0] reserve_data_o,
+    output logic [1:0][AmountWidth-1:0] reserve_amount_o,
 
     // Lookup pipelines and commit stage of the table
     output fv_oid_state_t oid_state_o
@@ -78,25 +91,91 @@ module mrg_fv_expo_dut
   rpt_amt_t     amt;
   logic         grp_amt_valid;
   grp_amt_t     grp_amt;
+  grp_rpt_res_t grp_res;
+  logic [RptLegWidth-1:0] rpt_leg;
+  grp_rpt_res_t grp_res_amt;
 
-  // Single orders and reports only
-  localparam grp_iss_t GrpIssSingle = '{group: 1'b0, tokens: LegCountWidth'(1), bank: 1'b0};
-  localparam grp_lane_t GrpLaneNone = '0;
-  localparam grp_rpt_res_t GrpRptResNone = '0;
-
-  // The open-order table without groups
-  localparam grp_iss_t GrpIssNone = '0;
-  localparam leg_alloc_t LegAllocNone = '0;
-  localparam leg_order_wr_t LegOrderNone = '0;
-  localparam logic [RptLegWidth-1:0] RptLegNone = '0;
-  localparam leg_rpt_rsp_t LegRecordNone = '0;
-
-  // verilator lint_off UNUSEDSIGNAL
+  // Leg table of the design
+  leg_alloc_t     leg_alloc;
+  leg_order_wr_t  leg_order;
   logic           leg_req_valid;
   leg_rpt_req_t   leg_req;
+  leg_rpt_rsp_t   leg_rsp;
   leg_report_wr_t leg_wr;
-  grp_rpt_res_t   grp_res;
+
+`ifdef MRG_FV_EXPO_GROUPS
+  // verilator lint_off UNUSEDSIGNAL
+  leg_bank_req_t                         bank_req;
+  logic          [LegRecordWidthMax:0]   leg_free;
   // verilator lint_on UNUSEDSIGNAL
+
+  mrg_leg #(
+      .CFG        (fv_expo_leg_cfg(CFG, Records)),
+      .iss_t      (ord_iss_t),
+      .grp_t      (grp_iss_t),
+      .lane_t     (lane_res_t),
+      .bank_req_t (leg_bank_req_t),
+      .bank_rsp_t (leg_bank_rsp_t),
+      .alloc_t    (leg_alloc_t),
+      .order_wr_t (leg_order_wr_t),
+      .rpt_req_t  (leg_rpt_req_t),
+      .rpt_rsp_t  (leg_rpt_rsp_t),
+      .report_wr_t(leg_report_wr_t)
+  ) u_leg (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done_o    (leg_init_done_o),
+      .iss_valid_i    (iss_valid_i),
+      .iss_i          (iss_i),
+      .grp_iss_i      (grp_iss_i),
+      .iss_lane_i     (iss_lane_i),
+      .bank_req_o     (bank_req),
+      .bank_rsp_i     (bank_rsp_i),
+      .alloc_o        (leg_alloc),
+      .reason_o       (leg_reason_o),
+      .order_wr_o     (leg_order),
+      .commit_valid_i (commit_valid_i),
+      .commit_accept_i(commit_accept_i),
+      .rpt_req_valid_i(leg_req_valid),
+      .rpt_req_i      (leg_req),
+      .rpt_rsp_o      (leg_rsp),
+      .report_wr_i    (leg_wr),
+      .free_count_o   (leg_free)
+  );
+
+  // Bring out the leg records
+  for (genvar record = 0; record < Records; record++) begin : g_record
+    assign leg_order_o[record] = u_leg.u_order.g_flops.words[record];
+    assign leg_report_o[record] = u_leg.u_report.g_flops.words[record];
+  end
+
+  assign rpt_leg = rpt_leg_i;
+  assign grp_res_amt = grp_res;
+`else
+  // Single orders only, the leg table is left out
+  // verilator lint_off UNUSEDSIGNAL
+  leg_bank_rsp_t bank_unused;
+  logic [RptLegWidth-1:0] rpt_leg_unused;
+  logic leg_req_unused;
+  leg_rpt_req_t leg_req_unused_data;
+  leg_report_wr_t leg_wr_unused;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign bank_unused = bank_rsp_i;
+  assign rpt_leg_unused = rpt_leg_i;
+  assign leg_req_unused = leg_req_valid;
+  assign leg_req_unused_data = leg_req;
+  assign leg_wr_unused = leg_wr;
+  assign rpt_leg = '0;
+  assign grp_res_amt = '0;
+  assign leg_init_done_o = 1'b1;
+  assign leg_reason_o = '0;
+  assign leg_alloc = '0;
+  assign leg_order = '0;
+  assign leg_rsp = '0;
+  assign leg_order_o = '0;
+  assign leg_report_o = '0;
+`endif
 
   mrg_oid #(
       .CFG      (CFG),
@@ -122,13 +201,13 @@ module mrg_fv_expo_dut
       .rpt_i           (rpt_i),
       .rpt_res_valid_o (rpt_res_valid),
       .rpt_res_o       (rpt_res),
-      .grp_iss_i       (GrpIssNone),
-      .leg_alloc_i     (LegAllocNone),
-      .leg_order_i     (LegOrderNone),
-      .rpt_leg_i       (RptLegNone),
+      .grp_iss_i       (grp_iss_i),
+      .leg_alloc_i     (leg_alloc),
+      .leg_order_i     (leg_order),
+      .rpt_leg_i       (rpt_leg),
       .leg_req_valid_o (leg_req_valid),
       .leg_req_o       (leg_req),
-      .leg_rsp_i       (LegRecordNone),
+      .leg_rsp_i       (leg_rsp),
       .leg_wr_o        (leg_wr),
       .grp_res_o       (grp_res)
   );
@@ -144,7 +223,7 @@ module mrg_fv_expo_dut
       .rst_n          (rst_n),
       .res_valid_i    (rpt_res_valid),
       .res_i          (rpt_res),
-      .grp_res_i      (GrpRptResNone),
+      .grp_res_i      (grp_res_amt),
       .amt_valid_o    (amt_valid),
       .amt_o          (amt),
       .grp_amt_valid_o(grp_amt_valid),
@@ -166,10 +245,10 @@ module mrg_fv_expo_dut
       .acct_wr_i       (acct_wr_i),
       .iss_valid_i     (iss_valid_i),
       .iss_i           (iss_i),
-      .grp_iss_i       (GrpIssSingle),
+      .grp_iss_i       (grp_iss_i),
       .iss_lane_valid_i(iss_lane_valid_i),
       .iss_lane_i      (iss_lane_i),
-      .grp_lane_i      (GrpLaneNone),
+      .grp_lane_i      (grp_lane_i),
       .look_valid_i    (look_valid),
       .look_i          (look),
       .reason_o        (expo_reason_o),
@@ -217,12 +296,15 @@ module mrg_fv_expo_dut
   assign expo_init_account_o = u_expo.init_addr_q;
   assign rpt_res_valid_o = rpt_res_valid;
   assign rpt_res_o = rpt_res;
+  assign grp_res_o = grp_res;
   assign release_valid_o = {u_expo.u_rpt.wr_valid_q, u_expo.u_rpt.valid_q, u_amt.valid_q};
-  assign reserve_commit_o = u_expo.u_ord.commit;
   assign reserve_account_o = u_expo.u_ord.acct_q[CommitOffset];
-  assign reserve_sell_o = u_expo.u_ord.sell_q[CommitOffset];
-  assign reserve_data_o = u_expo.u_ord.reserved_wr_data[reserve_sell_o];
-  assign reserve_amount_o = u_expo.u_ord.amount[reserve_sell_o];
+
+  for (genvar side = 0; side < 2; side++) begin : g_reserve
+    assign reserve_side_o[side] = u_expo.u_ord.commit_side[side];
+    assign reserve_data_o[side] = u_expo.u_ord.reserved_wr_data[side];
+    assign reserve_amount_o[side] = u_expo.u_ord.amount[side];
+  end
 
 `include "mrg_fv_oid_probe.svh"
 

@@ -41,4 +41,15 @@ package mrg_fv_oid_pkg;
     oid_rpt_res_t                                   res;
   } fv_oid_state_t;
 
+  // Leg records of the exposure job, the fewest the RAM wrapper accepts, so that the leg
+  // table clears in step with the open-order table
+  localparam int unsigned FvExpoLegRecords = 2;
+
+  function automatic mrg_cfg_t fv_expo_leg_cfg(input mrg_cfg_t cfg, input int unsigned records);
+    mrg_cfg_t leg_cfg;
+    leg_cfg = cfg;
+    leg_cfg.leg_records = records;
+    return leg_cfg;
+  endfunction
+
 endpackage
