@@ -8,7 +8,10 @@ SBY ?= sby
 # come first, so that a parallel make starts them first.
 FORMAL_RUNS := \
 	expo.bmc \
+	expo.groups \
 	dec.push \
+	expo.groups_invariants \
+	expo.groups_cover \
 	expo.lifecycle_cover \
 	expo.invariants \
 	band.prove \

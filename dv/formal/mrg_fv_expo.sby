@@ -5,6 +5,9 @@ cover
 prove
 lifecycle
 lifecycle_cover
+groups grouped
+groups_invariants grouped
+groups_cover grouped
 
 [options]
 bmc: mode bmc
@@ -27,6 +30,15 @@ lifecycle_cover: depth 30
 lifecycle_cover: skip 28
 lifecycle: timeout 2700
 lifecycle_cover: timeout 1800
+groups: mode bmc
+groups: depth 24
+groups: timeout 2700
+groups_invariants: mode bmc
+groups_invariants: depth 18
+groups_invariants: timeout 1800
+groups_cover: mode cover
+groups_cover: depth 27
+groups_cover: timeout 1800
 
 # Writing a VCD of this model takes minutes, so traces are kept as witness files only
 vcd off
@@ -35,6 +47,10 @@ vcd off
 # invariant within the bound is still there in the last step, and only that step is solved.
 # The invariants task checks the invariants for the induction in every step instead.
 bmc: skip 25
+
+# The group tasks add the leg table, and the group check also solves its last step only. A
+# bound of 26 did not finish within ten minutes of processor time, so it stops at 24.
+groups: skip 23
 
 # The lifecycle task checks the in-flight form of the invariant in its last step, after the
 # fastest lifecycle has completed. Its cover task only looks for the lifecycle in the last
@@ -51,13 +67,17 @@ lifecycle: smtbmc --nopresat bitwuzla
 # cycles without a read) are taken as zero and registers whose input is constant hold that
 # constant from the start. This removes the constant upper bits of IDs, accounts and terms.
 [script]
-read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_exec_amt.sv mrg_expo_mul.sv mrg_expo_ord.sv mrg_expo_rpt.sv mrg_expo.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo_dut.sv --top mrg_fv_expo_dut
+~grouped: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_exec_amt.sv mrg_expo_mul.sv mrg_expo_ord.sv mrg_expo_rpt.sv mrg_expo.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo_dut.sv --top mrg_fv_expo_dut
+grouped: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL -D MRG_FV_EXPO_GROUPS mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_leg.sv mrg_exec_amt.sv mrg_expo_mul.sv mrg_expo_ord.sv mrg_expo_rpt.sv mrg_expo.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo_dut.sv --top mrg_fv_expo_dut
 bmc: read_slang mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
 cover: read_slang mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
 invariants: read_slang -D MRG_FV_EXPO_INVARIANTS mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
 prove: read_slang -D MRG_FV_EXPO_INVARIANTS -D MRG_FV_EXPO_LEMMA -D MRG_FV_OID_LEMMA_ASSUMED mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_oid_lemma.sv mrg_fv_expo.sv --top mrg_fv_expo
 lifecycle: read_slang -D MRG_FV_EXPO_INVARIANTS -D MRG_FV_EXPO_LIFECYCLE mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
 lifecycle_cover: read_slang -D MRG_FV_EXPO_LIFECYCLE mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
+groups: read_slang -D MRG_FV_EXPO_GROUPS mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
+groups_cover: read_slang -D MRG_FV_EXPO_GROUPS mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
+groups_invariants: read_slang -D MRG_FV_EXPO_GROUPS -D MRG_FV_EXPO_INVARIANTS mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
 prep -flatten -top mrg_fv_expo
 memory_map
 setundef -zero
@@ -72,6 +92,7 @@ rtl/mrg_oid_table.sv
 rtl/mrg_oid_pipe.sv
 rtl/mrg_oid_commit.sv
 rtl/mrg_oid.sv
+rtl/mrg_leg.sv
 rtl/mrg_exec_amt.sv
 rtl/mrg_expo_mul.sv
 rtl/mrg_expo_ord.sv

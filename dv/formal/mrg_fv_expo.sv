@@ -9,6 +9,7 @@ module mrg_fv_expo
     localparam mrg_cfg_t CFG = FvExpoCfg,
     localparam int unsigned Accounts = CFG.accounts,
     localparam int unsigned Sets = CFG.oid_sets,
+    localparam int unsigned Records = FvExpoLegRecords,
     localparam int unsigned AccountBits = $clog2(Accounts),
     localparam int unsigned IdBits = 1,
     localparam int unsigned TermBits = 2,
@@ -35,6 +36,14 @@ module mrg_fv_expo
     input logic      [   TermBits-1:0] tick_i,
     input logic                        lane_fail_i,
 
+    // The issue is a two-leg group, and the terms of its held leg 0. The issue's own
+    // side, quantity, unit notional and tick size are those of its last leg.
+    input logic                group_i,
+    input logic                leg_sell_i,
+    input logic [TermBits-1:0] leg_qty_i,
+    input logic [TermBits-1:0] leg_unit_i,
+    input logic [TermBits-1:0] leg_tick_i,
+
     // Throttle outcome in the commit cycle
     input logic thr_fail_i,
 
@@ -53,10 +62,18 @@ module mrg_fv_expo
     input logic      [TermBits-1:0] rpt_price_i,
     input logic      [TermBits-1:0] rpt_qty_i,
     input logic      [  IdBits-1:0] rpt_id_i,
+    input logic      [         1:0] rpt_leg_i,
 
     // The issue is the second order of the lifecycle task
     input logic second_i
 );
+
+  // Groups are sent only by the group tasks
+`ifdef MRG_FV_EXPO_GROUPS
+  localparam bit Groups = 1'b1;
+`else
+  localparam bit Groups = 1'b0;
+`endif
 
   // Cycles from issue to the commit write, and from merge to the released total write
   localparam int unsigned OrderSettle = CommitOffset + 1;
@@ -64,7 +81,7 @@ module mrg_fv_expo
   localparam int unsigned Stages = CommitOffset;
   localparam int unsigned Slots = Sets * OidSlots;
   localparam int unsigned ProductBits = 2 * TermBits;
-  localparam int unsigned SumBits = ProductBits + $clog2(Slots + 1);
+  localparam int unsigned SumBits = ProductBits + $clog2((Groups ? LegMax : 1) * Slots + 1);
 
   // Cycles from a report's table write to its released total write, the result first
   localparam int unsigned ReleaseStages = RptVisible - RptCommitOffset;
@@ -81,15 +98,20 @@ module mrg_fv_expo
   // Design
   logic oid_init_done;
   logic expo_init_done;
+  logic leg_init_done;
   logic init_done;
   acct_wr_t acct_wr;
   ord_iss_t iss;
+  grp_iss_t grp_iss;
   logic iss_lane_valid;
   lane_res_t iss_lane;
+  grp_lane_t iss_grp_lane;
   logic [ReasonWidth-1:0] oid_reason;
   logic [ReasonWidth-1:0] expo_reason;
+  logic [ReasonWidth-1:0] leg_reason;
   logic commit_valid;
   logic commit_accept;
+  leg_bank_rsp_t bank_rsp;
   rpt_iss_t rpt;
   logic rpt_applied;
   logic [Accounts-1:0][TotalWidth-1:0] reserved_buy;
@@ -102,20 +124,24 @@ module mrg_fv_expo
   oid_order_t [Sets-1:0][OidSlots-1:0] order_copy;
   oid_request_t [Sets-1:0][OidSlots-1:0] request_copy;
   oid_report_t [Sets-1:0][OidSlots-1:0] report_copy;
+  leg_order_t [Records-1:0] leg_order;
+  leg_report_t [Records-1:0] leg_report;
   logic oid_init_set;
   logic expo_init_busy;
   logic expo_init_account;
   logic rpt_res_valid;
   oid_rpt_res_t rpt_res;
+  grp_rpt_res_t grp_res;
   logic [ReleaseStages-2:0] release_valid;
-  logic reserve_commit;
+  logic [1:0] reserve_side;
   logic reserve_account;
-  logic reserve_sell;
-  logic [TotalWidth-1:0] reserve_data;
-  logic [AmountWidth-1:0] reserve_amount;
+  logic [1:0][TotalWidth-1:0] reserve_data;
+  logic [1:0][AmountWidth-1:0] reserve_amount;
   fv_oid_state_t oid_state;
+  logic group;
 
-  assign init_done = oid_init_done && expo_init_done;
+  assign init_done = oid_init_done && expo_init_done && leg_init_done;
+  assign group = Groups && group_i;
 
   always_comb begin
     acct_wr = '0;
@@ -132,6 +158,10 @@ module mrg_fv_expo
     iss.instrument = InstrWidth'(instrument_i);
     iss.qty = QtyWidth'(qty_i);
     iss.id = IdWidth'(id_i);
+
+    grp_iss = '0;
+    grp_iss.group = group;
+    grp_iss.tokens = group ? LegCountWidth'(LegMin) : LegCountWidth'(1);
   end
 
   mrg_fv_expo_dut u_dut (
@@ -139,18 +169,24 @@ module mrg_fv_expo
       .rst_n           (rst_n),
       .oid_init_done_o (oid_init_done),
       .expo_init_done_o(expo_init_done),
+      .leg_init_done_o (leg_init_done),
       .acct_wr_valid_i (acct_wr_valid_i),
       .acct_wr_i       (acct_wr),
       .iss_valid_i     (iss_valid_i),
       .iss_i           (iss),
+      .grp_iss_i       (grp_iss),
       .iss_lane_valid_i(iss_lane_valid),
       .iss_lane_i      (iss_lane),
+      .grp_lane_i      (iss_grp_lane),
       .oid_reason_o    (oid_reason),
       .expo_reason_o   (expo_reason),
+      .leg_reason_o    (leg_reason),
       .commit_valid_i  (commit_valid),
       .commit_accept_i (commit_accept),
+      .bank_rsp_i      (bank_rsp),
       .rpt_valid_i     (rpt_valid_i),
       .rpt_i           (rpt),
+      .rpt_leg_i       (RptLegWidth'(rpt_leg_i)),
       .rpt_applied_o   (rpt_applied),
       .reserved_buy_o  (reserved_buy),
       .reserved_sell_o (reserved_sell),
@@ -162,15 +198,17 @@ module mrg_fv_expo
       .order_copy_o    (order_copy),
       .request_copy_o  (request_copy),
       .report_copy_o   (report_copy),
+      .leg_order_o     (leg_order),
+      .leg_report_o    (leg_report),
       .oid_init_set_o  (oid_init_set),
       .expo_init_busy_o(expo_init_busy),
       .expo_init_account_o(expo_init_account),
       .rpt_res_valid_o (rpt_res_valid),
       .rpt_res_o       (rpt_res),
+      .grp_res_o       (grp_res),
       .release_valid_o (release_valid),
-      .reserve_commit_o(reserve_commit),
+      .reserve_side_o  (reserve_side),
       .reserve_account_o(reserve_account),
-      .reserve_sell_o  (reserve_sell),
       .reserve_data_o  (reserve_data),
       .reserve_amount_o(reserve_amount),
       .oid_state_o     (oid_state)
@@ -202,6 +240,16 @@ module mrg_fv_expo
   m_kind :
   assume property (@(posedge clk) kind_i != KIND_NONE || lane_fail_i);
 
+  // A group issues as a new order. The lane rejects a new order, replace or leg of zero
+  // quantity, which keeps a single order apart from a group entry in the table.
+  m_group :
+  assume property (@(posedge clk)
+      !group || (kind_i == KIND_NEW && (leg_qty_i != '0 || lane_fail_i)));
+
+  m_quantity :
+  assume property (@(posedge clk)
+      !Groups || kind_i == KIND_CANCEL || kind_i == KIND_NONE || qty_i != '0 || lane_fail_i);
+
   // Order pipeline as the decision unit runs it
 
   // The lane result is presented in I + 4 and the commit made in I + 9, accepted only when
@@ -211,6 +259,13 @@ module mrg_fv_expo
     logic [TermBits-1:0] qty;
     logic [TermBits-1:0] unit;
     logic [TermBits-1:0] tick;
+    logic                group;
+    logic                leg_sell;
+    logic [TermBits-1:0] leg_qty;
+    logic [TermBits-1:0] leg_unit;
+    logic [TermBits-1:0] leg_tick;
+    ord_kind_e           kind;
+    logic [IdBits-1:0]   id;
   } stage_t;
 
   logic [Stages:1] stage_valid_q;
@@ -222,6 +277,13 @@ module mrg_fv_expo
   assign issue_stage.qty = qty_i;
   assign issue_stage.unit = unit_i;
   assign issue_stage.tick = tick_i;
+  assign issue_stage.group = group;
+  assign issue_stage.leg_sell = leg_sell_i;
+  assign issue_stage.leg_qty = leg_qty_i;
+  assign issue_stage.leg_unit = leg_unit_i;
+  assign issue_stage.leg_tick = leg_tick_i;
+  assign issue_stage.kind = kind_i;
+  assign issue_stage.id = id_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) stage_valid_q <= '0;
@@ -246,9 +308,38 @@ module mrg_fv_expo
     iss_lane.tick = TickWidth'(look_stage.tick);
   end
 
+  // Sides and totals of the held leg, beside the lane result of the last leg
+  always_comb begin
+    iss_grp_lane = '0;
+    if (look_stage.group) begin
+      iss_grp_lane.buy_legs = !look_stage.leg_sell;
+      iss_grp_lane.sell_legs = look_stage.leg_sell;
+      if (look_stage.leg_sell) begin
+        iss_grp_lane.sell_held = GroupTotalWidth'(look_stage.leg_qty * look_stage.leg_unit);
+      end else begin
+        iss_grp_lane.buy_held = GroupTotalWidth'(look_stage.leg_qty * look_stage.leg_unit);
+      end
+    end
+  end
+
+  // Held leg 0 from the lane's bank, registered into the commit cycle of its group
+  stage_t commit_stage;
+
+  assign commit_stage = stage_q[CommitOffset];
+
+  always_comb begin
+    bank_rsp = '0;
+    if (stage_valid_q[CommitOffset] && commit_stage.group) begin
+      bank_rsp.legs[0].sell = commit_stage.leg_sell;
+      bank_rsp.legs[0].tick = TickWidth'(commit_stage.leg_tick);
+      bank_rsp.legs[0].unit_notional = UnitWidth'(commit_stage.leg_unit);
+      bank_rsp.legs[0].qty = QtyWidth'(commit_stage.leg_qty);
+    end
+  end
+
   assign commit_valid = stage_valid_q[CommitOffset];
-  assign commit_accept = commit_valid && !stage_q[CommitOffset].lane_fail && !thr_fail_i &&
-      oid_reason == RSN_NONE && expo_reason == RSN_NONE;
+  assign commit_accept = commit_valid && !commit_stage.lane_fail && !thr_fail_i &&
+      oid_reason == RSN_NONE && expo_reason == RSN_NONE && leg_reason == RSN_NONE;
 
   // Reports as the lane receivers pass them on: a known type, a request type for a
   // rejected report, and a nonzero price and quantity only on fills
@@ -300,11 +391,38 @@ module mrg_fv_expo
     return (a > b) ? a : b;
   endfunction
 
+  // Rb and Rs of each leg record, over the legs not done, with the fill state of the
+  // record's report half once a report of its own group has written it
+  sum_t [Records-1:0][1:0] record_reserve;
+  logic [Records-1:0] record_narrow;
+
+  always_comb begin
+    for (int record = 0; record < Records; record++) begin
+      logic claimed;
+      claimed = leg_report[record].generation == leg_order[record].generation;
+      record_reserve[record] = '0;
+      record_narrow[record] = 32'(leg_order[record].count) <= LegMin;
+      for (int leg = 0; leg < LegMax; leg++) begin
+        leg_terms_t terms;
+        leg_fill_t fill;
+        logic [QtyWidth-1:0] qty;
+        terms = leg_order[record].legs[leg];
+        fill = leg_report[record].legs[leg];
+        qty = claimed ? fill.remaining : terms.qty;
+        if (32'(leg) < 32'(leg_order[record].count) && !(claimed && fill.done)) begin
+          record_narrow[record] &= qty < (1 << TermBits) &&
+              32'(terms.unit_notional) < (1 << TermBits);
+          record_reserve[record][terms.sell] += sum_t'(product_t'(qty[TermBits-1:0]) *
+              product_t'(terms.unit_notional[TermBits-1:0]));
+        end
+      end
+    end
+  end
+
   logic [Slots-1:0] slot_open;
   logic [Slots-1:0] slot_narrow;
-  logic [Slots-1:0] slot_sell;
   logic [AccountBits-1:0] slot_account[Slots];
-  product_t slot_reserve[Slots];
+  sum_t [1:0] slot_reserve[Slots];
   sum_t [Accounts-1:0] open_buy;
   sum_t [Accounts-1:0] open_sell;
 
@@ -312,33 +430,47 @@ module mrg_fv_expo
     for (int set = 0; set < Sets; set++) begin
       for (int slot = 0; slot < OidSlots; slot++) begin
         oid_entry_t entry;
+        leg_ref_t record;
         logic [TermBits-1:0] live_qty;
         logic [TermBits-1:0] live_unit;
         logic [TermBits-1:0] pend_qty;
         logic [TermBits-1:0] pend_unit;
+        product_t reserve;
         int unsigned index;
 
         index = set * OidSlots + slot;
         entry = oid_entry(order[set][slot], request[set][slot], report[set][slot]);
+        record = oid_group_ref(order[set][slot]);
         slot_open[index] = !(report[set][slot].generation == order[set][slot].generation &&
             report[set][slot].closed);
-        slot_sell[index] = order[set][slot].sell;
         slot_account[index] = order[set][slot].account[AccountBits-1:0];
-        slot_narrow[index] = 32'(order[set][slot].account) < Accounts &&
-            entry.live.qty < (1 << TermBits) &&
-            32'(entry.live.unit_notional) < (1 << TermBits) &&
-            (!entry.replace_pending || (entry.pend.qty < (1 << TermBits) &&
-            32'(entry.pend.unit_notional) < (1 << TermBits)));
 
         live_qty = entry.live.qty[TermBits-1:0];
         live_unit = entry.live.unit_notional[TermBits-1:0];
         pend_qty = entry.pend.qty[TermBits-1:0];
         pend_unit = entry.pend.unit_notional[TermBits-1:0];
         if (entry.replace_pending) begin
-          slot_reserve[index] = product_t'(larger(live_qty, pend_qty)) *
+          reserve = product_t'(larger(live_qty, pend_qty)) *
               product_t'(larger(live_unit, pend_unit));
         end else begin
-          slot_reserve[index] = product_t'(live_qty) * product_t'(live_unit);
+          reserve = product_t'(live_qty) * product_t'(live_unit);
+        end
+
+        // A group entry reserves Rb and Rs from its own leg record
+        slot_reserve[index] = '0;
+        if (Groups && oid_is_group(order[set][slot])) begin
+          slot_narrow[index] = 32'(order[set][slot].account) < Accounts &&
+              32'(record.index) < Records &&
+              leg_order[record.index[$clog2(Records)-1:0]].generation == record.generation &&
+              record_narrow[record.index[$clog2(Records)-1:0]];
+          slot_reserve[index] = record_reserve[record.index[$clog2(Records)-1:0]];
+        end else begin
+          slot_narrow[index] = 32'(order[set][slot].account) < Accounts &&
+              entry.live.qty < (1 << TermBits) &&
+              32'(entry.live.unit_notional) < (1 << TermBits) &&
+              (!entry.replace_pending || (entry.pend.qty < (1 << TermBits) &&
+              32'(entry.pend.unit_notional) < (1 << TermBits)));
+          slot_reserve[index][order[set][slot].sell] = sum_t'(reserve);
         end
       end
     end
@@ -348,8 +480,8 @@ module mrg_fv_expo
       open_sell[account] = '0;
       for (int index = 0; index < Slots; index++) begin
         if (slot_open[index] && 32'(slot_account[index]) == account) begin
-          if (slot_sell[index]) open_sell[account] += sum_t'(slot_reserve[index]);
-          else open_buy[account] += sum_t'(slot_reserve[index]);
+          open_buy[account] += slot_reserve[index][0];
+          open_sell[account] += slot_reserve[index][1];
         end
       end
     end
@@ -406,12 +538,12 @@ module mrg_fv_expo
     return terms.qty < (1 << TermBits) && 32'(terms.unit_notional) < (1 << TermBits);
   endfunction
 
-  // Releases between the report's table write and its released total write
+  // Releases between the report's table write and its released total write, buy side
+  // first
   typedef struct packed {
-    logic                   valid;
-    logic [AccountBits-1:0] account;
-    logic                   sell;
-    logic [TotalWidth-1:0]  amount;
+    logic                       valid;
+    logic [AccountBits-1:0]     account;
+    logic [1:0][TotalWidth-1:0] amount;
   } release_t;
 
   release_t release_now;
@@ -419,13 +551,26 @@ module mrg_fv_expo
   logic [ReleaseStages:2] release_valid_q;
   release_t release_data_q[2:ReleaseStages];
 
+  // A group releases the change of every leg on that leg's side
+  logic release_group;
+
+  assign release_group = Groups && grp_res.group;
+
   always_comb begin
     release_now.valid = rpt_res_valid && rpt_res.outcome == RPT_OUT_APPLIED;
     release_now.account = rpt_res.account[AccountBits-1:0];
-    release_now.sell = rpt_res.sell;
-    release_now.amount = TotalWidth'(reserve_of(
-        rpt_res.live_before, rpt_res.pending_before, rpt_res.pend_before)) -
-        TotalWidth'(reserve_of(rpt_res.live_after, rpt_res.pending_after, rpt_res.pend_after));
+    release_now.amount = '0;
+    if (release_group) begin
+      for (int leg = 0; leg < LegMax; leg++) begin
+        release_now.amount[grp_res.legs[leg].sell] += TotalWidth'(
+            product_t'(grp_res.legs[leg].released_qty[TermBits-1:0]) *
+            product_t'(grp_res.legs[leg].unit_notional[TermBits-1:0]));
+      end
+    end else begin
+      release_now.amount[rpt_res.sell] = TotalWidth'(reserve_of(
+          rpt_res.live_before, rpt_res.pending_before, rpt_res.pend_before)) -
+          TotalWidth'(reserve_of(rpt_res.live_after, rpt_res.pending_after, rpt_res.pend_after));
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -454,14 +599,12 @@ module mrg_fv_expo
     for (int account = 0; account < Accounts; account++) begin
       for (int side = 0; side < 2; side++) begin
         flight[account][side] = '0;
-        if (release_now.valid && 32'(release_now.account) == account &&
-            32'(release_now.sell) == side) begin
-          flight[account][side] += release_now.amount;
+        if (release_now.valid && 32'(release_now.account) == account) begin
+          flight[account][side] += release_now.amount[side];
         end
         for (int stage = 2; stage <= ReleaseStages; stage++) begin
-          if (release_q[stage].valid && 32'(release_q[stage].account) == account &&
-              32'(release_q[stage].sell) == side) begin
-            flight[account][side] += release_q[stage].amount;
+          if (release_q[stage].valid && 32'(release_q[stage].account) == account) begin
+            flight[account][side] += release_q[stage].amount[side];
           end
         end
       end
@@ -492,19 +635,32 @@ module mrg_fv_expo
   a_release_valid :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid == release_valid_q);
 
-  // An accepted order writes its total as stored plus its amount, so the amount that the
-  // next orders take by forwarding is the change of the stored total
+  // An accepted order writes each total it changes as stored plus its amount, so the
+  // amount that the next orders take by forwarding is the change of the stored total. A
+  // group writes both sides.
   a_reserve_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !reserve_commit || reserve_data == (reserve_sell ? reserved_sell[reserve_account] :
-      reserved_buy[reserve_account]) + TotalWidth'(reserve_amount));
+      (!reserve_side[0] ||
+      reserve_data[0] == reserved_buy[reserve_account] + TotalWidth'(reserve_amount[0])) &&
+      (!reserve_side[1] ||
+      reserve_data[1] == reserved_sell[reserve_account] + TotalWidth'(reserve_amount[1])));
 
   // An applied report carries terms in range and the account of its entry
+  logic release_legs_narrow;
+
+  always_comb begin
+    release_legs_narrow = 1'b1;
+    for (int leg = 0; leg < LegMax; leg++) begin
+      release_legs_narrow &= grp_res.legs[leg].released_qty < (1 << TermBits) &&
+          32'(grp_res.legs[leg].unit_notional) < (1 << TermBits);
+    end
+  end
+
   a_release_narrow :
   assert property (@(posedge clk) disable iff (!rst_n)
       !release_now.valid || (32'(rpt_res.account) < Accounts && terms_narrow(rpt_res.live_before) &&
       terms_narrow(rpt_res.pend_before) && terms_narrow(rpt_res.live_after) &&
-      terms_narrow(rpt_res.pend_after)));
+      terms_narrow(rpt_res.pend_after) && (!release_group || release_legs_narrow)));
 
   // Both read copies of the table agree
   a_table_copies :
@@ -556,7 +712,8 @@ module mrg_fv_expo
 
   a_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      oid_init_done == expo_init_done && expo_init_busy == !expo_init_done &&
+      oid_init_done == expo_init_done && (!Groups || oid_init_done == leg_init_done) &&
+      expo_init_busy == !expo_init_done &&
       (expo_init_done || (oid_init_set == expo_init_account &&
       (!oid_init_set || (set_zero_clear && reserved_buy[0] == '0 && reserved_sell[0] == '0 &&
       released[0] == '0 && released_own[0] == '0)))));
@@ -723,6 +880,123 @@ module mrg_fv_expo
   c_lifecycle :
   cover property (@(posedge clk) disable iff (!rst_n)
       life_step_q == LIFE_DONE && second_seen_q && accepted_q == 3'd4 && applied_q == 3'd4);
+`elsif MRG_FV_EXPO_GROUPS
+
+  // Reachability of groups: an accepted group that reserves on both sides, a fill of one
+  // of its legs, and a cancel request of the group followed by its cancelled report while
+  // a leg is partly filled, each followed by a quiescent cycle. Every step moves a
+  // nonzero amount.
+  logic group_accept;
+  logic group_both_sides;
+  logic cancel_accept;
+
+  assign group_accept = commit_accept && commit_stage.group;
+  assign group_both_sides = group_accept && reserve_amount[0] != '0 && reserve_amount[1] != '0;
+  assign cancel_accept = commit_accept && commit_stage.kind == KIND_CANCEL;
+
+  // Leg quantities of each accepted group by ID, and its accepted cancel requests
+  logic [(1 << IdBits)-1:0] group_open_q;
+  logic [(1 << IdBits)-1:0] cancel_asked_q;
+  logic [TermBits-1:0] group_qty_q[1 << IdBits][LegMin];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_open_q <= '0;
+      cancel_asked_q <= '0;
+    end else begin
+      if (group_accept) group_open_q[commit_stage.id] <= 1'b1;
+      if (cancel_accept && group_open_q[commit_stage.id]) begin
+        cancel_asked_q[commit_stage.id] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (group_accept) begin
+      group_qty_q[commit_stage.id][0] <= commit_stage.leg_qty;
+      group_qty_q[commit_stage.id][1] <= commit_stage.qty;
+    end
+  end
+
+  // Carry the type and ID of each report to its result
+  logic [RptResultOffset:1] cancelled_q;
+  logic [IdBits-1:0] report_id_q[1:RptResultOffset];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancelled_q <= '0;
+    end else begin
+      cancelled_q <= {cancelled_q[RptResultOffset-1:1], rpt_valid_i && rpt_type_i == RPT_CANCELLED};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    report_id_q[1] <= rpt_id_i;
+    for (int stage = 2; stage <= RptResultOffset; stage++) begin
+      report_id_q[stage] <= report_id_q[stage-1];
+    end
+  end
+
+  // Results applied to a group
+  logic [IdBits-1:0] result_id;
+  logic group_applied;
+  logic group_releases;
+  logic group_fill;
+  logic partly_filled;
+  logic group_cancel;
+
+  assign result_id = report_id_q[RptResultOffset];
+  assign group_applied = rpt_applied && grp_res.group;
+  assign group_fill = group_applied && group_releases && rpt_res.is_fill;
+
+  always_comb begin
+    group_releases = 1'b0;
+    partly_filled = 1'b0;
+    for (int leg = 0; leg < LegMin; leg++) begin
+      group_releases |= grp_res.legs[leg].released_qty != '0 &&
+          grp_res.legs[leg].unit_notional != '0;
+      partly_filled |= grp_res.legs[leg].released_qty != '0 &&
+          grp_res.legs[leg].unit_notional != '0 &&
+          grp_res.legs[leg].released_qty < QtyWidth'(group_qty_q[result_id][leg]);
+    end
+  end
+
+  assign group_cancel = group_applied && cancelled_q[RptResultOffset] &&
+      cancel_asked_q[result_id] && partly_filled;
+
+  logic group_accept_seen_q;
+  logic group_fill_seen_q;
+  logic group_cancel_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_accept_seen_q <= 1'b0;
+      group_fill_seen_q <= 1'b0;
+      group_cancel_seen_q <= 1'b0;
+    end else begin
+      if (group_both_sides) group_accept_seen_q <= 1'b1;
+      if (group_fill) group_fill_seen_q <= 1'b1;
+      if (group_cancel) group_cancel_seen_q <= 1'b1;
+    end
+  end
+
+  c_group_accept :
+  cover property (@(posedge clk) disable iff (!rst_n) group_both_sides);
+
+  c_quiet_after_group :
+  cover property (@(posedge clk) disable iff (!rst_n) quiet && group_accept_seen_q);
+
+  c_group_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) group_fill);
+
+  c_quiet_after_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) quiet && group_fill_seen_q);
+
+  c_group_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) group_cancel);
+
+  c_quiet_after_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) quiet && group_cancel_seen_q);
 `else
 
   // Reachability: a replace refused because a report was just applied to its target, then
