@@ -44,6 +44,7 @@ module mrg_fv_oid_dut
   logic         rpt_res_valid;
   oid_rpt_res_t rpt_res;
 
+  // Single orders only: the group and leg ports are tied off
   mrg_oid #(
       .CFG      (CFG),
       .iss_t    (ord_iss_t),
@@ -67,7 +68,16 @@ module mrg_fv_oid_dut
       .rpt_valid_i     (rpt_valid_i),
       .rpt_i           (rpt_i),
       .rpt_res_valid_o (rpt_res_valid),
-      .rpt_res_o       (rpt_res)
+      .rpt_res_o       (rpt_res),
+      .grp_iss_i       ('0),
+      .leg_alloc_i     ('0),
+      .leg_order_i     ('0),
+      .rpt_leg_i       ('0),
+      .leg_req_valid_o (),
+      .leg_req_o       (),
+      .leg_rsp_i       ('0),
+      .leg_wr_o        (),
+      .grp_res_o       ()
   );
 
   // Bring out the table

@@ -349,7 +349,7 @@ module mrg_fv_oid_lemma
       view = oid_apply_report(view, rpt_expected[accepted].wr, ord_sets_q);
       ord_expected[accepted] = oid_order_eval(
           view, ord_sets_q, ord_valid_q, ord_data_q.kind, ord_data_q.sell, ord_data_q.account,
-          ord_data_q.instrument, ord_id_q, terms, tick_q);
+          ord_data_q.instrument, ord_id_q, terms, tick_q, 1'b0);
     end
   end
 
