@@ -94,6 +94,8 @@ The top-level testbench draws all of its stimulus from its own generator (xorshi
 
 To add a top-level test, you write a task ``test_NAME`` and an ``initial`` block ``run_NAME`` in ``dv/tb/tb_mrg_tests.svh``, next to the tests of the same feature, add the name to ``known_test``, and list ``NAME.SEED`` in ``TB_TESTS``. Tests that need the four lanes of the large build go in ``dv/tb/tb_mrg_tests_lanes.svh`` and ``known_lanes_test``. Tests of multi-leg orders go in ``dv/tb/tb_mrg_tests_legs.svh``, are dispatched from its ``run_legs`` block and are named in ``known_legs_test``.
 
+The first line of every task named ``test_*`` in these three files must be the Verilator metacomment ``/*verilator no_inline_task*/``. It keeps the task out of line in the coverage model, so that each test compiles as a function of its own and the compiler can build them in parallel. Without it, Verilator copies every test dispatched from one ``initial`` block into one coroutine, which for the multi-leg tests was over 110,000 lines of C++ and compiled for more than 20 minutes. ``make lint`` fails when a test task lacks the line, and ``dv/tb/tb_mrg.vlt`` turns off Verilator's IMPURE check for these files, because every test writes variables of the testbench module. The simulator reads the line as an ordinary comment.
+
 Ingress readiness
 -----------------
 

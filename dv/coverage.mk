@@ -26,6 +26,10 @@ COVERAGE_CXX := OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_OPT) OPT_GLOBAL=$(C
 # control file written from the exclusion list
 COVERAGE_CONTROL := $(COVERAGE_DIR)/coverage.vlt
 
+# The top-level testbench keeps each test task out of line, which its own
+# control file allows
+COVERAGE_TB_CONTROL := dv/tb/tb_mrg.vlt
+
 $(COVERAGE_CONTROL): $(COVERAGE_EXCLUSIONS)
 	@mkdir -p $(@D)
 	@{ echo '`verilator_config'; \
@@ -39,10 +43,10 @@ COVERAGE_SOURCES := $(shell find rtl dv -type f -name '*.sv*' -o -type f -name '
 
 define coverage_model_rule
 $(if $($(1)_TOP),,$(error coverage: test $(1) has no $(1)_TOP))
-$(2)/model.stamp: $(COVERAGE_SOURCES) $(COVERAGE_CONTROL) $(MAKEFILE_LIST)
+$(2)/model.stamp: $(COVERAGE_SOURCES) $(COVERAGE_CONTROL) $(COVERAGE_TB_CONTROL) $(MAKEFILE_LIST)
 	@echo "coverage: building $($(1)_TOP) for $(1)"
 	@rm -rf $(2) && mkdir -p $(2) && date +%s > $(2)/start
-	@$(VERILATOR) $(COVERAGE_VERILATE) --top-module $($(1)_TOP) --Mdir $(2) $(COVERAGE_CONTROL) \
+	@$(VERILATOR) $(COVERAGE_VERILATE) --top-module $($(1)_TOP) --Mdir $(2) $(COVERAGE_CONTROL) $(COVERAGE_TB_CONTROL) \
 		$(addprefix -D,$($(1)_DEFINES)) $(addprefix -f ,$($(1)_LISTS)) $($(1)_SOURCES) \
 		> $(2)/build.log 2>&1 || { tail -n 30 $(2)/build.log; \
 		echo "coverage: Verilator on $($(1)_TOP) FAILED, log in $(2)/build.log"; exit 1; }

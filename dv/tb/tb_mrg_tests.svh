@@ -325,6 +325,7 @@
 
   // smoke: registers, configuration and a short clean run
   task automatic test_smoke();
+    /*verilator no_inline_task*/
     cycle_limit = 40000;
     boot();
     smoke_registers();
@@ -340,6 +341,7 @@
 
   // reasons: every reject reason, lowest code first
   task automatic test_reasons();
+    /*verilator no_inline_task*/
     longint unsigned x;
     longint unsigned y;
     longint unsigned z;
@@ -504,6 +506,7 @@
 
   // cancel_replace: order lifecycle through cancels, replaces and their reports
   task automatic test_cancel_replace();
+    /*verilator no_inline_task*/
     longint unsigned x;
     longint unsigned y;
     longint unsigned w;
@@ -563,6 +566,7 @@
 
   // reports: releases by every report type, the R + 16 boundary, dropped reports
   task automatic test_reports();
+    /*verilator no_inline_task*/
     int instrument = scaled(45);
     longint unsigned a;
     longint start;
@@ -677,6 +681,7 @@
 
   // band_live: market data moves the band, seen exactly from U + 34
   task automatic test_band_live();
+    /*verilator no_inline_task*/
     int instrument = scaled(46);
     int unsigned price;
     longint at;
@@ -756,6 +761,7 @@
 
   // malformed: runts right after full messages, long frames, bad tkeep, on every stream
   task automatic test_malformed();
+    /*verilator no_inline_task*/
     mrg_tb_sent sent[$];
     int reasons[$];
     longint start;
@@ -865,6 +871,7 @@
 
   // backpressure: random egress tready, nothing lost or reordered
   task automatic test_backpressure();
+    /*verilator no_inline_task*/
     longint orders = plus_orders(3000);
     cycle_limit = 80 * orders + 40000;
     strict_latency = 0;
@@ -926,6 +933,7 @@
   endtask
 
   task automatic test_kill();
+    /*verilator no_inline_task*/
     longint unsigned x;
     longint unsigned y;
     int t0;
@@ -1001,6 +1009,7 @@
 
   // throttle: session and account buckets, time jumps, parameter changes
   task automatic test_throttle();
+    /*verilator no_inline_task*/
     mrg_tb_sent sent[$];
     int reason;
     longint arrival;
@@ -1066,6 +1075,7 @@
 
   // exposure: limits, a limit lowered below exposure, a fill racing a pending replace
   task automatic test_exposure();
+    /*verilator no_inline_task*/
     int instrument = scaled(47);
     longint unsigned buys[$];
     longint unsigned x;
@@ -1150,6 +1160,7 @@
 
   // release_position: a release that carries no fill leaves the position as it was
   task automatic test_release_position();
+    /*verilator no_inline_task*/
     int instrument = scaled(47);
     longint unsigned buys[$];
 
@@ -1194,6 +1205,7 @@
 
   // busy: a report applied in each cycle around a replace's commit
   task automatic test_busy();
+    /*verilator no_inline_task*/
     int t0;
     int unsigned p0;
     cycle_limit = 60000;
@@ -1254,6 +1266,7 @@
 
   // tick_change: fills and cancels release with the tick size recorded at the order's commit
   task automatic test_tick_change();
+    /*verilator no_inline_task*/
     int instrument = scaled(48);
     longint unsigned a[3];
     cycle_limit = 40000;
@@ -1301,6 +1314,7 @@
 
   // sweep: class and instrument commits re-band instruments that see no market data
   task automatic test_sweep();
+    /*verilator no_inline_task*/
     int instrument = Instruments - 10;
     int quiet = Instruments - 20;
     mrg_tb_axil_op op;
@@ -1361,6 +1375,7 @@
 
   // same_cycle: an order and a trade for one instrument arrive together
   task automatic test_same_cycle();
+    /*verilator no_inline_task*/
     int instrument = scaled(49);
     int unsigned price = 30000;
     cycle_limit = 40000;
@@ -1393,6 +1408,7 @@
 
   // fill_in_pipeline: reports for an order still being checked
   task automatic test_fill_in_pipeline();
+    /*verilator no_inline_task*/
     int t0;
     int unsigned p0;
     cycle_limit = 40000;
@@ -1437,6 +1453,7 @@
 
   // md_corners: first updates, saturation, malformed updates, warm-up conversion
   task automatic test_md_corners();
+    /*verilator no_inline_task*/
     int fresh = scaled(50);
     int quoted = scaled(51);
     int top = scaled(52);
@@ -1528,6 +1545,7 @@
 
   // warmup: the change to the weighted form at every effective k, with K clamped at both ends
   task automatic test_warmup();
+    /*verilator no_inline_task*/
     int raw_k[] = '{3, 5, 6, 7, 8, 9, 12};
     int instruments[$];
     int lane = 0;
@@ -1598,6 +1616,7 @@
 
   // cfg_commits: instrument, account, class and session commits during random traffic
   task automatic test_cfg_commits();
+    /*verilator no_inline_task*/
     longint orders = plus_orders(4000);
     int commits;
     int staging[] = '{
@@ -1671,6 +1690,7 @@
   // md_commit_edge: an instrument commit and a trade merged around W + 3, on the committed
   // instrument and on another one
   task automatic test_md_commit_edge();
+    /*verilator no_inline_task*/
     int committed = Instruments - 30;
     int other = Instruments - 31;
     int cls = 7;
@@ -1820,6 +1840,7 @@
   endtask
 
   task automatic test_reset();
+    /*verilator no_inline_task*/
     cycle_limit  = 120000;
     log_outcomes = 0;
     boot();
@@ -1835,6 +1856,7 @@
 
   // first_cycle: every input and the register port used in the first cycle after initialization
   task automatic test_first_cycle();
+    /*verilator no_inline_task*/
     int length;
     longint first;
     mrg_tb_axil_op read;
@@ -1886,6 +1908,7 @@
 
   // random: everything at once
   task automatic test_random();
+    /*verilator no_inline_task*/
     longint orders = plus_orders(5000);
     cycle_limit = 60 * orders + 80000;
     strict_latency = 0;
@@ -1942,6 +1965,7 @@
 
   // throughput_large: every order lane at one order per four cycles, full-rate reports and market data
   task automatic test_throughput_large();
+    /*verilator no_inline_task*/
     longint orders = plus_orders(40000);
     longint start;
     longint first_cycle;
@@ -2112,6 +2136,7 @@
 
   // counters_carry: counters deposited just below 2^32 and 2^64 read consistently across the carry
   task automatic test_counters_carry();
+    /*verilator no_inline_task*/
     longint orders = plus_orders(500);
     int indexes[$];
     longint unsigned start[int];
@@ -2223,6 +2248,7 @@
 
   // counters: dropped reports and market data, counted and read back over AXI4-Lite
   task automatic test_counters();
+    /*verilator no_inline_task*/
     longint unsigned reports;
     longint unsigned updates;
     longint start;
@@ -2272,6 +2298,7 @@
   // model has given TABLE_FULL rejects, the test has the TCP engine cancel every held order, and
   // the groups take new orders again.
   task automatic test_table_full_random();
+    /*verilator no_inline_task*/
     longint orders = plus_orders(6000);
     int rounds = 4;
     int group_size = 40;

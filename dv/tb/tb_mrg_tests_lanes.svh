@@ -77,6 +77,7 @@
 
   // same_id_large: one client order ID on several lanes, lane order picks the duplicate
   task automatic test_same_id_large();
+    /*verilator no_inline_task*/
     int pairs[6][2] = '{'{0, 1}, '{0, 2}, '{0, 3}, '{1, 2}, '{1, 3}, '{2, 3}};
     int triples[4][3] = '{'{0, 1, 2}, '{0, 1, 3}, '{0, 2, 3}, '{1, 2, 3}};
     longint unsigned x;
@@ -218,6 +219,7 @@
 
   // target_race_large: cancel and replace racing their target's new order across lanes
   task automatic test_target_race_large();
+    /*verilator no_inline_task*/
     longint unsigned x;
     int t0;
     int unsigned p0;
@@ -309,6 +311,7 @@
 
   // throttle_lanes_large: four lanes reach one bucket in one cycle
   task automatic test_throttle_lanes_large();
+    /*verilator no_inline_task*/
     longint unsigned big = 64'd1 << 50;
     longint unsigned x;
     longint arrival;
@@ -555,6 +558,7 @@
   endtask
 
   task automatic test_md_lanes_large();
+    /*verilator no_inline_task*/
     int fixed = scaled(63);
     int live = scaled(62);
     int warm = scaled(64);
@@ -682,6 +686,7 @@
 
   // report_lanes_large: four report lanes on one order, and on four orders of one account
   task automatic test_report_lanes_large();
+    /*verilator no_inline_task*/
     int instrument = scaled(45);
     longint unsigned x;
     longint unsigned xs[4];
@@ -905,6 +910,7 @@
   endtask
 
   task automatic test_commits_rate_large();
+    /*verilator no_inline_task*/
     longint orders = plus_orders(60000);
     longint first_cycle;
     longint arrivals_before;
@@ -1122,6 +1128,7 @@
   endtask
 
   task automatic test_reset_lanes_large();
+    /*verilator no_inline_task*/
     longint init_cycles;
 
     need_large();

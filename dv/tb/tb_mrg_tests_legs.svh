@@ -200,6 +200,7 @@
 
   // legs_registers: VERSION, LEG_RECORDS, LEG_TIMEOUT, LEG_FREE and STATUS.GROUP_OPEN
   task automatic test_legs_registers();
+    /*verilator no_inline_task*/
     mrg_tb_group g;
     longint start;
     longint opened;
@@ -261,6 +262,7 @@
 
   // legs_band: one leg out of band rejects the whole group
   task automatic test_legs_band();
+    /*verilator no_inline_task*/
     int ins[4];
     mrg_tb_group g;
 
@@ -296,6 +298,7 @@
 
   // legs_reasons: every check on one leg alone, the group checks and the reason order
   task automatic test_legs_reasons();
+    /*verilator no_inline_task*/
     int notional_ins = scaled(43);
     int overflow_ins = scaled(44);
     int t0;
@@ -500,6 +503,7 @@
 
   // legs_release: fills of single legs, overfills and short full fills, releases and position
   task automatic test_legs_release();
+    /*verilator no_inline_task*/
     int f = scaled(45);
     int h = scaled(46);
     int account = 18;
@@ -582,6 +586,7 @@
 
   // legs_reports: cancel, replace and reports of a group, also before its commit
   task automatic test_legs_reports();
+    /*verilator no_inline_task*/
     int f = scaled(45);
     int account = 18;
     mrg_tb_group g;
@@ -717,6 +722,7 @@
 
   // legs_sequence: every way to break a sequence, and what follows a broken one
   task automatic test_legs_sequence();
+    /*verilator no_inline_task*/
     string kinds[] = '{
         "leg index skipped", "other count", "other session", "other account", "other ID",
         "new order", "cancel of the group", "replace of the group", "leg 0 of another group",
@@ -758,6 +764,7 @@
 
   // legs_timeout_backpressure: the timeout at its threshold, and under output backpressure
   task automatic test_legs_timeout_backpressure();
+    /*verilator no_inline_task*/
     int timeout = 24;
     int values[] = '{0, 2, 4};
     mrg_tb_group g;
@@ -895,6 +902,7 @@
 
   // legs_pacing: runts and short messages right behind groups, broken units and timeouts
   task automatic test_legs_pacing();
+    /*verilator no_inline_task*/
     int timeout = 16;
     mrg_tb_group g[Lanes];
     mrg_tb_sent behind[Lanes];
@@ -996,6 +1004,7 @@
 
   // legs_free_list: every leg record taken, GROUP_FULL, and records freed around a commit
   task automatic test_legs_free_list();
+    /*verilator no_inline_task*/
     mrg_tb_group g[Lanes];
     mrg_tb_group held[$];
     longint start;
@@ -1075,6 +1084,7 @@
 
   // legs_kill: the kill state at any leg's arrival
   task automatic test_legs_kill();
+    /*verilator no_inline_task*/
     mrg_tb_group g;
     mrg_tb_sent sent;
     longint start;
@@ -1130,6 +1140,7 @@
 
   // legs_reset: reset with legs held, and accesses in the first cycle after it
   task automatic test_legs_reset();
+    /*verilator no_inline_task*/
     mrg_tb_group g;
     mrg_tb_axil_op read_free;
     mrg_tb_sent first_leg;
@@ -1200,6 +1211,7 @@
 
   // legs_throttle: buckets at their limit with groups of two to four legs among single orders
   task automatic test_legs_throttle();
+    /*verilator no_inline_task*/
     int unsigned interval = 2000;
     int unsigned burst = 6000;
     int conformed;
@@ -1286,6 +1298,7 @@
 
   // legs_lanes_large: one account, one ID and four groups across lanes in one cycle
   task automatic test_legs_lanes_large();
+    /*verilator no_inline_task*/
     int f = scaled(45);
     int account = 21;
     mrg_tb_group g;
@@ -1360,6 +1373,7 @@
 
   // legs_random: groups among single orders, cancels, replaces, reports and market data
   task automatic test_legs_random();
+    /*verilator no_inline_task*/
     longint orders = plus_orders(5000);
     longint groups = 0;
     longint broken = 0;
@@ -1412,6 +1426,7 @@
 
   // legs_throughput_large: every lane at full rate with groups, latency of every outcome
   task automatic test_legs_throughput_large();
+    /*verilator no_inline_task*/
     longint orders = plus_orders(40000);
     longint first_cycle;
     longint arrivals_before;
