@@ -78,7 +78,7 @@ include dv/coverage.mk
 include tools/synth.mk
 
 .PHONY: all help lint test elab coverage formal mutants synth pnr versions clean
-.PHONY: lint-rom lint-lib $(addprefix lint-,$(BUILDS))
+.PHONY: lint-rom lint-lib lint-tb $(addprefix lint-,$(BUILDS))
 .PHONY: elab-lib $(addprefix elab-,$(BUILDS)) $(addprefix test-,$(TESTS))
 
 all: lint test elab
@@ -98,6 +98,12 @@ lint-rom:
 	@echo "lint: rtl/lib/mrg_recip_rom.sv against scripts/gen_recip_rom.py"
 	@$(PYTHON) scripts/gen_recip_rom.py | diff -q - rtl/lib/mrg_recip_rom.sv >/dev/null || \
 		{ echo "lint: rtl/lib/mrg_recip_rom.sv differs from its generator"; exit 1; }
+
+# Check that every top-level test task carries the metacomment that keeps it
+# out of line in the coverage model, whose build otherwise takes far longer
+lint-tb:
+	@echo "lint: test tasks of the top-level testbench"
+	@$(PYTHON) dv/scripts/check_test_tasks.py $(wildcard dv/tb/tb_mrg_tests*.svh)
 
 # Lint each library module
 lib_top = $(firstword $(subst /, ,$(1)))
@@ -122,7 +128,7 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: $($*_TOP) with slang"
 	@$(SLANG) $(SLANG_LINT) --top $($*_TOP) -f $(MACRO_LIST) -f $($*_LIST)
 
-lint: lint-rom lint-lib $(addprefix lint-,$(BUILDS))
+lint: lint-rom lint-tb lint-lib $(addprefix lint-,$(BUILDS))
 
 # Run one test and record its result
 define test_rule
