@@ -246,7 +246,7 @@ done
 #   writes place, line and result to ID/result
 run_row() {
   local id=$1 file=${row_file[$1]} line=${row_line[$1]} test=${row_test[$1]}
-  local tree=$out/$1 place=ok found limit result seconds run taken start
+  local tree=$out/$1 place=ok found limit result seconds run taken start proof_pid=
   mkdir -p "$tree"
 
   found=$(OLD=${row_old[$id]} awk -v want="$line" '
@@ -286,27 +286,37 @@ run_row() {
     return
   fi
 
+  # Start the proof beside the tests, gate from the copy and gold through a link.
+  # A row with a proof is expected to survive, so the proof is nearly always
+  # needed, and the two together take about as long as the longer one.
+  start=$SECONDS
+  if [ -n "${proof[$id]:-}" ]; then
+    ln -s "$root" "$tree/gold"
+    (cd "$tree" && exec timeout --kill-after=30 "$proof_limit" \
+      eqy -f -j "$proof_jobs" -d eqy "$root/${proof[$id]}" >eqy.log 2>&1) &
+    proof_pid=$!
+  fi
+
   # Run each of the row's tests until one catches the fault
-  seconds=0
   for run in ${runs[$test]}; do
     limit=${MUTANT_TIMEOUT:-$((120 + 10 * ${base_seconds[$run]}))}
     read -r result taken < <(run_test "$tree" "$run" "$limit" "$tree/$run.log")
-    seconds=$((seconds + taken))
     [ "$result" = survived ] || break
   done
 
-  # Prove a survivor equal to the design, gate from the copy and gold through a link
-  if [ "$result" = survived ] && [ -n "${proof[$id]:-}" ]; then
-    ln -s "$root" "$tree/gold"
-    start=$SECONDS
-    if (cd "$tree" && timeout --kill-after=30 "$proof_limit" \
-      eqy -f -j "$proof_jobs" -d eqy "$root/${proof[$id]}" >eqy.log 2>&1); then
+  # Take the proof for a survivor, and stop it otherwise. Stopping timeout
+  # stops its whole process group.
+  if [ -n "$proof_pid" ]; then
+    if [ "$result" != survived ]; then
+      kill "$proof_pid" 2>/dev/null || true
+      wait "$proof_pid" 2>/dev/null || true
+    elif wait "$proof_pid"; then
       result=equivalent
     else
       result="survived, proof failed (log in $tree/eqy.log)"
     fi
-    seconds=$((seconds + SECONDS - start))
   fi
+  seconds=$((SECONDS - start))
   printf '%s\t%s\t%s\t%s\n' "$place" "$line" "$result" "$seconds" >"$tree/result"
 }
 
