@@ -23,17 +23,16 @@ COVERAGE_VERILATE := --cc --exe --main --timing --assert --coverage-line --cover
 COVERAGE_CXX := OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_OPT) OPT_GLOBAL=$(COVERAGE_OPT)
 
 # Files excluded whole are left out of the instrumentation by a Verilator
-# control file written from the exclusion list
-COVERAGE_CONTROL := $(COVERAGE_DIR)/coverage.vlt
+# control file written from the exclusion list. Each model writes its own
+# copy in its recipe, because a rule of its own was a short job that let
+# make start the formal runs ahead of the models.
+COVERAGE_CONTROL = { echo '`verilator_config'; \
+	awk '!/^[ \t]*(\#|$$$$)/ && $$$$1 !~ /:/ { printf "coverage_off -file \"%s\"\n", $$$$1 }' \
+	$(COVERAGE_EXCLUSIONS); } > $(1)
 
 # The top-level testbench keeps each test task out of line, which its own
 # control file allows
 COVERAGE_TB_CONTROL := dv/tb/tb_mrg.vlt
-
-$(COVERAGE_CONTROL): $(COVERAGE_EXCLUSIONS)
-	@mkdir -p $(@D)
-	@{ echo '`verilator_config'; \
-	awk '!/^[ \t]*(#|$$)/ && $$1 !~ /:/ { printf "coverage_off -file \"%s\"\n", $$1 }' $<; } > $@
 
 # Tests that share a top, file lists, sources and macros share one model
 coverage_key = $(firstword $(shell echo '$($(1)_TOP)|$($(1)_LISTS)|$($(1)_SOURCES)|$($(1)_DEFINES)' | md5sum))
@@ -43,10 +42,11 @@ COVERAGE_SOURCES := $(shell find rtl dv -type f -name '*.sv*' -o -type f -name '
 
 define coverage_model_rule
 $(if $($(1)_TOP),,$(error coverage: test $(1) has no $(1)_TOP))
-$(2)/model.stamp: $(COVERAGE_SOURCES) $(COVERAGE_CONTROL) $(COVERAGE_TB_CONTROL) $(MAKEFILE_LIST)
+$(2)/model.stamp: $(COVERAGE_SOURCES) $(COVERAGE_EXCLUSIONS) $(COVERAGE_TB_CONTROL) $(MAKEFILE_LIST)
 	@echo "coverage: building $($(1)_TOP) for $(1)"
 	@rm -rf $(2) && mkdir -p $(2) && date +%s > $(2)/start
-	@$(VERILATOR) $(COVERAGE_VERILATE) --top-module $($(1)_TOP) --Mdir $(2) $(COVERAGE_CONTROL) $(COVERAGE_TB_CONTROL) \
+	@$(call COVERAGE_CONTROL,$(2)/coverage.vlt)
+	@$(VERILATOR) $(COVERAGE_VERILATE) --top-module $($(1)_TOP) --Mdir $(2) $(2)/coverage.vlt $(COVERAGE_TB_CONTROL) \
 		$(addprefix -D,$($(1)_DEFINES)) $(addprefix -f ,$($(1)_LISTS)) $($(1)_SOURCES) \
 		> $(2)/build.log 2>&1 || { tail -n 30 $(2)/build.log; \
 		echo "coverage: Verilator on $($(1)_TOP) FAILED, log in $(2)/build.log"; exit 1; }
