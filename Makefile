@@ -196,6 +196,11 @@ elab: elab-lib $(addprefix elab-,$(BUILDS))
 
 include dv/formal/formal.mk
 
+# The longest formal run, which formal.mk lists first. CI names it ahead of its
+# other goals, because behind the coverage models it started last of all.
+.PHONY: formal-first
+formal-first: formal-$(firstword $(FORMAL_RUNS))
+
 versions:
 	@$(TOOL_VERSIONS)
 	@$(VERILATOR) --version
