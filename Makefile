@@ -134,10 +134,9 @@ lint: lint-rom lint-tb lint-lib $(addprefix lint-,$(BUILDS))
 define test_rule
 test-$(1):
 	@mkdir -p $(TEST_DIR)
-	@rm -f $(TEST_DIR)/$(1).status $(TEST_DIR)/$(1).seconds
+	@rm -f $(TEST_DIR)/$(1).status
 	@echo "test $(1): running"
-	@start=$$$$(date +%s); \
-	if $$(call SIM,$$($(1)_LISTS),$$($(1)_SOURCES),$$($(1)_TOP),$$($(1)_SEED),$$($(1)_DEFINES),$$($(1)_OPTIONS)) \
+	@if $$(call SIM,$$($(1)_LISTS),$$($(1)_SOURCES),$$($(1)_TOP),$$($(1)_SEED),$$($(1)_DEFINES),$$($(1)_OPTIONS)) \
 			> $(TEST_DIR)/$(1).log 2>&1 && grep -Eq '^TEST ([A-Za-z0-9_]+ )?PASSED' $(TEST_DIR)/$(1).log; then \
 		echo passed > $(TEST_DIR)/$(1).status; \
 		echo "test $(1): passed"; \
@@ -145,8 +144,7 @@ test-$(1):
 		echo failed > $(TEST_DIR)/$(1).status; \
 		tail -n 20 $(TEST_DIR)/$(1).log; \
 		echo "test $(1): FAILED, log in $(TEST_DIR)/$(1).log"; \
-	fi; \
-	echo $$$$(( $$$$(date +%s) - start )) > $(TEST_DIR)/$(1).seconds
+	fi
 endef
 $(foreach test,$(TESTS),$(eval $(call test_rule,$(test))))
 

@@ -7,9 +7,7 @@
 #                                 the rows named
 #
 # The make fragment passes in the make command (MUTANT_MAKE), the declared
-# tests (MUTANT_TESTS), the folder where make test left the status and time
-# of each test on the unmodified design (MUTANT_BASE_DIR) and the folders
-# below. Each row gets its own tree in
+# tests (MUTANT_TESTS) and the folders below. Each row gets its own tree in
 # MUTANT_DIR/ID: a copy of rtl/ with the one-line fault, and links to the
 # rest of the work tree. Make then runs there, so the row's test is built and
 # run exactly as make test runs it, from the copied file lists.
@@ -44,12 +42,12 @@ done
 
 : "${MUTANT_MAKE:?mutants: MUTANT_MAKE is not set, so run make mutants}"
 : "${MUTANT_TESTS?mutants: MUTANT_TESTS is not set, so run make mutants}"
-base_dir=${MUTANT_BASE_DIR:?mutants: MUTANT_BASE_DIR is not set, so run make mutants}
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
 open_list=${MUTANT_OPEN:-dv/mutants/open.tsv}
 out=${MUTANT_DIR:-build/mut}
 jobs=${MUTANT_JOBS:-$(nproc)}
+base_limit=${MUTANT_BASE_TIMEOUT:-1800}
 proof_limit=${MUTANT_PROOF_TIMEOUT:-3600}
 proof_jobs=${MUTANT_PROOF_JOBS:-$jobs}
 : "${MUTANT_CHECK_FAILED:?mutants: MUTANT_CHECK_FAILED is not set, so run make mutants}"
@@ -215,27 +213,33 @@ for name in $(for id in "${ids[@]}"; do echo "${row_test[$id]}"; done | sort -u)
   fi
 done
 
-# Read each test's run on the unmodified design, which make ran as a
-# prerequisite with the rules of make test. A run without a status has not
-# passed.
+# Run each test once on the unmodified design
 declare -A base_result=() base_seconds=()
 for name in "${!runs[@]}"; do
   [ -z "${runs[$name]}" ] && echo "mutants: test $name is not declared, so its rows do not run"
   for test in ${runs[$name]}; do
     [ -n "${base_result[$test]:-}" ] && continue
-    status=$(cat "$base_dir/$test.status" 2>/dev/null || true)
-    seconds=$(cat "$base_dir/$test.seconds" 2>/dev/null || true)
-    [[ $seconds =~ ^[0-9]+$ ]] || seconds=0
-    base_seconds[$test]=$seconds
-    if [ "$status" = passed ]; then
-      base_result[$test]=passes
-      echo "mutants: test $test passes on the unmodified design in $seconds s"
-    else
-      base_result[$test]="test fails"
-      echo "mutants: test $test gives ${status:-no result} on the unmodified design, so rows" \
-        "using it do not run (log in $base_dir/$test.log)"
-    fi
+    base_result[$test]=pending
+    wait_slot
+    (
+      make_tree "$out/base-$test"
+      run_test "$out/base-$test" "$test" "$base_limit" "$out/base-$test/run.log" \
+        >"$out/base-$test/result"
+    ) &
   done
+done
+wait
+for test in "${!base_result[@]}"; do
+  read -r result seconds <"$out/base-$test/result"
+  base_seconds[$test]=$seconds
+  if [ "$result" = survived ]; then
+    base_result[$test]=passes
+    echo "mutants: test $test passes on the unmodified design in $seconds s"
+  else
+    base_result[$test]="test fails"
+    echo "mutants: test $test gives $result on the unmodified design, so rows using it do" \
+      "not run (log in $out/base-$test/run.log)"
+  fi
 done
 
 # Find the row's line, apply its fault and run its test
