@@ -103,7 +103,16 @@ $(foreach test,$(TESTS),$(eval $(call coverage_run_rule,$(test))))
 coverage_runs = $(foreach test,$(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS)),\
 	$(COVERAGE_DIR)/run/$(test).dat)
 
-coverage: $(coverage_runs)
+# A parallel make starts the jobs of all its goals in one pass and starts a
+# run whose model was still building only after that pass, behind every test
+# and formal run of the same call. The runs therefore go through a make of
+# their own, which starts each as soon as its model is built.
+.PHONY: coverage-report
+
+coverage:
+	+@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-report
+
+coverage-report: $(coverage_runs)
 	@echo "coverage: merging $(words $(TESTS)) runs"
 	@$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(coverage_runs)
 	@rm -rf $(COVERAGE_DIR)/report
