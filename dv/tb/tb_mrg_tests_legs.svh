@@ -1524,6 +1524,7 @@
   // legs_init: LEG_FREE reads 0 while STATUS.INIT_DONE is clear and the build's count once it is
   // set. INIT_DONE only rises, so a LEG_FREE read is checked against the STATUS reads around it.
   task automatic test_legs_init();
+    /*verilator no_inline_task*/
     mrg_tb_axil_op status_reads[$];
     mrg_tb_axil_op free_reads[$];
     longint release_cycle;
@@ -1603,6 +1604,7 @@
   // legs_stray: a leg other than leg 0 on an idle lane is a broken-sequence unit of one message
   // and counts in GRP_BROKEN
   task automatic test_legs_stray();
+    /*verilator no_inline_task*/
     int counters[] = '{CntOrdRejected, CntGrpRejected, CntGrpBroken, CntGrpTimeout,
                        CntRejectBase + ReasonLegSequence};
     int deltas[] = '{2, 0, 2, 0, 2};
@@ -1665,6 +1667,7 @@
 
   // legs_leg_checks: every lane check failing on one leg alone, at every leg position
   task automatic test_legs_leg_checks();
+    /*verilator no_inline_task*/
     string names[] = '{
         "INSTRUMENT", "RESTRICTED", "PRICE_BAND above", "PRICE_BAND below",
         "PRICE_BAND without a band", "MAX_QTY", "MAX_NOTIONAL", "FIELD instrument",
@@ -1755,6 +1758,7 @@
 
   // legs_release_limits: every release of a fill or cancel probed at the limits it leaves
   task automatic test_legs_release_limits();
+    /*verilator no_inline_task*/
     int f = scaled(45);
     int h = scaled(46);
     int account = 27;
@@ -1887,6 +1891,7 @@
   // legs_group_replace: a replace of a group, checked without MISMATCH, PENDING, BUSY or
   // exposure, taking no token and changing nothing
   task automatic test_legs_group_replace();
+    /*verilator no_inline_task*/
     int f = scaled(45);
     int notional_ins = scaled(43);
     int account = 25;
@@ -2017,6 +2022,7 @@
 
   // legs_report_commit: reports whose commit falls just before, in and just after the group's
   task automatic test_legs_report_commit();
+    /*verilator no_inline_task*/
     mrg_tb_group g;
     longint start;
     longint previous_unknown;
@@ -2067,6 +2073,7 @@
   // legs_sequence_four: breaks at every leg of a four-leg group, the strays after them, and the
   // fields a leg may change freely
   task automatic test_legs_sequence_four();
+    /*verilator no_inline_task*/
     string kinds[] = '{
         "index repeated", "index 0 again", "index out of turn", "count 3", "count 2",
         "other session", "other account", "other ID", "new order with the group's ID",
@@ -2147,6 +2154,7 @@
   // legs_timeout_paused: a lone leg's timeout pauses while the lane holds ord_in_tready low for
   // egress room, and expires after exactly LEG_TIMEOUT ready cycles
   task automatic test_legs_timeout_paused();
+    /*verilator no_inline_task*/
     int timeout = 24;
     int releases[] = '{6, 30, 90};
     longint covered = cover_count("cp_legs_timeout_backpressure");
@@ -2220,6 +2228,7 @@
 
   // legs_kill_middle: the kill state at a middle leg's arrival decides the group
   task automatic test_legs_kill_middle();
+    /*verilator no_inline_task*/
     int offsets[] = '{2, 3, 14, 15};
     longint covered = cover_count("cp_reject_kill");
     mrg_tb_group g;
@@ -2270,6 +2279,7 @@
   // legs_rate: every lane at full rate with groups, the latency of each outcome from its unit's
   // arrival and the ingress hold that groups cause
   task automatic test_legs_rate();
+    /*verilator no_inline_task*/
     longint orders = plus_orders(20000);
     longint first_cycle;
     longint arrivals_before;
@@ -2332,6 +2342,7 @@
 
   // legs_timeout_exact: timeouts with every output ready, seen at the ports
   task automatic test_legs_timeout_exact();
+    /*verilator no_inline_task*/
     int values[] = '{0, 4, 5, 37};
 
     legs_boot(60000);
@@ -2367,6 +2378,7 @@
   // legs_group_full: GROUP_FULL below every other group check, changing nothing, and records
   // freed by fills
   task automatic test_legs_group_full();
+    /*verilator no_inline_task*/
     int f = scaled(45);
     int tight = 29;
     longint covered = cover_count("cp_reject_group_full");
@@ -2451,6 +2463,7 @@
   // legs_reset_records: reset with records taken, outcomes held and legs held, then every access
   // in the first cycle after it
   task automatic test_legs_reset_records();
+    /*verilator no_inline_task*/
     mrg_tb_group g;
     mrg_tb_axil_op read_free;
     mrg_tb_axil_op read_status;
