@@ -9,10 +9,12 @@ SBY ?= sby
 FORMAL_RUNS := \
 	expo.bmc \
 	dec.push \
+	dec.groups \
 	expo.lifecycle_cover \
 	expo.invariants \
 	band.prove \
 	dec.cover \
+	dec.group_cover \
 	expo.cover \
 	egress.prove \
 	dec.cover4 \
@@ -21,7 +23,7 @@ FORMAL_RUNS := \
 
 # Runs kept out of make formal because they do not pass or take too long, see
 # dv/formal/README.rst
-FORMAL_TRIALS := expo.prove oid.prove expo.lifecycle
+FORMAL_TRIALS := expo.prove oid.prove expo.lifecycle dec.group_prove
 
 # Runs of dv/formal/mrg_fv_check.sby, each of which must fail with the given result
 FORMAL_CHECKS := \
