@@ -17,7 +17,7 @@ push: timeout 2700
 cover: timeout 1200
 cover4: timeout 1200
 groups: mode bmc
-groups: depth 26
+groups: depth 29
 groups: timeout 1800
 group_cover: mode cover
 group_cover: depth 34
