@@ -3,14 +3,14 @@
 # commit before the sweep ends.
 
 [gold]
-read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL --top mrg_leg_proof gold/rtl/mrg_pkg.sv gold/rtl/lib/mrg_ram_1r1w.sv gold/rtl/mrg_leg.sv dv/mutants/mrg_leg_proof.sv
+read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL --top mrg_leg_proof gold/rtl/mrg_pkg.sv gold/rtl/mrg_oid_pkg.sv gold/rtl/lib/mrg_ram_1r1w.sv gold/rtl/mrg_leg.sv dv/mutants/mrg_leg_proof.sv
 prep -top mrg_leg_proof
 flatten
 memory_map
 opt_clean
 
 [gate]
-read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL --top mrg_leg_proof rtl/mrg_pkg.sv rtl/lib/mrg_ram_1r1w.sv rtl/mrg_leg.sv dv/mutants/mrg_leg_proof.sv
+read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL --top mrg_leg_proof rtl/mrg_pkg.sv rtl/mrg_oid_pkg.sv rtl/lib/mrg_ram_1r1w.sv rtl/mrg_leg.sv dv/mutants/mrg_leg_proof.sv
 prep -top mrg_leg_proof
 flatten
 memory_map
