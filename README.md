@@ -43,8 +43,10 @@ The specification is [doc/interface.rst](doc/interface.rst). The design is descr
 Test command (also run by CI through `.ci/run`):
 
 ```
-make -j$(nproc) coverage mutants formal lint test elab
+make -j$(nproc) formal-first mutants coverage formal lint test elab
 ```
+
+`formal-first` is the longest formal task, named first so that a parallel make starts it first, and the mutants follow for the same reason.
 
 | Target | What it runs |
 | --- | --- |
@@ -63,22 +65,22 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | --- | --- | --- | --- |
 | Pass latency, last beat in to first beat out, accepts and rejects | one fixed value, at most 24 cycles | 20 cycles for every message of every top-level test on both builds without output backpressure (200,004 of 200,004 in the throughput run), counted for a held runt from the end of its hold | `make test` |
 | Large-build throughput | four lanes each sending one order every four cycles, with full-rate reports and market data, no ingress backpressure | 200,000 orders in 200,036 cycles, no ingress backpressure | `make test` (`top_throughput_large_1`) |
-| Multi-leg release | outcome `i` of a group or sequence unit leaves from `A_last + 20 + 4i`, back to back on one output | 40,000 of 40,000 outcomes at that cycle, 9,152 of them legs held for their group, with groups on all four lanes, and 36,600 lane cycles of ingress hold past the single-message four cycles, which the held-`tlast` rule gives after a unit of several outcomes | `make test` (`top_legs_throughput_large_1`) |
+| Multi-leg release | outcome `i` of a group or sequence unit leaves from `A_last + 20 + 4i`, back to back on one output | 40,000 of 40,000 outcomes at that cycle with groups on all four lanes (30,849 at index 0, 4,588 at 1, 3,045 at 2 and 1,518 at 3), 9,152 of them legs held for their group, and 36,600 lane cycles (18.6%) of ingress hold past the single-message four cycles, which the held-`tlast` rule gives after a unit of several outcomes. On one lane of the small build, 20,000 messages with every outcome at that cycle and 25.2% of lane cycles held | `make test` (`top_legs_throughput_large_1`, `top_legs_rate_1`) |
 | Ingress readiness | `ord_in_tready` low only for initialization, a held `tlast` and egress room, in the cycles the specification gives | predicted from the rule and matched on every cycle of every top-level test of both builds, with random output backpressure in `backpressure`, `random` and their large copies (20,205 lane cycles predicted low for egress room in `backpressure.1`) | `make test` |
 | Combinational paths from an input port to an output port | none | none in either build (29 input and 19 output ports) | `make elab` |
 | Market-data visibility | every order arriving more than 40 cycles after the update | every order with an arrival cycle at least 34 cycles after the update's merge, which is at most 37 cycles after its last beat | `make test` (`top_band_live_1`) |
 | Sigma against double precision after warm-up | within 1% or one tick | worst case 0.4% of the allowance over 2,773 trades | `make test` (`vol_numpy`) |
 | Floor square root | r^2 <= x < (r+1)^2 | 22,291 values, boundary sweep and random, none outside | `make test` (`tb_mrg_band_sqrt`, `vol_numpy`) |
 | Open-order table fill | committed count with random IDs, no set-full reject | 8,192 random IDs, no `TABLE_FULL` | `make test` (`tb_mrg_oid`) |
-| Line and branch coverage of `rtl/`, and the testbench's cover points, over 102 unit and top-level runs under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.7% of line points (575 of 577) and 99.9% of branch points (711 of 712) in total on the multi-leg RTL, every unit at least 98.4%, 105 of 105 cover points hit | `make coverage` |
-| Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band proved by k-induction, reserved exposure equal to the sum over open orders to a bound of 26 cycles from reset, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29 | `make formal` |
+| Line and branch coverage of `rtl/`, and the testbench's cover points, over 128 unit and top-level runs under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.7% of line points (577 of 579) and 99.9% of branch points (719 of 720) in total on the multi-leg RTL, every unit at least 98.4% (`leg` 100%), 106 of 106 cover points hit | `make coverage` |
+| Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band proved by k-induction, reserved exposure equal to the sum over open orders to a bound of 26 cycles from reset, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 24 cycles from reset (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled | `make formal` |
 | Mutants | every row killed or proved equivalent, at most two waived | of the 62 rows, in one `.ci/run` on the multi-leg RTL: 48 killed by their tests, 8 proved equivalent by eqy, m08 and m23 waived with their reasons, m38, m46 and m49 open (see the known issues), and m58 survived and is killed since by a new case of `malformed` in a run of its own | `make mutants` |
-| Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | 721,696 cells (75,586 registers) and 17,008 register-file macros, +70 ps by the synthesis estimate of the layout, worst path from `u_vol.u_var.u_recip.recip[3]` to `u_vol.u_var.chunk_product7_q[1][39]` | `make synth` |
-| Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | 205,782 cells after synthesis and 307,923 after layout, 462 register-file macros, 300,634 of 300,634 nets routed, 0 violations, setup slack +159 ps (slow) and +1,061 ps (fast), hold slack +36 ps (slow) and +14 ps (fast), 17 minutes on three cores | `make pnr-layout` |
-| Equivalence of the routed reduced build with its RTL | every proof passes | the fourteen unit modules (the volatility unit as its four parts) and the top level proved against the RTL at `CFG_PNR`, the longest in 160 s, and the routed netlist proved against the synthesized one register by register in 20 s | `make pnr` |
+| Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on the multi-leg RTL, 805,457 cells (91,632 registers) and 17,712 register-file macros, +63 ps by the synthesis estimate of the layout, worst path from `u_expo.u_ord.forward_hit_q[1][4]` to `u_expo.u_ord.window_q[1][5][63]` | `make synth` |
+| Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on the multi-leg RTL, 268,289 cells after synthesis and 395,371 after layout, 471 register-file macros, 376,167 of 376,167 nets routed, 0 violations, setup slack +51 ps (slow) and +995 ps (fast), hold slack +36 ps (slow) and +10 ps (fast), 25 minutes on three cores | `make pnr-layout` |
+| Equivalence of the routed reduced build with its RTL | every proof passes | on the multi-leg RTL, the sixteen unit modules (the volatility unit as its four parts, the leg table and its lane part each as its own) and the top level proved against the RTL at `CFG_PNR`, the longest (`mrg_exec`) in 1,276 s, and the routed netlist proved against the synthesized one register by register in 26 s | `make pnr` |
 | CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within the two-hour limit on 2 cores | 30.5 minutes on 8 cores and 94.5 minutes on 2 (`taskset -c 0,1`, on a commit before the last proof speed-ups), both passing, while other work loaded the machine (see [tools/README.rst](tools/README.rst)) | `.ci/run` |
-| Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched | `make gl-test` |
-| Netlist started from unknown values | every control output known from the first clock in reset, initialization done | small build's netlist and the reduced build's synthesized and routed netlists: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles (small) and 67 cycles (reduced), `STATUS` reads initialization done | `make gl-xstart` |
+| Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on the multi-leg RTL. On the netlist of an earlier multi-leg commit (before the last assertions and the removal of unread lane flops), the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
+| Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on the multi-leg RTL, the small build's netlist and the reduced build's synthesized and routed netlists: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles (small) and 67 cycles (reduced), `STATUS` reads initialization done | `make gl-xstart` |
 
 The layout, its timing and the equivalence proofs run on the reduced build `mrg_pnr` (configuration `CFG_PNR`), because the small and large builds exceed the size the layout flow handles, and the 128x64 register file, which only they use, left M4 end-to-end spacing violations at the router. The reduced build keeps every unit and every pipeline of the design at one lane each, and the sign-off rules allow reduced sizes past 40,000 cells. The routed netlist is proved equal to the RTL unit by unit: each unit of `mrg_top` (the volatility unit as its four parts) is kept as its own module in synthesis and proved against its RTL at `CFG_PNR`, the top level is proved with the units as boxes, and the routed netlist is proved against the synthesized one register by register. The commands and settings of each step are in [tools/README.rst](tools/README.rst).
 
@@ -86,7 +88,7 @@ The layout, its timing and the equivalence proofs run on the reduced build `mrg_
 
 Release 1.0 is tagged `v1.0`. Every feature of the first, second and third releases is built and tested on both builds, the sign-off runs above passed, and the whole CI run (`.ci/run`) passed in a fresh clone on the release commit. The third release asks for a proof that reserved exposure always equals the sum over open orders. That property is proved only to a bound of 26 cycles from reset, and an induction did not close in two attempts (see the known issues). The release went ahead with that bound stated.
 
-Multi-leg orders were added after release 1.0 and are not part of a release yet. They are specified, built in both builds and scored by the model in directed, random and throughput tests on both builds, but their closure is not done: the formal jobs do not drive groups, and synthesis, layout, the equivalence proofs and the gate-level runs have not been repeated on the multi-leg RTL. The synthesis, layout, equivalence and gate-level rows above are those of the release 1.0 RTL.
+Multi-leg orders were added after release 1.0 and are not part of a release yet. They are specified, built in both builds and scored by the model in directed, random and throughput tests on both builds. Synthesis of the large build, the layout and equivalence proofs of the reduced build and the gate-level runs above were repeated on the multi-leg RTL and passed. The ordering and exposure jobs send two-leg groups, but only as bounded checks (see the known issues), and one mutant of the leg unit, m49, is still open.
 
 ## Known issues
 
@@ -94,15 +96,16 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 
 - Reserved exposure equal to the sum over open orders is checked by SymbiYosys only as a bounded model check of 26 cycles from reset at small sizes, with its supporting invariants checked in every cycle to a depth of 12 (`make formal`). k-induction did not close in two attempts. The second states a lemma that ties every lookup in flight in `mrg_oid_pipe` and `mrg_oid_commit` to the table (`make formal-oid.prove`), but its own induction step was not decided in 15 minutes, and the invariants that the `mrg_expo` and `mrg_exec_amt` pipelines need are not written. A bounded check that drives one order through new, acknowledged, partial fill, replace, replaced, cancel and cancelled with a second order on the account (`make formal-expo.lifecycle`) did not finish in 20 minutes and runs outside `make formal`. Only its cover, which reaches the whole lifecycle in cycle 29, is part of `make formal`. The same invariants run as concurrent SVA in every top-level test (see [dv/formal/README.rst](dv/formal/README.rst)).
 - The serializer order is proved unbounded with two lanes. A four-lane induction at depth 24 ran out of its 15-minute limit in its base case (step 15 of 24), so four lanes are reached by a cover task only.
+- Multi-leg groups are checked formally only to a bound, with two-leg groups at the jobs' small sizes. The ordering properties hold with groups to 29 cycles from reset (`make formal-dec.groups`), which reaches the second-leg push of the earliest groups only, and the group induction (`make formal-dec.group_prove`) was not decided: at depth 8 its base case passed and its induction step was stopped after 22 minutes, and it still needs a lemma on the serializer queue. The exposure sum holds with groups to 24 cycles from reset (`make formal-expo.groups`) and its invariants in every cycle to 18 (`make formal-expo.groups_invariants`). At 24 cycles no quiescent cycle follows a report that releases from a group with nonzero amounts, so the released totals that such reports write are checked in simulation only. The 26-cycle check with groups gave no answer in 34 minutes. The covers of both jobs reach accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled.
 - The whole CI run took 30.5 minutes on 8 cores for release 1.0, half a minute over its aim of half an hour, in a run that shared the machine with other work. Pinned to two cores it took 94.5 minutes, inside the two-hour limit, and there the 30 mutant rows took one core for about an hour. The multi-leg draw doubled the table to 62 rows, and `.ci/run` has not been timed on two cores since, so it may now exceed the two-hour limit on a two-core machine. On 8 cores the mutants of one run took 25 minutes.
-- Multi-leg orders are not closed. No formal job drives groups: the ordering and exposure jobs tie the group and leg inputs of their wrappers off, so groups are checked only by the SVA checkers that the top-level tests bind in. Synthesis, layout, the equivalence proofs and the gate-level runs have not been repeated on the multi-leg RTL, so the new paths are not timed. Three of them are the ones to watch: the 64-bit ID compare of the lane part in `A + 1`, the free-list read enable that follows `commit_accept` late in the commit cycle, and the leg-record read address of a report, which comes through the catch-up chain of the open-order lookup.
-- Three mutants of the third draw survive and are listed as open in `dv/mutants/open.tsv`, with what each needs: m38 (`mrg_dec`, a lane default that reaches only unused queue slots), m46 (`mrg_leg`, the free-list head in the cycles after reset while its valid flag is low) and m49 (`mrg_leg`, a response field that only reports on single orders change and `mrg_oid` then ignores). Each needs a proof across more than one unit, or a unit with its memories from reset. They run in every `make mutants` and are reported as open without failing it.
-- The top-level coverage models now take about 40 minutes each to build (2,384 s for the small build's in one run on six cores), because Verilator does not split the testbench's initial block, a coroutine that holds every test, and that one file compiled for over 20 minutes once the group tests were added. It now sets the least time of `make coverage`.
+- Mutant m49 of the third draw survives and is listed as open in `dv/mutants/open.tsv`. It changes a field of the leg unit's report response that differs only for reports whose record names no group, and `mrg_oid` reads that response only when its own view at the commit is a group entry. No test can show it, and a proof needs `mrg_leg` and `mrg_oid` together from reset: with both units at the exposure job's sizes the proof had not reached its search after 15 minutes, and a proof of `mrg_leg` alone, with the condition rebuilt from its inputs, gave a false counterexample because a memory write enable shares its net with the group accept. It runs in every `make mutants` and is reported as open without failing it.
+- The top-level coverage models still take about 40 minutes each to build on a loaded machine (2,363 and 2,365 s in one `make -j4 coverage` beside other work, with 98 CPU-minutes for the whole target). Each test task is now a function of its own, so the compiler can build the tests in parallel, but that run shared four job slots among all eight models, and a build of the same model before and after the change, with the same cores, has not been timed.
 - Three line and branch points of `rtl/` are never reached: the default arm of the report-outcome case in `mrg_cfg`, the saturation of a queued message's age in `mrg_dec`, and the overflow arm of the market-data merge in `mrg_vol_merge`.
-- The proof of mutant m13 rests on the merge's own outputs. That `mrg_oid` takes a merged report only together with its valid flag is read from the RTL, not proved.
-- `make synth` on the full large build meets the clock by the synthesis estimate (+70 ps), not after layout. The small and large builds cannot be laid out with this router, because the 128x64 register file leaves M4 end-to-end spacing violations, so the layout runs on the reduced build.
-- A proof of the whole reduced build against its RTL did not finish within its one-hour limit, so the routed netlist is proved unit by unit, with `mrg_vol` as its four parts. The proof of the top level turns off the check for glitches on the internal reset, which comes straight from the last flop of the reset synchronizer.
-- Only `smoke` runs at gate level, on the small build, and the large build's netlist is not simulated.
+- The proof of mutant m13 rests on the merge's own outputs. That `mrg_oid` takes a merged report only together with its valid flag is read from the RTL, not proved. The proofs of m38 and m46 likewise assume what their neighbours do, read from the RTL and not proved: for m38 that the leg, open-order, throttle and exposure units and the counters act on an issue record only with its valid flag, and for m46 that `mrg_oid` reads the free-list head only at a group commit (see [dv/mutants/README.rst](dv/mutants/README.rst)).
+- `make synth` on the full large build meets the clock by the synthesis estimate (+63 ps), not after layout. The small and large builds cannot be laid out with this router, because the 128x64 register file leaves M4 end-to-end spacing violations, so the layout runs on the reduced build.
+- A proof of the whole reduced build against its RTL did not finish within its one-hour limit, so the routed netlist is proved unit by unit, with `mrg_vol` as its four parts. On the multi-leg RTL the proof of `mrg_exec` takes 1,276 to 2,473 s of its one-hour limit (1 to 27 s on release 1.0), so on a busier machine it may time out, which fails `make pnr`. The proof of the top level turns off the check for glitches on the internal reset, which comes straight from the last flop of the reset synchronizer.
+- At gate level only the small build's netlist is simulated, with `smoke` in `make gl-test` and the multi-leg tests run by hand with `GL_TEST`. The large build's netlist is not simulated.
+- The random multi-leg tests never put a runt or a wrong `tkeep` inside a group. Runts and short messages are sent right after groups (`legs_pacing`) and in broken sequences, but not as a middle leg.
 - A runt's `tlast` beat that the lane holds counts its pass latency of 20 cycles from the end of the hold, which the specification defines as its arrival cycle. Counted from the beat's transfer at the port, such a reject leaves 21 to 23 cycles later. Well-formed messages never meet this.
 - The open-order table needs 379 to 386 bits per slot, about 117 Mbit of register-file macros in the large build against the architecture's estimate of about 80 Mbit.
 - With every register started from random values, outputs can be high at the first clock edge while `rst_n` is low, because no reset edge reaches a register whose reset net starts low. The testbench skips its reset check on that first edge only.
