@@ -74,7 +74,7 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Open-order table fill | committed count with random IDs, no set-full reject | 8,192 random IDs, no `TABLE_FULL` | `make test` (`tb_mrg_oid`) |
 | Line and branch coverage of `rtl/`, and the testbench's cover points, over 128 unit and top-level runs under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.7% of line points (577 of 579) and 99.9% of branch points (719 of 720) in total on the multi-leg RTL, every unit at least 98.4% (`leg` 100%), 106 of 106 cover points hit | `make coverage` |
 | Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band proved by k-induction, reserved exposure equal to the sum over open orders to a bound of 26 cycles from reset, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 24 cycles from reset (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled | `make formal` |
-| Mutants | every row killed or proved equivalent, at most two waived | of the 62 rows, in one `.ci/run` on the multi-leg RTL: 48 killed by their tests, 8 proved equivalent by eqy, m08 and m23 waived with their reasons, m38, m46 and m49 open (see the known issues), and m58 survived and is killed since by a new case of `malformed` in a run of its own | `make mutants` |
+| Mutants | every row killed or proved equivalent, at most two waived | of the 62 rows, in one `.ci/run` on the final multi-leg RTL: 49 killed by their tests, 9 proved equivalent by eqy, m08 and m23 waived with their reasons, m49 open (see the known issues), and m46 failed because its proof did not read the open-order package. With that file list mended, m46 is proved equivalent in a run of its own, which makes 10 rows proved | `make mutants` |
 | Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on the multi-leg RTL, 805,457 cells (91,632 registers) and 17,712 register-file macros, +63 ps by the synthesis estimate of the layout, worst path from `u_expo.u_ord.forward_hit_q[1][4]` to `u_expo.u_ord.window_q[1][5][63]` | `make synth` |
 | Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on the multi-leg RTL, 268,289 cells after synthesis and 395,371 after layout, 471 register-file macros, 376,167 of 376,167 nets routed, 0 violations, setup slack +51 ps (slow) and +995 ps (fast), hold slack +36 ps (slow) and +10 ps (fast), 25 minutes on three cores | `make pnr-layout` |
 | Equivalence of the routed reduced build with its RTL | every proof passes | on the multi-leg RTL, the sixteen unit modules (the volatility unit as its four parts, the leg table and its lane part each as its own) and the top level proved against the RTL at `CFG_PNR`, the longest (`mrg_exec`) in 1,276 s, and the routed netlist proved against the synthesized one register by register in 26 s | `make pnr` |
