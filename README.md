@@ -74,11 +74,11 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Open-order table fill | committed count with random IDs, no set-full reject | 8,192 random IDs, no `TABLE_FULL` | `make test` (`tb_mrg_oid`) |
 | Line and branch coverage of `rtl/`, and the testbench's cover points, over 128 unit and top-level runs under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.7% of line points (577 of 579) and 99.9% of branch points (719 of 720) in total on the multi-leg RTL, every unit at least 98.4% (`leg` 100%), 106 of 106 cover points hit | `make coverage` |
 | Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band proved by k-induction, reserved exposure equal to the sum over open orders to a bound of 26 cycles from reset, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 24 cycles from reset (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled | `make formal` |
-| Mutants | every row killed or proved equivalent, at most two waived | of the 62 rows, in one `.ci/run` on the final multi-leg RTL: 49 killed by their tests, 9 proved equivalent by eqy, m08 and m23 waived with their reasons, m49 open (see the known issues), and m46 failed because its proof did not read the open-order package. With that file list mended, m46 is proved equivalent in a run of its own, which makes 10 rows proved | `make mutants` |
+| Mutants | every row killed or proved equivalent, at most two waived | of the 62 rows, in one `.ci/run` on the final multi-leg RTL: 49 killed by their tests, 10 proved equivalent by eqy, m08 and m23 waived with their reasons, and m49 open (see the known issues) | `make mutants` |
 | Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on the multi-leg RTL, 805,457 cells (91,632 registers) and 17,712 register-file macros, +63 ps by the synthesis estimate of the layout, worst path from `u_expo.u_ord.forward_hit_q[1][4]` to `u_expo.u_ord.window_q[1][5][63]` | `make synth` |
 | Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on the multi-leg RTL, 268,289 cells after synthesis and 395,371 after layout, 471 register-file macros, 376,167 of 376,167 nets routed, 0 violations, setup slack +51 ps (slow) and +995 ps (fast), hold slack +36 ps (slow) and +10 ps (fast), 25 minutes on three cores | `make pnr-layout` |
 | Equivalence of the routed reduced build with its RTL | every proof passes | on the multi-leg RTL, the sixteen unit modules (the volatility unit as its four parts, the leg table and its lane part each as its own) and the top level proved against the RTL at `CFG_PNR`, the longest (`mrg_exec`) in 1,276 s, and the routed netlist proved against the synthesized one register by register in 26 s | `make pnr` |
-| CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within the two-hour limit on 2 cores | 30.5 minutes on 8 cores and 94.5 minutes on 2 (`taskset -c 0,1`, on a commit before the last proof speed-ups), both passing, while other work loaded the machine (see [tools/README.rst](tools/README.rst)) | `.ci/run` |
+| CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within the two-hour limit on 2 cores | 29.2 minutes on 8 cores on the final multi-leg commit (227 CPU-minutes), passing with `130 passed, 0 failed`. On 2 cores (`taskset -c 0,1`) 105.7 minutes on an earlier multi-leg commit, before the start order and the out-of-line test tasks (200 CPU-minutes); the final commit has not been timed on 2 cores (see the known issues and [tools/README.rst](tools/README.rst)) | `.ci/run` |
 | Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on the multi-leg RTL. On the netlist of an earlier multi-leg commit (before the last assertions and the removal of unread lane flops), the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
 | Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on the multi-leg RTL, the small build's netlist and the reduced build's synthesized and routed netlists: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles (small) and 67 cycles (reduced), `STATUS` reads initialization done | `make gl-xstart` |
 
@@ -97,7 +97,7 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 - Reserved exposure equal to the sum over open orders is checked by SymbiYosys only as a bounded model check of 26 cycles from reset at small sizes, with its supporting invariants checked in every cycle to a depth of 12 (`make formal`). k-induction did not close in two attempts. The second states a lemma that ties every lookup in flight in `mrg_oid_pipe` and `mrg_oid_commit` to the table (`make formal-oid.prove`), but its own induction step was not decided in 15 minutes, and the invariants that the `mrg_expo` and `mrg_exec_amt` pipelines need are not written. A bounded check that drives one order through new, acknowledged, partial fill, replace, replaced, cancel and cancelled with a second order on the account (`make formal-expo.lifecycle`) did not finish in 20 minutes and runs outside `make formal`. Only its cover, which reaches the whole lifecycle in cycle 29, is part of `make formal`. The same invariants run as concurrent SVA in every top-level test (see [dv/formal/README.rst](dv/formal/README.rst)).
 - The serializer order is proved unbounded with two lanes. A four-lane induction at depth 24 ran out of its 15-minute limit in its base case (step 15 of 24), so four lanes are reached by a cover task only.
 - Multi-leg groups are checked formally only to a bound, with two-leg groups at the jobs' small sizes. The ordering properties hold with groups to 29 cycles from reset (`make formal-dec.groups`), which reaches the second-leg push of the earliest groups only, and the group induction (`make formal-dec.group_prove`) was not decided: at depth 8 its base case passed and its induction step was stopped after 22 minutes, and it still needs a lemma on the serializer queue. The exposure sum holds with groups to 24 cycles from reset (`make formal-expo.groups`) and its invariants in every cycle to 18 (`make formal-expo.groups_invariants`). At 24 cycles no quiescent cycle follows a report that releases from a group with nonzero amounts, so the released totals that such reports write are checked in simulation only. The 26-cycle check with groups gave no answer in 34 minutes. The covers of both jobs reach accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled.
-- The whole CI run took 30.5 minutes on 8 cores for release 1.0, half a minute over its aim of half an hour, in a run that shared the machine with other work. Pinned to two cores it took 94.5 minutes, inside the two-hour limit, and there the 30 mutant rows took one core for about an hour. The multi-leg draw doubled the table to 62 rows, and `.ci/run` has not been timed on two cores since, so it may now exceed the two-hour limit on a two-core machine. On 8 cores the mutants of one run took 25 minutes.
+- The whole CI run has not been timed on two cores since the multi-leg closure. Its last two-core run, on an earlier multi-leg commit before the start order and the out-of-line test tasks, took 105.7 minutes and 200 CPU-minutes. The final run on 8 cores took 227 CPU-minutes, with five more formal tasks and 22 more top-level tests, so a two-core machine may come close to the two-hour limit or pass it.
 - Mutant m49 of the third draw survives and is listed as open in `dv/mutants/open.tsv`. It changes a field of the leg unit's report response that differs only for reports whose record names no group, and `mrg_oid` reads that response only when its own view at the commit is a group entry. No test can show it, and a proof needs `mrg_leg` and `mrg_oid` together from reset: with both units at the exposure job's sizes the proof had not reached its search after 15 minutes, and a proof of `mrg_leg` alone, with the condition rebuilt from its inputs, gave a false counterexample because a memory write enable shares its net with the group accept. It runs in every `make mutants` and is reported as open without failing it.
 - The top-level coverage models still take about 40 minutes each to build on a loaded machine (2,363 and 2,365 s in one `make -j4 coverage` beside other work, with 98 CPU-minutes for the whole target). Each test task is now a function of its own, so the compiler can build the tests in parallel, but that run shared four job slots among all eight models, and a build of the same model before and after the change, with the same cores, has not been timed.
 - Three line and branch points of `rtl/` are never reached: the default arm of the report-outcome case in `mrg_cfg`, the saturation of a queued message's age in `mrg_dec`, and the overflow arm of the market-data merge in `mrg_vol_merge`.
