@@ -109,6 +109,19 @@
     accepted = low.accept_cycle;
   endtask
 
+  // A counter as the design reads it against the model in the cycle of the read, and the
+  // model's value there
+  task automatic score_counter(int index, string what, output longint expected);
+    longint unsigned value;
+    longint accepted;
+    read_counter_at(index, value, accepted);
+    expected = mrg_model_counter_at(index, accepted);
+    if (value != ulong_t'(expected))
+      fail("counter", $sformatf("%s: %s read %0d in %0d, model %0d", what, counter_name(index),
+                                value, accepted, expected));
+    else $display("cycle %0d: %s: %s %0d in %0d", cycle, what, counter_name(index), value, accepted);
+  endtask
+
   // Configuration
   function automatic void write64(int low_addr, longint unsigned value);
     void'(reg_write_nb(low_addr, value[31:0]));

@@ -2231,19 +2231,12 @@
 
   // Read a counter and compare it with the model and with the count the case intends
   task automatic expect_counter(int index, longint unsigned intended, string what);
-    longint unsigned value;
-    longint accepted;
     longint expected;
-    read_counter_at(index, value, accepted);
-    expected = mrg_model_counter_at(index, accepted);
+    score_counter(index, what, expected);
     if (ulong_t'(expected) != intended)
       fail("intent", $sformatf(
            "%s: model counts %0d %s, the case needs %0d", what, expected, counter_name(index),
            intended));
-    if (value != ulong_t'(expected))
-      fail("counter", $sformatf(
-           "%s: %s read 0x%016h, model %0d", what, counter_name(index), value, expected));
-    else $display("cycle %0d: %s: %s reads %0d", cycle, what, counter_name(index), value);
   endtask
 
   // counters: dropped reports and market data, counted and read back over AXI4-Lite

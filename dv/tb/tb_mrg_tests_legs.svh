@@ -1654,15 +1654,8 @@
 
   // A counter as the design reads it, against the model in the cycle of the read
   task automatic counter_read_expect(int index, string what);
-    longint unsigned value;
-    longint accepted;
     longint expected;
-    read_counter_at(index, value, accepted);
-    expected = mrg_model_counter_at(index, accepted);
-    if (value != ulong_t'(expected))
-      fail("counter", $sformatf("%s: %s read %0d in %0d, model %0d", what, counter_name(index),
-                                value, accepted, expected));
-    else $display("cycle %0d: %s: %s %0d in %0d", cycle, what, counter_name(index), value, accepted);
+    score_counter(index, what, expected);
   endtask
 
   // legs_leg_checks: every lane check failing on one leg alone, at every leg position
