@@ -9,18 +9,26 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # rtl/lib/, and the package, top and build tops make up the top
 COVERAGE_UNITS := ord_rx ref collar vol band oid exec expo thr dec cfg leg
 
-# Every model is compiled at one optimization level. Verilator registers the
-# coverage points in one function, some 38,000 lines for the top-level
-# testbench, and the compiler's time at -O2 grows faster than a function's
-# length. Verilator therefore splits that function and every other at 250
-# statements, and its files at 5,000, so the registration compiles as several
-# files of short functions in parallel. The C++ build runs under this make's
+# The design and the testbench's classes are compiled at COVERAGE_OPT, and the
+# cold code at COVERAGE_COLD_OPT. Cold code is what Verilator files as slow
+# (constructors, initial blocks and the registration of the coverage points)
+# and the test tasks, each of which is one long coroutine that runs once per
+# test. coverage_cold.py moves the test tasks into the slow classes after
+# Verilator has run. They are 51 of the small top-level model's 268 files and
+# 58% of its lines, and one of them compiled in 3.7 CPU-seconds at -O0 where
+# it took 24.6 at -O2.
+#
+# Verilator splits every function at 250 statements and its files at 5,000, so
+# the registration of some 38,000 coverage points of the top-level testbench
+# compiles as several files in parallel. The C++ build runs under this make's
 # job server, so make -jN bounds the compilers of all models together.
 COVERAGE_OPT ?= -O2
+COVERAGE_COLD_OPT ?= -O0
 COVERAGE_VERILATE := --cc --exe --main --timing --assert --coverage-line --coverage-user \
 	--x-initial unique --timescale $(SIM_TIMESCALE) -Wno-fatal -Wno-lint -Wno-style \
 	--output-split-cfuncs 250 --output-split 5000 --prefix Vmodel -o model
-COVERAGE_CXX := OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_OPT) OPT_GLOBAL=$(COVERAGE_OPT)
+COVERAGE_CXX := OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_COLD_OPT) OPT_GLOBAL=$(COVERAGE_OPT)
+COVERAGE_COLD := dv/scripts/coverage_cold.py
 
 # Files excluded whole are left out of the instrumentation by a Verilator
 # control file written from the exclusion list. Each model writes its own
@@ -42,7 +50,7 @@ COVERAGE_SOURCES := $(shell find rtl dv -type f -name '*.sv*' -o -type f -name '
 
 define coverage_model_rule
 $(if $($(1)_TOP),,$(error coverage: test $(1) has no $(1)_TOP))
-$(2)/model.stamp: $(COVERAGE_SOURCES) $(COVERAGE_EXCLUSIONS) $(COVERAGE_TB_CONTROL) $(MAKEFILE_LIST)
+$(2)/model.stamp: $(COVERAGE_SOURCES) $(COVERAGE_EXCLUSIONS) $(COVERAGE_TB_CONTROL) $(COVERAGE_COLD) $(MAKEFILE_LIST)
 	@echo "coverage: building $($(1)_TOP) for $(1)"
 	@rm -rf $(2) && mkdir -p $(2) && date +%s > $(2)/start
 	@$(call COVERAGE_CONTROL,$(2)/coverage.vlt)
@@ -50,6 +58,8 @@ $(2)/model.stamp: $(COVERAGE_SOURCES) $(COVERAGE_EXCLUSIONS) $(COVERAGE_TB_CONTR
 		$(addprefix -D,$($(1)_DEFINES)) $(addprefix -f ,$($(1)_LISTS)) $($(1)_SOURCES) \
 		> $(2)/build.log 2>&1 || { tail -n 30 $(2)/build.log; \
 		echo "coverage: Verilator on $($(1)_TOP) FAILED, log in $(2)/build.log"; exit 1; }
+	@$(PYTHON) $(COVERAGE_COLD) $(2) >> $(2)/build.log 2>&1 || { tail -n 5 $(2)/build.log; \
+		echo "coverage: sorting the classes of $($(1)_TOP) FAILED, log in $(2)/build.log"; exit 1; }
 	+@$(MAKE) --no-print-directory -C $(2) -f Vmodel.mk $(COVERAGE_CXX) >> $(2)/build.log 2>&1 || \
 		{ tail -n 30 $(2)/build.log; \
 		echo "coverage: compile of $($(1)_TOP) FAILED, log in $(2)/build.log"; exit 1; }
