@@ -7,9 +7,15 @@ MUTANT_OPEN := dv/mutants/open.tsv
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_ROWS ?=
 
+# A mutant's test ends at its first error, which is all that a kill needs. The
+# testbench counts its later errors without printing them, so with the limit of
+# make test a caught mutant ran on to the end of the test.
+MUTANT_ERROR_LIMIT ?= 1
+
 # Each row's tree runs make with the makefile that read this one, so a row's
 # test is the same rule as in make test
-MUTANT_ENV = MUTANT_MAKE='$(MAKE) --no-print-directory -f $(abspath $(firstword $(MAKEFILE_LIST)))' \
+MUTANT_ENV = MUTANT_MAKE='$(MAKE) --no-print-directory -f $(abspath $(firstword $(MAKEFILE_LIST))) \
+	SIM_ERROR_LIMIT=$(MUTANT_ERROR_LIMIT)' \
 	MUTANT_TESTS='$(TESTS)' MUTANT_DIR='$(MUTANT_DIR)' MUTANT_TABLE='$(MUTANT_TABLE)' \
 	MUTANT_WAIVERS='$(MUTANT_WAIVERS)' MUTANT_OPEN='$(MUTANT_OPEN)' MUTANT_JOBS='$(MUTANT_JOBS)' \
 	MUTANT_CHECK_FAILED='$(SIM_CHECK_FAILED)'
