@@ -130,17 +130,21 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 lint: lint-rom lint-tb lint-lib $(addprefix lint-,$(BUILDS))
 
-# Run one test and record its result
+# Run one test and record its result and its seconds, which the mutant runner
+# reads when it runs in the same make call
 define test_rule
 test-$(1):
 	@mkdir -p $(TEST_DIR)
-	@rm -f $(TEST_DIR)/$(1).status
+	@rm -f $(TEST_DIR)/$(1).status $(TEST_DIR)/$(1).seconds
 	@echo "test $(1): running"
-	@if $$(call SIM,$$($(1)_LISTS),$$($(1)_SOURCES),$$($(1)_TOP),$$($(1)_SEED),$$($(1)_DEFINES),$$($(1)_OPTIONS)) \
+	@start=$$$$(date +%s); \
+	if $$(call SIM,$$($(1)_LISTS),$$($(1)_SOURCES),$$($(1)_TOP),$$($(1)_SEED),$$($(1)_DEFINES),$$($(1)_OPTIONS)) \
 			> $(TEST_DIR)/$(1).log 2>&1 && grep -Eq '^TEST ([A-Za-z0-9_]+ )?PASSED' $(TEST_DIR)/$(1).log; then \
+		echo $$$$(( $$$$(date +%s) - start )) > $(TEST_DIR)/$(1).seconds; \
 		echo passed > $(TEST_DIR)/$(1).status; \
 		echo "test $(1): passed"; \
 	else \
+		echo $$$$(( $$$$(date +%s) - start )) > $(TEST_DIR)/$(1).seconds; \
 		echo failed > $(TEST_DIR)/$(1).status; \
 		tail -n 20 $(TEST_DIR)/$(1).log; \
 		echo "test $(1): FAILED, log in $(TEST_DIR)/$(1).log"; \

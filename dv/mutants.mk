@@ -18,9 +18,26 @@ MUTANT_ENV = MUTANT_MAKE='$(MAKE) --no-print-directory -f $(abspath $(firstword 
 	SIM_ERROR_LIMIT=$(MUTANT_ERROR_LIMIT)' \
 	MUTANT_TESTS='$(TESTS)' MUTANT_DIR='$(MUTANT_DIR)' MUTANT_TABLE='$(MUTANT_TABLE)' \
 	MUTANT_WAIVERS='$(MUTANT_WAIVERS)' MUTANT_OPEN='$(MUTANT_OPEN)' MUTANT_JOBS='$(MUTANT_JOBS)' \
-	MUTANT_CHECK_FAILED='$(SIM_CHECK_FAILED)'
+	MUTANT_CHECK_FAILED='$(SIM_CHECK_FAILED)' MUTANT_BASE_FROM='$(mutant_base_from)'
 
-.PHONY: mutants
+# mutant-base runs the tests that the rows use, as make test does. Named ahead
+# of mutants in the same make call, it lets the runner take each test's result
+# on the unmodified design from TEST_DIR instead of running the test again.
+mutant_goals_before = $(if $(1),$(if $(filter mutants,$(firstword $(1))),,$(firstword $(1)) \
+	$(call mutant_goals_before,$(wordlist 2,$(words $(1)),$(1)))))
+mutant_base_from = $(if $(filter mutants,$(MAKECMDGOALS)),$(if $(filter mutant-base,\
+	$(call mutant_goals_before,$(MAKECMDGOALS))),$(abspath $(TEST_DIR))))
+MUTANT_BASE_TESTS := $(shell awk -F'\t' -v tests='$(TESTS)' ' \
+	BEGIN { count = split(tests, list, " ") } \
+	$$1 ~ /^(\#|id$$)/ || NF < 9 { next } \
+	{ exact = 0; for (i = 1; i <= count; i++) if (list[i] == $$9) exact = 1; \
+	  for (i = 1; i <= count; i++) \
+	    if (exact ? list[i] == $$9 : list[i] ~ "^top_" $$9 "_[0-9]+$$") print list[i] }' \
+	$(MUTANT_TABLE) | sort -u)
+
+.PHONY: mutants mutant-base
+
+mutant-base: $(addprefix test-,$(MUTANT_BASE_TESTS))
 
 # The build check needs SIM_BUILD and the kill check SIM_CHECK_FAILED from the tool include
 mutant_check = $(if $(SIM_BUILD),,$(error $@: SIM_BUILD is not defined in tools/tools.mk)) \

@@ -7,10 +7,13 @@
 #                                 the rows named
 #
 # The make fragment passes in the make command (MUTANT_MAKE), the declared
-# tests (MUTANT_TESTS) and the folders below. Each row gets its own tree in
-# MUTANT_DIR/ID: a copy of rtl/ with the one-line fault, and links to the
-# rest of the work tree. Make then runs there, so the row's test is built and
-# run exactly as make test runs it, from the copied file lists.
+# tests (MUTANT_TESTS) and the folders below. When make test runs in the same
+# make call, MUTANT_BASE_FROM names its results folder, and each test's result
+# on the unmodified design is taken from there instead of being run twice.
+# Each row gets its own tree in MUTANT_DIR/ID: a copy of rtl/ with the
+# one-line fault, and links to the rest of the work tree. Make then runs
+# there, so the row's test is built and run exactly as make test runs it, from
+# the copied file lists.
 #
 # A row is killed when its test fails with a check's message in its log (the
 # testbench's cycle watchdog is one), survived when it passes, no-build when
@@ -48,6 +51,7 @@ open_list=${MUTANT_OPEN:-dv/mutants/open.tsv}
 out=${MUTANT_DIR:-build/mut}
 jobs=${MUTANT_JOBS:-$(nproc)}
 base_limit=${MUTANT_BASE_TIMEOUT:-1800}
+base_from=${MUTANT_BASE_FROM:-}
 proof_limit=${MUTANT_PROOF_TIMEOUT:-3600}
 proof_jobs=${MUTANT_PROOF_JOBS:-$jobs}
 : "${MUTANT_CHECK_FAILED:?mutants: MUTANT_CHECK_FAILED is not set, so run make mutants}"
@@ -213,13 +217,46 @@ for name in $(for id in "${ids[@]}"; do echo "${row_test[$id]}"; done | sort -u)
   fi
 done
 
-# Run each test once on the unmodified design
+# Take a test's result on the unmodified design from make test in the same make
+# call. Only a result written after this run started counts, and the test is
+# run here after all if none comes within the base limit.
+#   writes survived or error and the seconds taken, as run_test does
+take_base() {
+  local test=$1 status seconds waited=0
+  while [ "$waited" -lt "$base_limit" ]; do
+    if [ "$base_from/$test.status" -nt "$out/start" ] && [ -f "$base_from/$test.seconds" ]; then
+      status=$(cat "$base_from/$test.status")
+      read -r seconds <"$base_from/$test.seconds" || seconds=
+      case $status:$seconds in
+        passed:[0-9]*) echo "survived $seconds from make test"; return ;;
+        failed:*) echo "error ${seconds:-0} from make test"; return ;;
+      esac
+    fi
+    sleep 5
+    waited=$((waited + 5))
+  done
+  return 1
+}
+
+# Run each test once on the unmodified design, or take its result from make test
 declare -A base_result=() base_seconds=()
+touch "$out/start"
 for name in "${!runs[@]}"; do
   [ -z "${runs[$name]}" ] && echo "mutants: test $name is not declared, so its rows do not run"
   for test in ${runs[$name]}; do
     [ -n "${base_result[$test]:-}" ] && continue
     base_result[$test]=pending
+    rm -rf "$out/base-$test"
+    mkdir -p "$out/base-$test"
+    if [ -n "$base_from" ]; then
+      (
+        take_base "$test" >"$out/base-$test/result" && exit
+        make_tree "$out/base-$test"
+        run_test "$out/base-$test" "$test" "$base_limit" "$out/base-$test/run.log" \
+          >"$out/base-$test/result"
+      ) &
+      continue
+    fi
     wait_slot
     (
       make_tree "$out/base-$test"
@@ -230,11 +267,14 @@ for name in "${!runs[@]}"; do
 done
 wait
 for test in "${!base_result[@]}"; do
-  read -r result seconds <"$out/base-$test/result"
+  read -r result seconds from <"$out/base-$test/result"
   base_seconds[$test]=$seconds
   if [ "$result" = survived ]; then
     base_result[$test]=passes
-    echo "mutants: test $test passes on the unmodified design in $seconds s"
+    echo "mutants: test $test passes on the unmodified design in $seconds s${from:+ ($from)}"
+  elif [ -n "$from" ]; then
+    base_result[$test]="test fails"
+    echo "mutants: test $test fails in make test, so rows using it do not run"
   else
     base_result[$test]="test fails"
     echo "mutants: test $test gives $result on the unmodified design, so rows using it do" \
