@@ -26,8 +26,11 @@ group_prove: mode prove
 group_prove: depth 8
 group_prove: timeout 3600
 
+# The bounded check with groups runs on ABC's bmc3, which took 285 s of process time
+# to the same depth where Yices took 431 to 521 s.
 [engines]
-smtbmc yices
+groups: abc bmc3
+~groups: smtbmc yices
 
 # The design is read without its own assertions, which these tools do not accept,
 # and a shell module brings out the state that the properties read.
