@@ -43,10 +43,10 @@ The specification is [doc/interface.rst](doc/interface.rst). The design is descr
 Test command (also run by CI through `.ci/run`):
 
 ```
-make -j$(nproc) formal-first mutants coverage formal lint test elab
+make -j$(nproc) formal-first mutant-base mutants coverage formal lint test elab
 ```
 
-`formal-first` is the longest formal task, named first so that a parallel make starts it first, and the mutants follow for the same reason.
+`formal-first` is the longest formal task, named first so that a parallel make starts it first. `mutant-base` runs the tests that the mutants use, and the mutant runner takes their results on the unmodified design from it instead of running them a second time.
 
 | Target | What it runs |
 | --- | --- |
