@@ -18,7 +18,8 @@ MUTANT_ENV = MUTANT_MAKE='$(MAKE) --no-print-directory -f $(abspath $(firstword 
 	SIM_ERROR_LIMIT=$(MUTANT_ERROR_LIMIT)' \
 	MUTANT_TESTS='$(TESTS)' MUTANT_DIR='$(MUTANT_DIR)' MUTANT_TABLE='$(MUTANT_TABLE)' \
 	MUTANT_WAIVERS='$(MUTANT_WAIVERS)' MUTANT_OPEN='$(MUTANT_OPEN)' MUTANT_JOBS='$(MUTANT_JOBS)' \
-	MUTANT_CHECK_FAILED='$(SIM_CHECK_FAILED)' MUTANT_BASE_FROM='$(mutant_base_from)'
+	MUTANT_CHECK_FAILED='$(SIM_CHECK_FAILED)' MUTANT_BASE_FROM='$(mutant_base_from)' \
+	MUTANT_BASE_SINCE='$(mutant_base_since)'
 
 # mutant-base runs the tests that the rows use, as make test does. Named ahead
 # of mutants in the same make call, it lets the runner take each test's result
@@ -27,6 +28,10 @@ mutant_goals_before = $(if $(1),$(if $(filter mutants,$(firstword $(1))),,$(firs
 	$(call mutant_goals_before,$(wordlist 2,$(words $(1)),$(1)))))
 mutant_base_from = $(if $(filter mutants,$(MAKECMDGOALS)),$(if $(filter mutant-base,\
 	$(call mutant_goals_before,$(MAKECMDGOALS))),$(abspath $(TEST_DIR))))
+
+# The runner takes only results written after this make call started, which
+# is before any of its jobs
+mutant_base_since := $(if $(mutant_base_from),$(shell date +%s%N))
 MUTANT_BASE_TESTS := $(shell awk -F'\t' -v tests='$(TESTS)' ' \
 	BEGIN { count = split(tests, list, " ") } \
 	$$1 ~ /^(\#|id$$)/ || NF < 9 { next } \

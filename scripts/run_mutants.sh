@@ -8,8 +8,9 @@
 #
 # The make fragment passes in the make command (MUTANT_MAKE), the declared
 # tests (MUTANT_TESTS) and the folders below. When make test runs in the same
-# make call, MUTANT_BASE_FROM names its results folder, and each test's result
-# on the unmodified design is taken from there instead of being run twice.
+# make call, MUTANT_BASE_FROM names its results folder and MUTANT_BASE_SINCE the
+# call's start, and each test's result on the unmodified design is taken from
+# there instead of being run twice.
 # Each row gets its own tree in MUTANT_DIR/ID: a copy of rtl/ with the
 # one-line fault, and links to the rest of the work tree. Make then runs
 # there, so the row's test is built and run exactly as make test runs it, from
@@ -52,6 +53,11 @@ out=${MUTANT_DIR:-build/mut}
 jobs=${MUTANT_JOBS:-$(nproc)}
 base_limit=${MUTANT_BASE_TIMEOUT:-1800}
 base_from=${MUTANT_BASE_FROM:-}
+base_since=${MUTANT_BASE_SINCE:-}
+if [ -n "$base_from" ] && ! [[ $base_since =~ ^[0-9]+$ ]]; then
+  echo "mutants: MUTANT_BASE_FROM is set without a start time in MUTANT_BASE_SINCE" >&2
+  exit 1
+fi
 proof_limit=${MUTANT_PROOF_TIMEOUT:-3600}
 proof_jobs=${MUTANT_PROOF_JOBS:-$jobs}
 : "${MUTANT_CHECK_FAILED:?mutants: MUTANT_CHECK_FAILED is not set, so run make mutants}"
@@ -218,13 +224,15 @@ for name in $(for id in "${ids[@]}"; do echo "${row_test[$id]}"; done | sort -u)
 done
 
 # Take a test's result on the unmodified design from make test in the same make
-# call. Only a result written after this run started counts, and the test is
-# run here after all if none comes within the base limit.
+# call. Only a result written after that make call started (MUTANT_BASE_SINCE,
+# in nanoseconds) counts, and the test is run here after all if none comes
+# within the base limit.
 #   writes survived or error and the seconds taken, as run_test does
 take_base() {
-  local test=$1 status seconds waited=0
+  local test=$1 status seconds written waited=0
   while [ "$waited" -lt "$base_limit" ]; do
-    if [ "$base_from/$test.status" -nt "$out/start" ] && [ -f "$base_from/$test.seconds" ]; then
+    written=$(date -r "$base_from/$test.status" +%s%N 2>/dev/null || echo 0)
+    if [ "$written" -ge "$base_since" ] && [ -f "$base_from/$test.seconds" ]; then
       status=$(cat "$base_from/$test.status")
       read -r seconds <"$base_from/$test.seconds" || seconds=
       case $status:$seconds in
@@ -240,7 +248,6 @@ take_base() {
 
 # Run each test once on the unmodified design, or take its result from make test
 declare -A base_result=() base_seconds=()
-touch "$out/start"
 for name in "${!runs[@]}"; do
   [ -z "${runs[$name]}" ] && echo "mutants: test $name is not declared, so its rows do not run"
   for test in ${runs[$name]}; do
