@@ -88,7 +88,7 @@ The layout, its timing and the equivalence proofs run on the reduced build `mrg_
 
 Release 1.0 is tagged `v1.0`. Every feature of the first, second and third releases is built and tested on both builds, the sign-off runs above passed, and the whole CI run (`.ci/run`) passed in a fresh clone on the release commit. The third release asks for a proof that reserved exposure always equals the sum over open orders. That property is proved only to a bound of 26 cycles from reset, and an induction did not close in two attempts (see the known issues). The release went ahead with that bound stated.
 
-Multi-leg orders were added after release 1.0 and are not part of a release yet. They are specified, built in both builds and scored by the model in directed, random and throughput tests on both builds. Synthesis of the large build, the layout and equivalence proofs of the reduced build and the gate-level runs above were repeated on the multi-leg RTL and passed. The ordering and exposure jobs send two-leg groups, but only as bounded checks (see the known issues), and one mutant of the leg unit, m49, is still open.
+Release 1.1 adds multi-leg orders to release 1.0: two to four legs on one lane, each checked against its own instrument's band and fat-finger limits, one commit for the group with both exposure sides and `n` throttle tokens, per-leg releases by execution reports, a leg timeout and the outcomes of all legs released back to back. Release 1.1 is marked on the commit that brought the CI run's time down (`v1.1` where tags are kept). The multi-leg figures in the table above (synthesis, layout, equivalence, gate level, coverage, formal and mutants) were measured on the multi-leg RTL, which that commit does not change. The ordering and exposure jobs check groups only as bounded checks, and mutant m49 is open, as the known issues say.
 
 ## Known issues
 
