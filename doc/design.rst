@@ -381,6 +381,69 @@ Cycle summary
    * - ``R + 10`` to ``R + 14``
      - Per-leg release products and side sums
 
+Positions across venues
+-----------------------
+
+Share limits per security add one shared unit, ``mrg_pos``, beside ``mrg_expo``. It holds the share totals of every security and adds its compares to the one commit loop. Every other change is a field carried along an existing pipeline: the security number in the instrument record, a second dependent read per lane in ``mrg_ref``, the share terms of a unit from the lane part of ``mrg_leg``, the security recorded in the open-order entry and the leg record, and the share amounts of a report beside its currency amounts.
+
+Interfaces
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Cycle
+     - Content
+   * - ``sec_wr``
+     - ``mrg_cfg`` to ``mrg_ref``
+     - ``W + 1``
+     - ``sec_wr_t``: committed security limits record, written to every lane replica in ``W + 4``
+   * - ``sec_rsp``
+     - ``mrg_ref`` to ``mrg_leg`` lane part
+     - ``A + 3``
+     - ``sec_lim_t`` of the security that the record read in ``A + 1`` returned, read in ``A + 2``
+   * - ``ref_rsp.instr.security``
+     - ``mrg_ref`` to ``mrg_leg`` lane part
+     - ``A + 2``
+     - Security of the arriving message's instrument
+   * - ``pos_lane``
+     - ``mrg_leg`` lane part to ``mrg_dec``
+     - ``A + 4``, registered
+     - ``pos_lane_t`` of the unit completed in ``A`` (or of the timeout unit of ``E``, with no leg valid), with ``pos_valid``
+   * - ``iss_pos``
+     - ``mrg_dec`` to ``mrg_pos``, ``mrg_oid``, ``mrg_leg``
+     - ``I + 2``
+     - ``pos_lane_t`` of the issued unit. No leg is valid for a cancel or a unit issued with kind none.
+   * - ``pos_reason``
+     - ``mrg_pos`` to ``mrg_dec``
+     - ``C``, combinational
+     - ``POSITION_LONG``, ``POSITION_SHORT`` or zero
+   * - ``rpt_ins_rd``
+     - ``mrg_exec`` to ``mrg_ref``
+     - ``R + 1`` (address), ``R + 2`` (data)
+     - ``ins_rpt_t`` of an outside fill's instrument from the report copy
+   * - ``pos_amt``
+     - ``mrg_exec`` to ``mrg_pos``
+     - ``R + 14``
+     - ``pos_amt_t``: share release per leg table and the position change
+   * - ``snap_req``
+     - ``mrg_cfg`` to ``mrg_pos``
+     - ``T + 1``
+     - ``pos_snap_req_t``: strobe and security of a ``SEC_READ`` accepted in ``T``
+   * - ``snap_rsp``
+     - ``mrg_pos`` to ``mrg_cfg``
+     - ``X + 3``
+     - ``pos_snap_rsp_t`` of the table read in ``X``. ``mrg_cfg`` loads the snapshot registers at the end of that cycle, which is the write's ``W``, and raises ``bvalid`` in the next.
+
+The merged report of an outside fill is not passed to ``mrg_oid``: ``rpt_valid`` stays low in its merge cycle, so the open-order table sees an idle slot and ``rpt_res_valid`` is low in ``R + 10``. ``mrg_exec`` carries the fill and its instrument read to ``R + 10`` and forms the result there itself, as an applied fill with no terms or as a drop, so the currency position change of ``amt`` and the counter event follow the usual report path.
+
+Placement of the share tables
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mrg_pos`` reads its order copies in ``I + 2`` with the securities of ``iss_pos``. A read in ``I + 2`` sees the writes of cycles up to ``I + 1``, so the report-side writes are placed at the end of ``R + 17`` to meet ``I >= R + 16``, and the order commits of ``I + 2`` to ``I + 8`` are forwarded. The share read uses the leg-3 copies in the first cycle ``X`` from ``T + 2`` on in which the unit at the read stage has no leg 3, which comes within four cycles, and so sees the order commits up to ``X - 1 = W - 4`` and the reports with ``R + 17 <= X - 1``.
+
 Market data
 -----------
 

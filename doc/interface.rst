@@ -1,7 +1,7 @@
 Merenguix-PTR interface specification
 =====================================
 
-Merenguix-PTR is a pre-trade risk gate that sits between a strategy engine and an order-entry TCP engine. Every order, cancel, replace and multi-leg order from the strategy engine is checked against a volatility-scaled price collar, fat-finger limits, per-account exposure, duplicate client order IDs and rate throttles. It is then released unchanged to the TCP engine or answered with a reject message. Execution reports from the TCP engine release or convert the exposure that orders reserved, and trade and quote updates from the feed handler drive the collar.
+Merenguix-PTR is a pre-trade risk gate that sits between a strategy engine and an order-entry TCP engine. Every order, cancel, replace and multi-leg order from the strategy engine is checked against a volatility-scaled price collar, fat-finger limits, per-account exposure, share limits per security, duplicate client order IDs and rate throttles. It is then released unchanged to the TCP engine or answered with a reject message. Execution reports from the TCP engine release or convert the exposure that orders reserved, and trade and quote updates from the feed handler drive the collar.
 
 This document states what you see at the ports and registers. It is written so that a reference model and a testbench can be built from it alone. Where a rule gives a cycle, it is exact, not a bound.
 
@@ -46,8 +46,11 @@ Both builds come from one configuration record in ``mrg_pkg`` (``CFG_SMALL`` and
    * - Leg records (open multi-leg orders)
      - 1,024
      - 8,192
+   * - Securities
+     - 512
+     - 4,096
 
-The reduced build used for the layout (``CFG_PNR``) has 16 leg records.
+The reduced build used for the layout (``CFG_PNR``) has 16 leg records and 16 securities.
 
 Ports
 -----
@@ -276,7 +279,7 @@ Execution report input
      - Field
    * - 0
      - 7:0
-     - Type: ``0x20`` acknowledged, ``0x21`` partial fill, ``0x22`` full fill, ``0x23`` cancelled, ``0x24`` replaced, ``0x25`` rejected
+     - Type: ``0x20`` acknowledged, ``0x21`` partial fill, ``0x22`` full fill, ``0x23`` cancelled, ``0x24`` replaced, ``0x25`` rejected, ``0x26`` outside fill
    * - 0
      - 15:8
      - For a rejected report, the type of the rejected request (1 new, 2 cancel, 3 replace). Ignored otherwise.
@@ -300,6 +303,39 @@ Execution report input
      - Ignored
 
 A multi-leg order is acknowledged, cancelled and rejected as a whole, and it is filled leg by leg. The rejected report of its new request names request type 1.
+
+An outside fill reports a fill that reached the firm from a venue that the gate does not route. It names no order, and its beat 0 and beat 1 are laid out as for an order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - Type ``0x26``
+   * - 0
+     - 8
+     - Side: 0 buy, 1 sell
+   * - 0
+     - 31:9
+     - Ignored
+   * - 0
+     - 47:32
+     - Account
+   * - 0
+     - 63:48
+     - Instrument
+   * - 1
+     - 31:0
+     - Fill price in ticks
+   * - 1
+     - 63:32
+     - Fill quantity
+   * - 2, 3
+     - 63:0
+     - Ignored
 
 Market-data input
 ~~~~~~~~~~~~~~~~~
@@ -375,7 +411,7 @@ Reject reasons
    * - 8
      - ``MISMATCH``
      - replace
-     - The side, account or instrument differs from the target's.
+     - The side, account or instrument differs from the target's, or the security of the instrument as read at the replace's arrival differs from the security that the target recorded.
    * - 9
      - ``PENDING``
      - cancel, replace
@@ -436,10 +472,18 @@ Reject reasons
      - ``GROUP_REPLACE``
      - replace
      - The target is a multi-leg order.
+   * - 24
+     - ``POSITION_LONG``
+     - new (buy), replace (buy), group with a buy leg
+     - The maximum long of a security would be exceeded (see Positions across venues).
+   * - 25
+     - ``POSITION_SHORT``
+     - new (sell), replace (sell), group with a sell leg
+     - The maximum short of a security would be exceeded.
 
 A cancel is checked only for ``MALFORMED``, ``FIELD``, ``UNKNOWN_ORDER`` and ``PENDING``. Cancels pass the kill switch and are never throttled. A replace whose target is a multi-leg order is not checked for ``MISMATCH``, ``PENDING``, ``BUSY`` or exposure, so its reason is the lowest of ``MALFORMED``, ``FIELD``, ``KILL``, ``INSTRUMENT``, ``RESTRICTED``, ``PRICE_BAND``, ``MAX_QTY``, ``MAX_NOTIONAL``, ``THR_SESSION``, ``THR_ACCOUNT`` and ``GROUP_REPLACE`` that fail.
 
-A group is checked as a whole. Its reason is the lowest code among the lane reasons of all its legs (``MALFORMED`` to ``RESTRICTED`` and ``PRICE_BAND`` to ``MAX_NOTIONAL``, each leg on its own instrument) and the group checks at its commit (``DUPLICATE``, ``MAX_NOTIONAL`` on its totals, ``THR_SESSION``, ``THR_ACCOUNT``, ``OPEN_BUY`` to ``SHORT``, ``TABLE_FULL`` and ``GROUP_FULL``). Every leg of a rejected group carries that reason. ``LEG_SEQUENCE`` is not ranked with the others: the messages of a broken sequence are not checked, and every one of them carries ``LEG_SEQUENCE``. The full order of precedence is therefore the code order from 1 to 20, then ``GROUP_FULL`` and ``GROUP_REPLACE``, with ``LEG_SEQUENCE`` replacing every other reason in the units where it applies.
+A group is checked as a whole. Its reason is the lowest code among the lane reasons of all its legs (``MALFORMED`` to ``RESTRICTED`` and ``PRICE_BAND`` to ``MAX_NOTIONAL``, each leg on its own instrument) and the group checks at its commit (``DUPLICATE``, ``MAX_NOTIONAL`` on its totals, ``THR_SESSION``, ``THR_ACCOUNT``, ``OPEN_BUY`` to ``SHORT``, ``TABLE_FULL``, ``GROUP_FULL``, ``POSITION_LONG`` and ``POSITION_SHORT``). Every leg of a rejected group carries that reason. ``LEG_SEQUENCE`` is not ranked with the others: the messages of a broken sequence are not checked, and every one of them carries ``LEG_SEQUENCE``. The full order of precedence is therefore the code order from 1 to 20, then ``GROUP_FULL``, ``GROUP_REPLACE``, ``POSITION_LONG`` and ``POSITION_SHORT``, with ``LEG_SEQUENCE`` replacing every other reason in the units where it applies. A replace whose target is a multi-leg order gets no share check.
 
 Serial order and commit
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -448,9 +492,9 @@ Messages from all order lanes are processed in units as if one unit at a time, i
 
 ``I(k) = max(A(k) + 2, I(k-1) + 1)``
 
-The commit cycle is ``C = I + 9``. At the commit, every check is evaluated against the state left by every earlier commit, of orders and of execution reports (see Execution reports for their commit cycle). If every check passes, the message or group is accepted and its updates (open-order table, leg record, throttles, exposure) are applied at once. A rejected unit changes no state, and a unit of a broken sequence is always rejected.
+The commit cycle is ``C = I + 9``. At the commit, every check is evaluated against the state left by every earlier commit, of orders and of execution reports (see Execution reports for their commit cycle). If every check passes, the message or group is accepted and its updates (open-order table, leg record, throttles, exposure, share reservations) are applied at once. A rejected unit changes no state, and a unit of a broken sequence is always rejected.
 
-The instrument record and the band that a new order, replace or leg is checked against are those in force in its own arrival cycle (see Visibility). Account limits and throttle parameters are those in force in the unit's issue cycle.
+The instrument record, the band and the security limits that a new order, replace or leg is checked against are those in force in its own arrival cycle (see Visibility). Account limits and throttle parameters are those in force in the unit's issue cycle.
 
 Pass latency
 ~~~~~~~~~~~~
@@ -492,22 +536,22 @@ Open-order table
 
 The table holds open orders keyed by the full 64-bit client order ID. It has four banks, each with ``S`` sets (1,024 small, 8,192 large) of four ways, so an ID has sixteen candidate slots. The set of ID ``x`` in bank ``b`` has bit ``j`` equal to the parity of ``x & H[b][j]`` for ``j`` from 0 to ``log2(S) - 1``. The masks ``H`` are listed in the appendix.
 
-The table is sized for the committed number of open orders, but no reject is tied to that number. A new order is refused only by ``TABLE_FULL``. An accepted new order takes a free slot. The bank is the one whose candidate set has the most free ways, the lowest bank on ties, and the way is the lowest free way of that set. A slot is free when it has never been used since reset or its order has closed. The entry holds the ID, side, account, instrument, tick size, state (pending new or live), the cancel-pending and replace-pending flags, the live terms (``Ql``, ``ul``) and, while a replace is pending, the pending terms (``Qp``, ``up``). A new order starts pending new with ``Ql`` its quantity and ``ul`` its unit notional.
+The table is sized for the committed number of open orders, but no reject is tied to that number. A new order is refused only by ``TABLE_FULL``. An accepted new order takes a free slot. The bank is the one whose candidate set has the most free ways, the lowest bank on ties, and the way is the lowest free way of that set. A slot is free when it has never been used since reset or its order has closed. The entry holds the ID, side, account, instrument, the instrument's security and tick size as read at the order's arrival, state (pending new or live), the cancel-pending and replace-pending flags, the live terms (``Ql``, ``ul``) and, while a replace is pending, the pending terms (``Qp``, ``up``). A new order starts pending new with ``Ql`` its quantity and ``ul`` its unit notional.
 
 An accepted cancel sets cancel pending. An accepted replace sets replace pending with ``Qp`` the replace's quantity and ``up`` its unit notional.
 
-An accepted group takes one slot under its ID by the same rule, and one leg record. Its entry holds the ID, the account, the state (pending new or live), the cancel-pending flag and the index of its leg record. The leg record holds the count ``n`` and, per leg, the side, the tick size, the unit notional ``uj``, the remaining quantity ``Qj`` (at first the leg's quantity) and a done flag. Groups and single orders share the ID space, so a new order whose ID is that of an open group is a ``DUPLICATE``, and so is a group whose ID is that of an open order. A cancel that targets a group is checked and applied as for a single order and cancels every leg. A replace that targets a group is rejected with ``GROUP_REPLACE``.
+An accepted group takes one slot under its ID by the same rule, and one leg record. Its entry holds the ID, the account, the state (pending new or live), the cancel-pending flag and the index of its leg record. The leg record holds the count ``n`` and, per leg, the side, the security, the tick size, the unit notional ``uj``, the remaining quantity ``Qj`` (at first the leg's quantity) and a done flag. Groups and single orders share the ID space, so a new order whose ID is that of an open group is a ``DUPLICATE``, and so is a group whose ID is that of an open order. A cancel that targets a group is checked and applied as for a single order and cancels every leg. A replace that targets a group is rejected with ``GROUP_REPLACE``.
 
 The leg records are a pool of the build's size. A group is rejected with ``GROUP_FULL`` when, in its commit cycle ``C``, no record is free. A record is taken at the commit of the group that took it and freed when the group closes, and a freed record can be taken again as the Visibility table states. The number of free records in cycle ``C`` is the build's count, minus the groups accepted before ``C``, plus the records freed early enough to be seen in ``C``. Which record a group takes is not visible at the ports.
 
 Execution reports
 ~~~~~~~~~~~~~~~~~
 
-A report is malformed when it does not have exactly four beats, ``tkeep`` is not all ones on a beat, the type is not ``0x20`` to ``0x25``, a rejected report names a request type other than 1, 2 or 3, or a fill has a price or quantity of zero. Malformed reports are dropped and counted.
+A report is malformed when it does not have exactly four beats, ``tkeep`` is not all ones on a beat, the type is not ``0x20`` to ``0x26``, a rejected report names a request type other than 1, 2 or 3, a fill or an outside fill has a price or quantity of zero, or an outside fill names an account or instrument that is not below the build's count. Malformed reports are dropped and counted.
 
 Well-formed reports from all report lanes are merged into one stream in order of arrival cycle and, within a cycle, of lane index. The merge cycle of each report is ``R(k) = max(A(k) + 2, R(k-1) + 1)``, and its commit cycle is ``R + 9``. When an order and a report commit in the same cycle, the report is applied first.
 
-A report is looked up by ID among open orders. If none has the ID, it is dropped and counted as unknown. Otherwise it is applied if the entry's state expects it, and dropped and counted as unexpected if not:
+A report other than an outside fill is looked up by ID among open orders (outside fills are described in Positions across venues). If none has the ID, it is dropped and counted as unknown. Otherwise it is applied if the entry's state expects it, and dropped and counted as unexpected if not:
 
 .. list-table::
    :header-rows: 1
@@ -700,6 +744,56 @@ Special cases
 * A fill for a leg index of ``n`` or more, or for a leg already done, is counted as unexpected.
 * Changing ``LEG_TIMEOUT`` while a group is open changes the threshold from the cycle the write takes effect. The count is not restarted.
 
+Positions across venues
+-----------------------
+
+A security can trade on several venues, and each listing is an instrument of its own. Every instrument record names its security, so the listings of one security share a number. The gate keeps per security an open buy and an open sell in shares, summed over every account and every venue, and a position in shares. Each security has a maximum long and a maximum short in shares and an enable flag, and every new order, replace and multi-leg order is checked against them in its one commit, in the serial order of the units. The account limits of Exposure are unchanged and apply beside the share limits.
+
+Securities
+~~~~~~~~~~
+
+The security of an instrument is the low ``log2(S)`` bits of ``INS_SECURITY`` as committed with the record, where ``S`` is the build's security count (512 small, 4,096 large, 16 reduced). The security limits record holds the maximum long and the maximum short (63 bits each, in shares) and ``ENABLE``. It is staged and committed as one record (see Registers), and every replica of it is written in one cycle. A new order, replace or leg reads its instrument's security and then that security's limits, both as in force in its own arrival cycle. A security whose ``ENABLE`` is clear is not checked, but its open quantities and its position are kept exactly as for any other.
+
+Share reservation
+~~~~~~~~~~~~~~~~~
+
+Every open order reserves shares on the security that it recorded at its commit, on its side:
+
+* A single order reserves ``Ql``, or ``max(Ql, Qp)`` while a replace is pending.
+* A multi-leg order reserves ``Qj`` on leg ``j``'s security and side for every leg ``j`` that is not done.
+
+The open buy of security ``s`` is the sum of these reservations over every open buy order and buy leg on ``s``, and the open sell likewise. Every event changes them by exactly the change in the reservations. An accepted new order adds its quantity, an accepted group adds each leg's quantity on its leg's security and side, and an accepted replace adds ``max(Qp - Ql, 0)``.
+
+Share check
+~~~~~~~~~~~
+
+In the commit, each leg ``k`` of the unit (a new order or replace is leg 0) is checked against the limits that it read at its own arrival, when their ``ENABLE`` was set. Let ``s`` be the leg's security and ``d`` its share amount:
+
+* For a new order, ``d`` is its quantity.
+* For a leg of a group, ``d`` is the sum of the quantities of every leg of the group with the same security and side as leg ``k``, leg ``k`` included. A buy on one venue and a sell on another venue of the same security are therefore checked each on its own side.
+* For a replace, ``d = Qp - Ql`` with ``Ql`` the target's live open quantity at the commit. If ``Qp <= Ql`` the replace passes the share checks whatever the limits and reserves nothing.
+
+A buy leg passes if ``position(s) + open_buy(s) + d <= max_long``, else it fails ``POSITION_LONG``. A sell leg passes if ``open_sell(s) - position(s) + d <= max_short``, else it fails ``POSITION_SHORT``. The arithmetic is exact and signed. A unit fails ``POSITION_LONG`` when any of its buy legs fails, and ``POSITION_SHORT`` when any of its sell legs fails and none of its buy legs. A replace whose target is a multi-leg order gets no share check.
+
+The open quantities that a unit is checked against include every earlier accepted unit exactly. The releases and position changes of execution reports are included when ``R + 16 <= I``, and not otherwise, as in Exposure.
+
+A replace must name an instrument whose security, as read at the replace's arrival, is the security that its target recorded, or it fails ``MISMATCH``. An order opened before its instrument was moved to another security can therefore still be cancelled and filled, but not replaced.
+
+Report releases and positions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every applied report releases the share reservation of its entry before the report minus the one after it, on the recorded security and side, and a closed order reserves nothing. For a multi-leg order this is done per leg, each on its own security and side, so a cancel releases every leg's remainder in one report. A fill of ``q`` moves the position of the recorded security by ``q``, up for a buy and down for a sell, and a fill of leg ``j`` uses leg ``j``'s security and side. Positions are signed 64-bit values that saturate at plus and minus ``2^63 - 1``.
+
+Outside fills
+~~~~~~~~~~~~~
+
+An outside fill of ``q`` at ``p`` takes one merge slot among the reports, by the rule ``R(k) = max(A(k) + 2, R(k-1) + 1)``, and is not looked up in the open-order table. It is evaluated at ``R + 9`` against the report copy of its instrument record (``VALID``, tick size and security), which sees the instrument commits with ``W <= R - 3``. If the instrument is not valid, the outside fill is dropped and counted in ``OUT_DROPPED``. Otherwise it is applied and counted in ``OUT_APPLIED``: it moves the position of the instrument's security by ``q`` and the position of its account by ``q * p * t`` with the instrument's tick size ``t``, up for a buy and down for a sell, both saturating, and it releases nothing. Its effects are seen by orders with ``R + 16 <= I``. Outside fills are not counted in ``RPT_APPLIED`` or ``RPT_UNKNOWN``, and malformed ones are counted in ``RPT_MALFORMED``. Start-of-day positions are loaded as outside fills.
+
+Share read
+~~~~~~~~~~
+
+A write of ``SEC_READ`` takes a snapshot of the position, open buy and open sell of security ``SEC_INDEX``. Its write response is held until the snapshot registers are loaded, so every read that follows the response returns the new snapshot. With ``T`` the cycle in which the write is accepted and ``W`` its cycle (the cycle before ``bvalid`` is first asserted), ``W`` lies between ``T + 5`` and ``T + 10``. The snapshot counts every order commit with ``C <= W - 4`` and every report with ``R <= W - 21``, and no later ones. An index at or above the build's count loads zero into all three snapshots. A ``SEC_READ`` written during the initialization waits for its end, as a commit does.
+
 Volatility band
 ---------------
 
@@ -808,6 +902,12 @@ Visibility
      - Orders committing after ``C``, and reports committing after ``C``
    * - Write of ``LEG_TIMEOUT`` in cycle ``W``
      - Timeout decisions from cycle ``W + 3``
+   * - Commit of a security limits record in cycle ``W``
+     - New orders, replaces and legs with ``A >= W + 3``
+   * - Commit of an instrument record in cycle ``W`` (valid, tick size and security for outside fills)
+     - Outside fills with ``R >= W + 3``
+   * - Execution report or outside fill with merge cycle ``R`` (share releases and positions)
+     - Orders with ``I >= R + 16``
 
 A market-data update is therefore seen by every order that arrives 37 or more cycles after the update's last beat (``U <= A_md + 3``), within the 41-cycle bound.
 
@@ -834,7 +934,7 @@ An access to an unmapped address, a write to a read-only register and a read of 
    * - ``0x0004``
      - ``VERSION``
      - RO
-     - ``0x00010100``
+     - ``0x00010200``
      - Interface version
    * - ``0x0008``
      - ``BUILD``
@@ -861,6 +961,11 @@ An access to an unmapped address, a write to a read-only register and a read of 
      - RO
      - build
      - Number of leg records
+   * - ``0x001C``
+     - ``SECURITIES``
+     - RO
+     - build
+     - Number of securities
    * - ``0x0020``
      - ``CTRL``
      - RW
@@ -911,6 +1016,11 @@ An access to an unmapped address, a write to a read-only register and a read of 
      - WO
      -
      - Any write commits the staged instrument record
+   * - ``0x011C``
+     - ``INS_SECURITY``
+     - RW
+     - 0
+     - 15:0 security (see Securities)
    * - ``0x0200``
      - ``ACC_INDEX``
      - RW
@@ -1001,13 +1111,58 @@ An access to an unmapped address, a write to a read-only register and a read of 
      - WO
      -
      - Any write commits the staged session record
+   * - ``0x0500``
+     - ``SEC_INDEX``
+     - RW
+     - 0
+     - 15:0 security
+   * - ``0x0504``
+     - ``SEC_FLAGS``
+     - RW
+     - 0
+     - 0 ``ENABLE``
+   * - ``0x0508``, ``0x050C``
+     - ``SEC_MAX_LONG_LO``, ``_HI``
+     - RW
+     - 0
+     - Maximum long in shares, bits 31:0 and 62:32
+   * - ``0x0510``, ``0x0514``
+     - ``SEC_MAX_SHORT_LO``, ``_HI``
+     - RW
+     - 0
+     - Maximum short in shares
+   * - ``0x0518``
+     - ``SEC_COMMIT``
+     - WO
+     -
+     - Any write commits the staged security limits record
+   * - ``0x051C``
+     - ``SEC_READ``
+     - WO
+     -
+     - Any write takes a snapshot of security ``SEC_INDEX`` (see Share read)
+   * - ``0x0520``, ``0x0524``
+     - ``SEC_POSITION_LO``, ``_HI``
+     - RO
+     - 0
+     - Snapshot of the position, signed, bits 31:0 and 63:32
+   * - ``0x0528``, ``0x052C``
+     - ``SEC_OPEN_BUY_LO``, ``_HI``
+     - RO
+     - 0
+     - Snapshot of the open buy
+   * - ``0x0530``, ``0x0534``
+     - ``SEC_OPEN_SELL_LO``, ``_HI``
+     - RO
+     - 0
+     - Snapshot of the open sell
    * - ``0x1000`` to ``0x13FC``
      - counters
      - RO
      - 0
      - See Counters
 
-``STATUS`` and ``LEG_FREE`` return the state in the cycle in which the read address is accepted. ``LEG_FREE`` reads 0 while ``INIT_DONE`` is clear. ``INIT_DONE`` covers the leg records, which the initialization frees, so ``LEG_FREE`` reads the build's count once ``INIT_DONE`` is set and no group has been accepted.
+``STATUS`` and ``LEG_FREE`` return the state in the cycle in which the read address is accepted. The share snapshots return what the last ``SEC_READ`` loaded. ``LEG_FREE`` reads 0 while ``INIT_DONE`` is clear. ``INIT_DONE`` covers the leg records, which the initialization frees, so ``LEG_FREE`` reads the build's count once ``INIT_DONE`` is set and no group has been accepted.
 
 Bits not listed read as zero and are ignored on writes. An index at or above the build's count is accepted, and its commit changes nothing and starts no re-band sweep. The staging registers keep their values after a commit. Each commit writes its record to every copy of its table in one cycle, so an order sees either the old record or the new one, never a mix. Class records reset to zero (``K`` then takes effect as 4, and the band is 0 ticks wide).
 
@@ -1058,11 +1213,17 @@ Counters are 64 bits wide, wrap to zero after 2^64 - 1 and are cleared only by r
    * - 11
      - ``GRP_TIMEOUT``
      - Timeout units
+   * - 12
+     - ``OUT_APPLIED``
+     - Outside fills applied
+   * - 13
+     - ``OUT_DROPPED``
+     - Outside fills dropped because their instrument is not valid
    * - ``32 + c``
      - ``REJECT_c``
-     - Rejected messages with reason code ``c`` (1 to 23), each leg counted
+     - Rejected messages with reason code ``c`` (1 to 25), each leg counted
 
-An order outcome is counted at its commit, a report at its commit or, when malformed, at its ``tlast``, and a market-data message at its merge or, when malformed, at its ``tlast``. The outcomes of a unit and its group counter are counted together at the unit's commit, so ``ORD_ACCEPTED``, ``ORD_REJECTED`` and ``REJECT_c`` can grow by up to four in one cycle. A report is counted once whether it names a single order or a group.
+An order outcome is counted at its commit, a report or outside fill at its commit or, when malformed, at its ``tlast``, and a market-data message at its merge or, when malformed, at its ``tlast``. The outcomes of a unit and its group counter are counted together at the unit's commit, so ``ORD_ACCEPTED``, ``ORD_REJECTED`` and ``REJECT_c`` can grow by up to four in one cycle. A report is counted once whether it names a single order or a group.
 
 Reset
 -----
@@ -1071,7 +1232,7 @@ Reset
 
 The AXI4-Lite readies are low in reset and in the first cycle after the block leaves reset, and rise at the end of that cycle, so an access presented in the first cycle is taken in the second. A reset drops any AXI4-Lite access in progress, including an address or data taken without its partner and a commit waiting for the initialization, so the AXI4-Lite master must be reset with the block. The tables held in memory are then cleared by an initialization that takes at most ``instruments + 64`` cycles. Until it ends, ``STATUS.INIT_DONE`` is clear and ``ord_in_tready``, ``rpt_in_tready`` and ``md_in_tready`` are low. A commit written during the initialization waits for its end: its ``bvalid`` is held until the record has been written, and no further write is accepted before that.
 
-After the initialization, every instrument record is not valid, every band is not valid, every account limit and throttle parameter is zero, the open-order table is empty, every leg record is free, no group is open and every volatility state is zero. A new order is then rejected until its instrument, its account and a band are set up.
+After the initialization, every instrument record is not valid and names security 0, every band is not valid, every account limit and throttle parameter is zero, every security limits record is zero with ``ENABLE`` clear, every open buy, open sell and position of a security is zero, every share snapshot is zero, the open-order table is empty, every leg record is free, no group is open and every volatility state is zero. A new order is then rejected until its instrument, its account and a band are set up.
 
 Appendix: open-order hash masks
 -------------------------------

@@ -14,6 +14,7 @@ package mrg_pkg;
     int unsigned sessions;
     int unsigned classes;
     int unsigned leg_records;
+    int unsigned securities;
   } mrg_cfg_t;
 
   localparam mrg_cfg_t CFG_SMALL = '{
@@ -26,7 +27,8 @@ package mrg_pkg;
       oid_sets: 1024,
       sessions: 16,
       classes: 16,
-      leg_records: 1024
+      leg_records: 1024,
+      securities: 512
   };
 
   localparam mrg_cfg_t CFG_LARGE = '{
@@ -39,7 +41,8 @@ package mrg_pkg;
       oid_sets: 8192,
       sessions: 64,
       classes: 16,
-      leg_records: 8192
+      leg_records: 8192,
+      securities: 4096
   };
 
   // Reduced sizes for the layout run
@@ -53,7 +56,8 @@ package mrg_pkg;
       oid_sets: 64,
       sessions: 4,
       classes: 16,
-      leg_records: 16
+      leg_records: 16,
+      securities: 16
   };
 
   // Fixed widths of message fields and internal records
@@ -78,6 +82,14 @@ package mrg_pkg;
   localparam int unsigned FactorWidth = 12;
   localparam int unsigned KWidth = 4;
   localparam int unsigned IntervalWidth = 32;
+
+  // Positions across venues. Share totals are cumulative modulo 2^64, and the
+  // open quantity of every slot at the largest quantity stays far below that.
+  localparam int unsigned SecWidth = 16;
+  localparam int unsigned ShareWidth = 64;
+  localparam int unsigned ShareLimitWidth = 63;
+  localparam int unsigned ShareSumWidth = QtyWidth + 2;
+  localparam int unsigned OutsideSideBit = 8;
 
   // Multi-leg fields. Order beat 0 carries the leg index in bits 10:9 and the leg
   // count in bits 13:11. Report beat 0 carries the leg index of a fill in bits 23:16.
@@ -135,6 +147,13 @@ package mrg_pkg;
   localparam int unsigned CfgVisible = 3;
   localparam int unsigned LegSpacing = MsgBeats;
   localparam int unsigned LegFreeVisible = 3;
+  localparam int unsigned PosLaneOffset = 4;
+  localparam int unsigned PosIssueOffset = 2;
+  localparam int unsigned SecLimitVisible = 3;
+  localparam int unsigned RptInstrRead = 1;
+  localparam int unsigned PosAmountOffset = 14;
+  localparam int unsigned SnapReadToRsp = 3;
+  localparam int unsigned SnapBound = 10;
 
   // Order message types
   typedef enum logic [7:0] {
@@ -152,7 +171,8 @@ package mrg_pkg;
     RPT_FILL      = 8'h22,
     RPT_CANCELLED = 8'h23,
     RPT_REPLACED  = 8'h24,
-    RPT_REJECTED  = 8'h25
+    RPT_REJECTED  = 8'h25,
+    RPT_OUTSIDE   = 8'h26
   } rpt_type_e;
 
   // Market-data types
@@ -186,12 +206,16 @@ package mrg_pkg;
     RSN_TABLE_FULL    = 8'd20,
     RSN_LEG_SEQUENCE  = 8'd21,
     RSN_GROUP_FULL    = 8'd22,
-    RSN_GROUP_REPLACE = 8'd23
+    RSN_GROUP_REPLACE = 8'd23,
+    RSN_POSITION_LONG = 8'd24,
+    RSN_POSITION_SHORT = 8'd25
   } reason_e;
 
-  // Reject counters of the single-order set, and of the set with multi-leg orders
+  // Reject counters of the single-order set, of the set with multi-leg orders
+  // and of the set with share limits
   localparam int unsigned ReasonCount = 21;
   localparam int unsigned GroupReasonCount = 24;
+  localparam int unsigned PosReasonCount = 26;
 
   // Order kinds inside the pipeline
   typedef enum logic [1:0] {
@@ -239,6 +263,7 @@ package mrg_pkg;
     logic [TickWidth-1:0]   tick;
     logic [QtyWidth-1:0]    max_qty;
     logic [AmountWidth-1:0] max_notional;
+    logic [SecWidth-1:0]    security;
   } instr_rec_t;
 
   // Committed band
@@ -295,13 +320,17 @@ package mrg_pkg;
     logic [UnitWidth-1:0] live_unit;
   } oid_look_t;
 
-  // Merged execution report
+  // Merged execution report. Side, account and instrument are those of an
+  // outside fill and zero for every other type.
   typedef struct packed {
     rpt_type_e             rtype;
     ord_kind_e             rej_kind;
     logic [PriceWidth-1:0] price;
     logic [QtyWidth-1:0]   qty;
     logic [IdWidth-1:0]    id;
+    logic                  sell;
+    logic [AcctWidth-1:0]  account;
+    logic [InstrWidth-1:0] instrument;
   } rpt_iss_t;
 
   // Logical terms of an open order
@@ -316,6 +345,7 @@ package mrg_pkg;
     logic [AcctWidth-1:0]  account;
     logic                  sell;
     logic [TickWidth-1:0]  tick;
+    logic [SecWidth-1:0]   security;
     logic [PriceWidth-1:0] fill_price;
     logic [QtyWidth-1:0]   fill_qty;
     logic                  is_fill;
@@ -441,9 +471,10 @@ package mrg_pkg;
 
   // Leg record, order half, written at the group's commit
   typedef struct packed {
-    logic                       generation;
-    logic [LegCountWidth-1:0]   count;
-    leg_terms_t [LegMax-1:0]    legs;
+    logic                                   generation;
+    logic [LegCountWidth-1:0]               count;
+    leg_terms_t [LegMax-1:0]                legs;
+    logic [LegMax-1:0][SecWidth-1:0]        securities;
   } leg_order_t;
 
   // Leg record, report half of one leg
@@ -499,6 +530,7 @@ package mrg_pkg;
     logic                 sell;
     logic [UnitWidth-1:0] unit_notional;
     logic [QtyWidth-1:0]  released_qty;
+    logic [SecWidth-1:0]  security;
   } grp_leg_delta_t;
 
   // Group part of a report result, beside oid_rpt_res_t in R + 10. For a fill the
@@ -518,6 +550,68 @@ package mrg_pkg;
     logic                   pos_sell;
   } grp_amt_t;
 
+  // Security limits record, one replica per order lane in mrg_ref
+  typedef struct packed {
+    logic                       enable;
+    logic [ShareLimitWidth-1:0] max_long;
+    logic [ShareLimitWidth-1:0] max_short;
+  } sec_lim_t;
+
+  typedef struct packed {
+    logic [SecWidth-1:0] security;
+    sec_lim_t            limits;
+  } sec_wr_t;
+
+  // Report copy of the instrument fields, for outside fills
+  typedef struct packed {
+    logic                 valid;
+    logic [TickWidth-1:0] tick;
+    logic [SecWidth-1:0]  security;
+  } ins_rpt_t;
+
+  // Share terms of one leg of a unit, from the lane part in A + 4 and from the
+  // serializer in I + 2. A single new order or replace is leg 0. The limit is
+  // the maximum long for a buy and the maximum short for a sell, and the total
+  // is the unit's quantity on the leg's security and side.
+  typedef struct packed {
+    logic                       check;
+    logic [SecWidth-1:0]        security;
+    logic                       sell;
+    logic [QtyWidth-1:0]        qty;
+    logic [ShareSumWidth-1:0]   total;
+    logic [ShareLimitWidth-1:0] limit;
+  } pos_leg_t;
+
+  typedef struct packed {
+    logic [LegMax-1:0]     valid;
+    pos_leg_t [LegMax-1:0] legs;
+  } pos_lane_t;
+
+  // Share release of one leg table at a report, and the position change
+  typedef struct packed {
+    logic                valid;
+    logic [SecWidth-1:0] security;
+    logic                sell;
+    logic [QtyWidth-1:0] shares;
+  } pos_rel_t;
+
+  typedef struct packed {
+    pos_rel_t [LegMax-1:0] legs;
+    logic                  pos_valid;
+    logic [SecWidth-1:0]   pos_security;
+    logic                  pos_sell;
+    logic [QtyWidth-1:0]   pos_qty;
+  } pos_amt_t;
+
+  // Staged share read of one security
+  typedef struct packed {logic [SecWidth-1:0] security;} pos_snap_req_t;
+
+  typedef struct packed {
+    logic [ShareWidth-1:0] position;
+    logic [ShareWidth-1:0] open_buy;
+    logic [ShareWidth-1:0] open_sell;
+  } pos_snap_rsp_t;
+
   // Counter events of the multi-leg set, one commit per cycle
   typedef struct packed {
     logic [LegCountWidth-1:0] outcomes;
@@ -527,12 +621,14 @@ package mrg_pkg;
     logic                     grp_timeout;
   } cnt_grp_ev_t;
 
-  // Counter events
+  // Counter events. An outside fill is counted by its own counters, applied
+  // or, with outcome unknown, dropped.
   typedef struct packed {
     logic                   ord_valid;
     logic [ReasonWidth-1:0] ord_reason;
     logic                   rpt_valid;
     rpt_outcome_e           rpt_outcome;
+    logic                   rpt_outside;
     logic [3:0]             rpt_malformed;
     logic                   md_applied;
     logic [1:0]             md_malformed;

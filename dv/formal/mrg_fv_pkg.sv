@@ -21,7 +21,8 @@ package mrg_fv_pkg;
       oid_sets: 2,
       sessions: 2,
       classes: 16,
-      leg_records: 4
+      leg_records: 4,
+      securities: 4
   };
 
   // Order lanes, instrument table and collar
@@ -35,7 +36,8 @@ package mrg_fv_pkg;
       oid_sets: 2,
       sessions: 2,
       classes: 16,
-      leg_records: 4
+      leg_records: 4,
+      securities: 4
   };
 
   // Open-order table, exposure and report path, the smallest table the RAMs accept
@@ -49,7 +51,8 @@ package mrg_fv_pkg;
       oid_sets: 2,
       sessions: 2,
       classes: 16,
-      leg_records: 4
+      leg_records: 4,
+      securities: 4
   };
 
   // Lowest nonzero reason, as the specification ranks rejects
