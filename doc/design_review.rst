@@ -168,6 +168,48 @@ The design of multi-leg orders was reviewed in the same way, against the require
 
 The review found no fault in a group and single orders on one account in the same cycle, two groups with one ID on two lanes, reports before a group's commit, a fill racing a group cancel, a reset in mid-group, a kill at any leg's arrival, output backpressure during a release, the egress credit with both outputs ready, the 200,000-order run and the dependent leg-record read, which fits before the report commit at ``R + 9``.
 
+Positions across venues
+-----------------------
+
+The design of share limits per security and outside fills was reviewed in the same way, against the requirements and the whole plan with its part on positions, working cases through the share tables as they meet single orders, replaces, groups and reports. The fixes are in the interface specification and the design description. The tests named here are top-level tests, which run on the small build and, where they end in ``_large`` or are listed so, on the large build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 25
+     - A fill released ``min(q, Ql)`` shares. A buy of 100 is replaced to 500 (500 reserved), and a partial fill of 200 merged before the replaced report leaves ``Ql = 0`` and ``Qp = 300``, so the rule releases 100 where the reservation fell by 200 and 100 shares stay reserved for good. A full fill that closes an order with a replace down pending (100, replace to 50, fill 30, full fill 20) leaks 50.
+     - high
+     - Every applied report releases the share reservation before it minus the one after it, with ``max(Ql, Qp)`` while a replace is pending and zero once the order closes, as for the currency release.
+     - ``pos_review`` and ``pos_review_large`` (both cases, snapshots scored), ``pos_random`` and ``pos_random_large`` (fills racing replaced reports on other report lanes, scored), ``tb_mrg_expo`` (share releases of the report amounts)
+   * - 26
+     - An instrument moved from security S1 to S2 while a buy of 1,000 was open on S1. A replace to 1,500 read S2 at its arrival and reserved 500 on S2, while the order's later fills and close released 1,500 on S1, so S1's open buy wrapped and S2 kept 500 for good.
+     - high
+     - A replace whose arrival security differs from the security its target recorded fails ``MISMATCH``, so the share tables are always read with the entry's own security. An order opened before a remap can be cancelled and filled but not replaced.
+     - ``pos_review`` (remap with an order open, replace rejected with ``MISMATCH``, cancel and fills released on the old security, totals read back), ``tb_mrg_oid`` (security compare against entries committed in flight)
+   * - 27
+     - An outside fill on an instrument that is in range but not valid was called malformed, which needs the instrument table before the merge. A full fill on another lane in the same cycle then merged a cycle later in the design than in a model that follows the text, and an order that needed that release at ``R + 16`` differed at the ports.
+     - medium
+     - Malformed covers only what the message shows. An outside fill on an instrument that is not valid keeps its merge slot and is dropped and counted at its commit. The specification states that the report copy sees the instrument commits with ``W <= R - 3``.
+     - ``pos_review_large`` (an outside fill on a not valid instrument beside a fill on another report lane in the same cycle, and an order that needs the release at exactly ``R + 16``)
+   * - 28
+     - A replace aimed at a group was checked for shares with a delta of ``Qp`` against the group entry's zero quantity, so ``POSITION_LONG`` could fail beside ``GROUP_REPLACE``, and new codes ranked before ``TABLE_FULL`` broke the rule that the lowest code wins.
+     - medium
+     - ``POSITION_LONG`` (24) and ``POSITION_SHORT`` (25) rank last, and a replace whose target is a group gets no share check.
+     - ``pos_review`` (a replace of a group on a security at its long limit gets ``GROUP_REPLACE``, and orders failing a share limit together with each other reason, reasons and counters scored)
+   * - 29
+     - A staged share read reached the leg-3 read port a cycle or more after the trigger's write response. With four four-leg groups issued in a row, the snapshot was ready about seven cycles after the write, so a read right after the response returned the old snapshot.
+     - medium
+     - The write response of ``SEC_READ`` is held until the snapshot registers are loaded, and the specification bounds it and states the commits and reports that the snapshot counts.
+     - ``pos_review_large`` (``SEC_READ`` right after the response while four lanes send four-leg groups, snapshot scored at its ``W``), ``tb_mrg_pos`` (snapshot cycle and contents)
+
+The review found no fault in one write per table per cycle with the reserved and released tables split by leg index.
+
 Checked with no finding
 -----------------------
 

@@ -782,7 +782,7 @@ A replace must name an instrument whose security, as read at the replace's arriv
 Report releases and positions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every applied report releases the share reservation of its entry before the report minus the one after it, on the recorded security and side, and a closed order reserves nothing. For a multi-leg order this is done per leg, each on its own security and side, so a cancel releases every leg's remainder in one report. A fill of ``q`` moves the position of the recorded security by ``q``, up for a buy and down for a sell, and a fill of leg ``j`` uses leg ``j``'s security and side. Positions are signed 64-bit values that saturate at plus and minus ``2^63 - 1``.
+Every applied report releases the share reservation of its entry before the report minus the one after it, on the recorded security and side, and a closed order reserves nothing. For a multi-leg order this is done per leg, each on its own security and side, so a cancel releases every leg's remainder in one report. A fill of ``q`` moves the position of the recorded security by ``q``, up for a buy and down for a sell, even where ``q`` exceeds what the order still had open, and a fill of leg ``j`` uses leg ``j``'s security and side. Positions are signed 64-bit values that saturate at plus and minus ``2^63 - 1``.
 
 Outside fills
 ~~~~~~~~~~~~~
@@ -792,7 +792,7 @@ An outside fill of ``q`` at ``p`` takes one merge slot among the reports, by the
 Share read
 ~~~~~~~~~~
 
-A write of ``SEC_READ`` takes a snapshot of the position, open buy and open sell of security ``SEC_INDEX``. Its write response is held until the snapshot registers are loaded, so every read that follows the response returns the new snapshot. With ``T`` the cycle in which the write is accepted and ``W`` its cycle (the cycle before ``bvalid`` is first asserted), ``W`` lies between ``T + 5`` and ``T + 10``. The snapshot counts every order commit with ``C <= W - 4`` and every report with ``R <= W - 21``, and no later ones. An index at or above the build's count loads zero into all three snapshots. A ``SEC_READ`` written during the initialization waits for its end, as a commit does.
+A write of ``SEC_READ`` takes a snapshot of the position, open buy and open sell of security ``SEC_INDEX``. Its write response is held until the snapshot registers are loaded, so every read that follows the response returns the new snapshot. With ``T`` the cycle in which the write is accepted and ``W`` its cycle (the cycle before ``bvalid`` is first asserted), ``W`` lies between ``T + 5`` and ``T + 10``. The snapshot counts every order commit with ``C <= W - 4`` and every report and outside fill with ``R <= W - 21``, and no later ones. It is taken of the ``SEC_INDEX`` in force when the ``SEC_READ`` write is accepted. An index at or above the build's count loads zero into all three snapshots. A ``SEC_READ`` written during the initialization waits for its end, as a commit does.
 
 Volatility band
 ---------------
