@@ -2077,3 +2077,27 @@ int mrg_model_is_open(long long id)
         return 0;
     return lookup((uint64_t)id) != NULL;
 }
+
+long long mrg_model_sec_open_buy(int security)
+{
+    (void)security;
+    return 0;
+}
+
+long long mrg_model_sec_open_sell(int security)
+{
+    (void)security;
+    return 0;
+}
+
+long long mrg_model_sec_position(int security)
+{
+    (void)security;
+    return 0;
+}
+
+long long mrg_model_sec_snapshot(int field)
+{
+    (void)field;
+    return 0;
+}

@@ -49,8 +49,8 @@ int mrg_model_expect(int lane, int stream, svBitVecVal *beats, long long *arriva
 /* Number of expected outputs already determined but not yet popped, all lanes and streams. */
 int mrg_model_pending(void);
 
-/* Expected counter value (index as in the Counters table, 8 to 11 for the group counters and 32 + c for
-   REJECT_c with c up to 23), for a quiescent block. */
+/* Expected counter value (index as in the Counters table, 8 to 11 for the group counters, 12 and 13 for the
+   outside fills and 32 + c for REJECT_c with c up to 25), for a quiescent block. */
 long long mrg_model_counter(int index);
 
 /* Counter value that a read of its low word accepted in cycle returns: every increment that took effect before
@@ -103,6 +103,22 @@ long long mrg_model_open_buy(int account);
 long long mrg_model_open_sell(int account);
 long long mrg_model_position(int account);
 int mrg_model_is_open(long long id);
+
+/* Positions across venues.
+
+   mrg_model_sec_open_buy, mrg_model_sec_open_sell, mrg_model_sec_position: open buy and open sell in shares and
+   the signed position in shares of a security, for a quiescent block (every event given so far applied). Zero
+   for a security at or above the build's count.
+
+   mrg_model_sec_snapshot: the share snapshot that the latest SEC_READ loaded (field 0 position, 1 open buy,
+   2 open sell), as SEC_POSITION, SEC_OPEN_BUY and SEC_OPEN_SELL read it. The SEC_READ is the one given to
+   mrg_model_write with its W. The snapshot counts every order commit with C <= W - 4 and every report or outside
+   fill with R <= W - 21. Valid once mrg_model_advance(W - 15) has been called, and for a W at most 1,024 cycles
+   before the latest cycle advanced. Zero after reset and for an index at or above the build's count. */
+long long mrg_model_sec_open_buy(int security);
+long long mrg_model_sec_open_sell(int security);
+long long mrg_model_sec_position(int security);
+long long mrg_model_sec_snapshot(int field);
 
 #ifdef __cplusplus
 }

@@ -78,6 +78,10 @@ package mrg_tb_pkg;
   );
   import "DPI-C" function int mrg_model_group_open(input longint cycle);
   import "DPI-C" function int mrg_model_leg_free(input longint cycle);
+  import "DPI-C" function longint mrg_model_sec_open_buy(input int security);
+  import "DPI-C" function longint mrg_model_sec_open_sell(input int security);
+  import "DPI-C" function longint mrg_model_sec_position(input int security);
+  import "DPI-C" function longint mrg_model_sec_snapshot(input int field);
 
   typedef bit [255:0] msg_t;
   typedef int unsigned uint_t;
