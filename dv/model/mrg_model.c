@@ -23,15 +23,18 @@ typedef struct {
     int sets;
     int set_bits;
     int leg_records;
+    int securities;
 } build_t;
 
-static const build_t build_small = {1, 1, 1, 2048, 64, 16, 1024, 10, 1024};
-static const build_t build_large = {4, 4, 2, 16384, 1024, 64, 8192, 13, 8192};
+static const build_t build_small = {1, 1, 1, 2048, 64, 16, 1024, 10, 1024, 512};
+static const build_t build_large = {4, 4, 2, 16384, 1024, 64, 8192, 13, 8192, 4096};
 
 /* Unit kinds */
 enum { UNIT_SINGLE, UNIT_GROUP, UNIT_BROKEN, UNIT_TIMEOUT };
 
 #define LEG_SEQUENCE 21
+#define POSITION_LONG 24
+#define POSITION_SHORT 25
 #define READY_RING 4096
 
 static const uint64_t hash_mask[4][13] = {
@@ -55,6 +58,12 @@ static const uint64_t hash_mask[4][13] = {
 
 /* Message and record types */
 typedef struct {
+    int enable;
+    uint64_t max_long;
+    uint64_t max_short;
+} security_t;
+
+typedef struct {
     uint64_t beat[4];
     int nbeats;
     int keep_ok;
@@ -72,6 +81,8 @@ typedef struct {
     uint32_t tick;
     uint64_t unit;
     i128 notional;
+    int security;
+    security_t limits;
 } part_t;
 
 typedef struct {
@@ -93,6 +104,7 @@ typedef struct {
     uint32_t tick;
     uint32_t max_qty;
     uint64_t max_notional;
+    int security;
 } instrument_t;
 
 typedef struct {
@@ -126,6 +138,7 @@ typedef struct {
         session_t session;
         int kill;
         uint32_t timeout;
+        security_t security;
     } rec;
 } commit_t;
 
@@ -183,6 +196,7 @@ typedef struct {
     long long last_applied;
     int group;
     int record;
+    int security;
 } entry_t;
 
 /* Leg record of an open group */
@@ -193,6 +207,7 @@ typedef struct {
     uint64_t unit[4];
     uint64_t qty[4];
     int done[4];
+    int security[4];
 } leg_record_t;
 
 typedef struct {
@@ -222,6 +237,29 @@ typedef struct {
     i128 open_sell;
     i128 position;
 } exposure_t;
+
+/* Report effect on a security's shares, seen by orders from visible on */
+typedef struct {
+    long long visible;
+    int security;
+    i128 release_buy;
+    i128 release_sell;
+    i128 position_move;
+} share_delta_t;
+
+/* Change of a security's totals, which a share read with W >= counted includes */
+typedef struct {
+    long long counted;
+    int security;
+    i128 open_buy;
+    i128 open_sell;
+    i128 position;
+} share_change_t;
+
+typedef struct {
+    long long cycle_w;
+    int index;
+} share_read_t;
 
 /* Growable FIFO */
 typedef struct {
@@ -341,6 +379,18 @@ static struct {
     int *leg_stack;
     int leg_stack_top;
     fifo_t leg_takes, leg_frees;
+
+    fifo_t security_history;
+    view_t security_view, instrument_report_view;
+    security_t *security_limits;
+    instrument_t *instrument_report;
+    security_t stage_security;
+    int stage_security_index;
+    exposure_t *shares_now;
+    exposure_t *shares_seen;
+    fifo_t share_deltas, share_changes, share_reads;
+    i128 snapshot[3];
+    long long committed_until;
 } model;
 
 /* Counter increments stay listed with the cycle they take effect in, because commits run up to eleven
@@ -485,6 +535,21 @@ static void catch_up_instrument_order(long long arrival)
         model.instrument_order[c->index] = c->rec.instrument;
 }
 
+static void catch_up_security(long long arrival)
+{
+    const commit_t *c;
+    while ((c = view_next(&model.security_view, arrival)))
+        model.security_limits[c->index] = c->rec.security;
+}
+
+/* The report copy of the instrument record, for outside fills */
+static void catch_up_instrument_report(long long merge)
+{
+    const commit_t *c;
+    while ((c = view_next(&model.instrument_report_view, merge)))
+        model.instrument_report[c->index] = c->rec.instrument;
+}
+
 static void catch_up_md(long long merge)
 {
     const commit_t *c;
@@ -512,6 +577,16 @@ static void catch_up_issue(long long issue)
             e->open_buy -= d->release;
         e->position = saturate(e->position + d->position_move, SAT63);
         fifo_pop(&model.exposure_deltas);
+    }
+
+    /* Share releases and positions likewise */
+    share_delta_t *sd;
+    while ((sd = (share_delta_t *)fifo_peek(&model.share_deltas)) && sd->visible <= issue) {
+        exposure_t *e = &model.shares_seen[sd->security];
+        e->open_buy -= sd->release_buy;
+        e->open_sell -= sd->release_sell;
+        e->position = saturate(e->position + sd->position_move, SAT63);
+        fifo_pop(&model.share_deltas);
     }
 }
 
@@ -748,6 +823,105 @@ static i128 reservation(const entry_t *e)
     return r > SAT63 ? SAT63 : r;
 }
 
+/* Shares that a single order reserves */
+static uint64_t share_reservation(const entry_t *e)
+{
+    if (e->replace_pending && e->qp > e->ql)
+        return e->qp;
+    return e->ql;
+}
+
+static void share_log(int security, long long counted, i128 open_buy, i128 open_sell, i128 position)
+{
+    share_change_t *c = (share_change_t *)fifo_push(&model.share_changes);
+    c->counted = counted;
+    c->security = security;
+    c->open_buy = open_buy;
+    c->open_sell = open_sell;
+    c->position = position;
+}
+
+/* Reservation of an accepted unit, seen by every later unit */
+static void share_reserve(int security, int sell, i128 amount, long long commit)
+{
+    if (amount == 0)
+        return;
+    exposure_t *sides[2] = {&model.shares_now[security], &model.shares_seen[security]};
+    for (int i = 0; i < 2; i++) {
+        if (sell)
+            sides[i]->open_sell += amount;
+        else
+            sides[i]->open_buy += amount;
+    }
+    share_log(security, commit + 4, sell ? 0 : amount, sell ? amount : 0, 0);
+}
+
+/* Release and position move of a report with merge cycle merge, seen by orders from R + 16 */
+static void share_release(int security, i128 release_buy, i128 release_sell, i128 move, long long merge)
+{
+    if (release_buy == 0 && release_sell == 0 && move == 0)
+        return;
+    exposure_t *now = &model.shares_now[security];
+    i128 before = now->position;
+    now->open_buy -= release_buy;
+    now->open_sell -= release_sell;
+    now->position = saturate(now->position + move, SAT63);
+
+    share_delta_t *d = (share_delta_t *)fifo_push(&model.share_deltas);
+    d->visible = merge + 16;
+    d->security = security;
+    d->release_buy = release_buy;
+    d->release_sell = release_sell;
+    d->position_move = move;
+
+    /* Log the saturated step, so that a read can take the later ones back off */
+    share_log(security, merge + 21, -release_buy, -release_sell, now->position - before);
+}
+
+/* Share check of one leg against the limits it read at its arrival */
+static int share_check(const security_t *limits, int security, int sell, i128 amount)
+{
+    if (!limits->enable)
+        return 0;
+    const exposure_t *e = &model.shares_seen[security];
+    if (!sell)
+        return e->position + e->open_buy + amount > (i128)limits->max_long ? POSITION_LONG : 0;
+    return e->open_sell - e->position + amount > (i128)limits->max_short ? POSITION_SHORT : 0;
+}
+
+/* Share read: the security's totals less every change that the read does not count yet */
+static void share_read_resolve(int force)
+{
+    const share_read_t *r;
+    while ((r = (const share_read_t *)fifo_peek(&model.share_reads)) &&
+           (force || r->cycle_w - 4 <= model.committed_until)) {
+        i128 value[3] = {0, 0, 0};
+        if (r->index < model.cfg.securities) {
+            const exposure_t *now = &model.shares_now[r->index];
+            value[0] = now->position;
+            value[1] = now->open_buy;
+            value[2] = now->open_sell;
+            for (size_t i = 0; i < fifo_count(&model.share_changes); i++) {
+                const share_change_t *c = (const share_change_t *)fifo_at(&model.share_changes, i);
+                if (c->security != r->index || c->counted <= r->cycle_w)
+                    continue;
+                value[0] -= c->position;
+                value[1] -= c->open_buy;
+                value[2] -= c->open_sell;
+            }
+        }
+        memcpy(model.snapshot, value, sizeof(value));
+        fifo_pop(&model.share_reads);
+    }
+}
+
+static void share_prune(long long cycle)
+{
+    const share_change_t *c;
+    while ((c = (const share_change_t *)fifo_peek(&model.share_changes)) && c->counted < cycle - COUNT_KEEP)
+        fifo_pop(&model.share_changes);
+}
+
 /* Leg records */
 static void push_cycle(fifo_t *f, long long cycle) { *(long long *)fifo_push(f) = cycle; }
 
@@ -852,6 +1026,15 @@ static void apply_group_report(const input_t *in, entry_t *e)
     push_delta(merge + 16, e->account, 0, release[0], move);
     push_delta(merge + 16, e->account, 1, release[1], 0);
 
+    /* Shares per leg, each on its own security and side */
+    for (int j = 0; j < g->n; j++) {
+        i128 shares = (i128)(before[j] - g->qty[j]);
+        i128 shift = 0;
+        if (fill && j == leg)
+            shift = g->sell[j] ? -(i128)qty : (i128)qty;
+        share_release(g->security[j], g->sell[j] ? 0 : shares, g->sell[j] ? shares : 0, shift, merge);
+    }
+
     e->last_applied = merge + 9;
     if (closes) {
         e->used = 0;
@@ -859,6 +1042,37 @@ static void apply_group_report(const input_t *in, entry_t *e)
         push_cycle(&model.leg_frees, merge + 12);
     }
     count(2, 1, merge + 9);
+}
+
+/* Outside fill, evaluated at R + 9 against the report copy of its instrument */
+static void apply_outside(const input_t *in)
+{
+    const uint64_t *beat = in->msg.beat;
+    int sell = (int)((beat[0] >> 8) & 1);
+    int account = (int)((beat[0] >> 32) & 0xFFFF);
+    int instrument = (int)(beat[0] >> 48);
+    uint32_t price = (uint32_t)beat[1];
+    uint32_t qty = (uint32_t)(beat[1] >> 32);
+    long long merge = in->cycle;
+
+    catch_up_instrument_report(merge);
+    const instrument_t *ins = &model.instrument_report[instrument];
+    if (!ins->valid) {
+        count(13, 1, merge + 9);
+        return;
+    }
+
+    i128 move = (i128)qty * price * ins->tick;
+    i128 shift = qty;
+    if (sell) {
+        move = -move;
+        shift = -shift;
+    }
+    exposure_t *now = &model.exposure_now[account];
+    now->position = saturate(now->position + move, SAT63);
+    push_delta(merge + 16, account, sell, 0, move);
+    share_release(ins->security, 0, 0, shift, merge);
+    count(12, 1, merge + 9);
 }
 
 /* Execution reports */
@@ -870,6 +1084,12 @@ static void apply_report(const input_t *in)
     uint32_t price = (uint32_t)beat[1];
     uint32_t qty = (uint32_t)(beat[1] >> 32);
     long long merge = in->cycle;
+
+    if (type == 0x26) {
+        apply_outside(in);
+        return;
+    }
+
     entry_t *e = lookup(beat[2]);
 
     if (!e) {
@@ -904,6 +1124,7 @@ static void apply_report(const input_t *in)
     }
 
     i128 before = reservation(e);
+    i128 shares_before = share_reservation(e);
     i128 move = 0;
     int closes = 0;
 
@@ -958,6 +1179,14 @@ static void apply_report(const input_t *in)
 
     push_delta(merge + 16, e->account, e->sell, release, move);
 
+    /* Shares on the recorded security */
+    i128 shares = shares_before - (closes ? 0 : (i128)share_reservation(e));
+    i128 shift = (type == 0x21 || type == 0x22) ? (i128)qty : 0;
+    if (e->sell)
+        share_release(e->security, 0, shares, -shift, merge);
+    else
+        share_release(e->security, shares, 0, shift, merge);
+
     e->last_applied = merge + 9;
     if (closes)
         e->used = 0;
@@ -992,6 +1221,7 @@ static int check_order(const input_t *in, long long commit, entry_t **target_out
 
     catch_up_issue(in->cycle);
     catch_up_instrument_order(in->arrival);
+    catch_up_security(in->arrival);
     catch_up_band(in->arrival);
     int killed = kill_at(in->arrival) || in->kill_in;
 
@@ -1046,7 +1276,8 @@ static int check_order(const input_t *in, long long commit, entry_t **target_out
                 return 15;
             return 23;
         }
-        if (target->sell != sell || target->account != account || target->instrument != instrument)
+        if (target->sell != sell || target->account != account || target->instrument != instrument ||
+            target->security != ins->security)
             return 8;
         if (target->cancel_pending || target->replace_pending)
             return 9;
@@ -1100,6 +1331,13 @@ static int check_order(const input_t *in, long long commit, entry_t **target_out
 
     if (is_new && !free_slot(id))
         return 20;
+
+    /* Shares last, a replace only on what it adds to Ql */
+    const security_t *limits = &model.security_limits[ins->security];
+    if (is_new)
+        return share_check(limits, ins->security, sell, qty);
+    if (qty > target->ql)
+        return share_check(limits, ins->security, sell, (i128)qty - target->ql);
     return 0;
 }
 
@@ -1166,12 +1404,15 @@ static void commit_order(const input_t *in, long long commit)
             e->account = account;
             e->instrument = instrument;
             e->tick = model.instrument_order[instrument].tick;
+            e->security = model.instrument_order[instrument].security;
             e->ql = qty;
             e->ul = unit;
 
             /* Opening counts as an applied report, so a replace within eight cycles is BUSY */
             e->last_applied = commit;
+            share_reserve(e->security, sell, qty, commit);
         } else {
+            share_reserve(target->security, sell, qty > target->ql ? (i128)qty - target->ql : 0, commit);
             target->replace_pending = 1;
             target->qp = qty;
             target->up = unit;
@@ -1253,6 +1494,23 @@ static int check_group(const input_t *in, long long commit, i128 total[2])
         return 20;
     if (leg_free_at(commit) <= 0)
         return 22;
+
+    /* Each leg on the group's total for its security and side, against the limits it read */
+    int long_fails = 0, short_fails = 0;
+    for (int k = 0; k < n; k++) {
+        const part_t *p = &in->part[k];
+        i128 amount = 0;
+        for (int j = 0; j < n; j++)
+            if (in->part[j].security == p->security && in->part[j].sell == p->sell)
+                amount += in->part[j].qty;
+        int fails = share_check(&p->limits, p->security, p->sell, amount);
+        long_fails |= fails == POSITION_LONG;
+        short_fails |= fails == POSITION_SHORT;
+    }
+    if (long_fails)
+        return POSITION_LONG;
+    if (short_fails)
+        return POSITION_SHORT;
     return 0;
 }
 
@@ -1291,6 +1549,8 @@ static void commit_group(const input_t *in, long long commit)
         g->tick[i] = in->part[i].tick;
         g->unit[i] = in->part[i].unit;
         g->qty[i] = in->part[i].qty;
+        g->security[i] = in->part[i].security;
+        share_reserve(in->part[i].security, in->part[i].sell, in->part[i].qty, commit);
     }
     push_cycle(&model.leg_takes, commit);
 
@@ -1325,6 +1585,7 @@ static void commit_unit(const input_t *in, long long commit)
     /* Move the arrival views on, so that bands pending behind a run of groups do not pile up */
     if (in->kind != UNIT_SINGLE) {
         catch_up_instrument_order(in->arrival);
+        catch_up_security(in->arrival);
         catch_up_band(in->arrival);
         kill_at(in->arrival);
     }
@@ -1389,6 +1650,20 @@ static instrument_t instrument_at(int index, long long cycle)
     return rec;
 }
 
+static security_t limits_at(int security, long long cycle)
+{
+    security_t rec = model.security_limits[security];
+    const view_t *v = &model.security_view;
+    for (size_t i = v->next; i < fifo_count(v->history); i++) {
+        const commit_t *c = (const commit_t *)fifo_at(v->history, i);
+        if (c->effective > cycle)
+            break;
+        if (c->index == security)
+            rec = c->rec.security;
+    }
+    return rec;
+}
+
 static int kill_state_at(long long cycle)
 {
     int kill = model.kill;
@@ -1440,6 +1715,8 @@ static void check_leg(part_t *p)
     instrument_t ins = instrument_at(instrument, p->arrival);
     band_t band = band_at(instrument, p->arrival);
     p->tick = ins.tick;
+    p->security = ins.security;
+    p->limits = limits_at(ins.security, p->arrival);
     p->unit = (uint64_t)price * ins.tick;
     p->notional = (i128)p->unit * p->qty;
     if (kill_state_at(p->arrival) || p->kill_in)
@@ -1617,7 +1894,7 @@ void mrg_model_init(int build)
     for (size_t i = 0; i < sizeof(fifos) / sizeof(fifos[0]); i++)
         fifo_init(fifos[i], sizeof(input_t));
     fifo_t *histories[] = {&model.instrument_history, &model.account_history, &model.class_history,
-                           &model.session_history, &model.kill_history};
+                           &model.session_history, &model.kill_history, &model.security_history};
     for (size_t i = 0; i < sizeof(histories) / sizeof(histories[0]); i++)
         fifo_init(histories[i], sizeof(commit_t));
     fifo_init(&model.sweep_starts, sizeof(long long));
@@ -1631,6 +1908,9 @@ void mrg_model_init(int build)
     fifo_init(&model.leg_takes, sizeof(long long));
     fifo_init(&model.leg_frees, sizeof(long long));
     fifo_init(&model.counts, sizeof(count_t));
+    fifo_init(&model.share_deltas, sizeof(share_delta_t));
+    fifo_init(&model.share_changes, sizeof(share_change_t));
+    fifo_init(&model.share_reads, sizeof(share_read_t));
 
     /* Lanes idle, every leg record free, no ready sample */
     for (int lane = 0; lane < 4; lane++) {
@@ -1644,9 +1924,11 @@ void mrg_model_init(int build)
     memset(model.ready_stamp, 0xFF, sizeof(model.ready_stamp));
 
     view_t *views[] = {&model.instrument_order_view, &model.instrument_md_view, &model.class_md_view,
-                       &model.account_view, &model.session_view, &model.kill_view};
+                       &model.account_view,          &model.session_view,     &model.kill_view,
+                       &model.security_view,         &model.instrument_report_view};
     fifo_t *sources[] = {&model.instrument_history, &model.instrument_history, &model.class_history,
-                         &model.account_history, &model.session_history, &model.kill_history};
+                         &model.account_history,    &model.session_history,    &model.kill_history,
+                         &model.security_history,   &model.instrument_history};
     for (size_t i = 0; i < sizeof(views) / sizeof(views[0]); i++) {
         views[i]->history = sources[i];
         views[i]->next = 0;
@@ -1666,6 +1948,16 @@ void mrg_model_init(int build)
     free(model.account_tat);
     free(model.legs);
     free(model.leg_stack);
+    free(model.security_limits);
+    free(model.instrument_report);
+    free(model.shares_now);
+    free(model.shares_seen);
+    model.security_limits = (security_t *)calloc(model.cfg.securities, sizeof(security_t));
+    model.instrument_report = (instrument_t *)calloc(n, sizeof(instrument_t));
+    model.shares_now = (exposure_t *)calloc(model.cfg.securities, sizeof(exposure_t));
+    model.shares_seen = (exposure_t *)calloc(model.cfg.securities, sizeof(exposure_t));
+    if (!model.security_limits || !model.instrument_report || !model.shares_now || !model.shares_seen)
+        abort();
     model.legs = (leg_record_t *)calloc(model.cfg.leg_records, sizeof(leg_record_t));
     model.leg_stack = (int *)calloc(model.cfg.leg_records, sizeof(int));
     if (!model.legs || !model.leg_stack)
@@ -1695,8 +1987,12 @@ void mrg_model_init(int build)
     memset(&model.stage_account, 0, sizeof(model.stage_account));
     memset(&model.stage_class, 0, sizeof(model.stage_class));
     memset(&model.stage_session, 0, sizeof(model.stage_session));
+    memset(&model.stage_security, 0, sizeof(model.stage_security));
     model.stage_instrument_index = model.stage_account_index = 0;
     model.stage_class_index = model.stage_session_index = 0;
+    model.stage_security_index = 0;
+    memset(model.snapshot, 0, sizeof(model.snapshot));
+    model.committed_until = NEVER;
     model.last_issue = model.last_report_merge = model.last_md_merge = NEVER;
     model.sweep_cycle = NEVER;
     model.sweep_position = 0;
@@ -1802,11 +2098,16 @@ void mrg_model_report(int lane, long long cycle, const svBitVecVal *beats, int n
     int type = (int)(m.beat[0] & 0xFF);
     int request = (int)((m.beat[0] >> 8) & 0xFF);
     int fill = type == 0x21 || type == 0x22;
+    int outside = type == 0x26;
+    int account = (int)((m.beat[0] >> 32) & 0xFFFF);
+    int instrument = (int)(m.beat[0] >> 48);
     uint32_t price = (uint32_t)m.beat[1];
     uint32_t qty = (uint32_t)(m.beat[1] >> 32);
 
-    if (!well_shaped(&m) || type < 0x20 || type > 0x25 || (type == 0x25 && (request < 1 || request > 3)) ||
-        (fill && (price == 0 || qty == 0))) {
+    /* An outside fill is malformed only for what the message shows, its instrument's valid flag comes later */
+    if (!well_shaped(&m) || type < 0x20 || type > 0x26 || (type == 0x25 && (request < 1 || request > 3)) ||
+        ((fill || outside) && (price == 0 || qty == 0)) ||
+        (outside && (account >= model.cfg.accounts || instrument >= model.cfg.instruments))) {
         count(3, 1, cycle);
         return;
     }
@@ -1872,10 +2173,14 @@ void mrg_model_write(long long cycle_w, int addr, int data)
         model.stage_instrument.max_notional =
             (model.stage_instrument.max_notional & 0xFFFFFFFFULL) | ((uint64_t)(value & 0x7FFFFFFF) << 32);
         break;
+    case 0x011C:
+        model.stage_instrument.security = value & 0xFFFF;
+        break;
     case 0x0118:
         if (model.stage_instrument_index < model.cfg.instruments) {
             c = history_push(&model.instrument_history, effective, model.stage_instrument_index);
             c->rec.instrument = model.stage_instrument;
+            c->rec.instrument.security &= model.cfg.securities - 1;
             *(long long *)fifo_push(&model.sweep_starts) = effective;
         }
         break;
@@ -1955,6 +2260,39 @@ void mrg_model_write(long long cycle_w, int addr, int data)
         }
         break;
 
+    /* Security staging and the share read */
+    case 0x0500:
+        model.stage_security_index = value & 0xFFFF;
+        break;
+    case 0x0504:
+        model.stage_security.enable = value & 1;
+        break;
+    case 0x0508:
+    case 0x050C:
+    case 0x0510:
+    case 0x0514: {
+        int high = (addr & 4) != 0;
+        uint64_t *limit = (addr & 0xFFFF) < 0x0510 ? &model.stage_security.max_long : &model.stage_security.max_short;
+        if (high)
+            *limit = (*limit & 0xFFFFFFFFULL) | ((uint64_t)(value & 0x7FFFFFFF) << 32);
+        else
+            *limit = (*limit & ~0xFFFFFFFFULL) | value;
+        break;
+    }
+    case 0x0518:
+        if (model.stage_security_index < model.cfg.securities) {
+            c = history_push(&model.security_history, effective, model.stage_security_index);
+            c->rec.security = model.stage_security;
+        }
+        break;
+    case 0x051C: {
+        share_read_t *r = (share_read_t *)fifo_push(&model.share_reads);
+        r->cycle_w = cycle_w;
+        r->index = model.stage_security_index;
+        share_read_resolve(0);
+        break;
+    }
+
     default:
         break;
     }
@@ -1971,7 +2309,11 @@ void mrg_model_advance(long long cycle)
     merge_arrivals(&model.md_arrivals, &model.md, &model.last_md_merge, cycle);
     run_md(cycle + 2);
     run_commits(cycle + 11);
+    if (cycle + 11 > model.committed_until)
+        model.committed_until = cycle + 11;
+    share_read_resolve(0);
     count_prune(cycle);
+    share_prune(cycle);
 }
 
 int mrg_model_expect(int lane, int stream, svBitVecVal *beats, long long *arrival_cycle)
@@ -2080,24 +2422,29 @@ int mrg_model_is_open(long long id)
 
 long long mrg_model_sec_open_buy(int security)
 {
-    (void)security;
-    return 0;
+    if (!model.ready || security < 0 || security >= model.cfg.securities)
+        return 0;
+    return (long long)model.shares_now[security].open_buy;
 }
 
 long long mrg_model_sec_open_sell(int security)
 {
-    (void)security;
-    return 0;
+    if (!model.ready || security < 0 || security >= model.cfg.securities)
+        return 0;
+    return (long long)model.shares_now[security].open_sell;
 }
 
 long long mrg_model_sec_position(int security)
 {
-    (void)security;
-    return 0;
+    if (!model.ready || security < 0 || security >= model.cfg.securities)
+        return 0;
+    return (long long)model.shares_now[security].position;
 }
 
 long long mrg_model_sec_snapshot(int field)
 {
-    (void)field;
-    return 0;
+    if (!model.ready || field < 0 || field > 2)
+        return 0;
+    share_read_resolve(1);
+    return (long long)model.snapshot[field];
 }
