@@ -273,7 +273,7 @@ static int same_slot_ids(uint64_t base, uint64_t *ids, int count)
 }
 
 /* Multi-leg stimulus */
-static long long group_accepts, group_rejects[24];
+static long long group_accepts, group_rejects[26];
 
 static sent_t send_on(int lane, uint64_t beat0, uint32_t price, uint32_t qty, uint64_t id, int nbeats, int keep_ok,
                       long long time_ns, int kill)
@@ -1138,6 +1138,705 @@ static void test_groups_large(void)
     expect_leg(2, &g[2][1], a + 31, 1, 0, "group kept through 30 low cycles");
 }
 
+/* Positions across venues */
+#define MAX63 0x7FFFFFFFFFFFFFFFULL
+
+static void set_listing(int index, int flags, int tick, uint32_t security)
+{
+    reg(0x0100, index);
+    reg(0x0104, flags);
+    reg(0x0108, tick);
+    reg(0x010C, 100000);
+    reg(0x0110, 0xFFFFFFFFu);
+    reg(0x0114, 0x7FFFFFFFu);
+    reg(0x011C, security);
+    reg(0x0118, 1);
+}
+
+static void stage_security(int index, int enable, uint64_t max_long, uint64_t max_short)
+{
+    reg(0x0500, index);
+    reg(0x0504, enable);
+    reg(0x0508, (uint32_t)max_long);
+    reg(0x050C, (uint32_t)(max_long >> 32));
+    reg(0x0510, (uint32_t)max_short);
+    reg(0x0514, (uint32_t)(max_short >> 32));
+}
+
+static void set_security(int index, int enable, uint64_t max_long, uint64_t max_short)
+{
+    stage_security(index, enable, max_long, max_short);
+    reg(0x0518, 1);
+}
+
+/* Outside fill on report lane 0 at the current cycle */
+static void outside_full(int sell, int account, int instrument, uint32_t price, uint32_t qty, int nbeats, int keep_ok)
+{
+    uint64_t beat[4] = {0x26 | ((uint64_t)sell << 8) | ((uint64_t)account << 32) | ((uint64_t)instrument << 48),
+                        (uint64_t)price | ((uint64_t)qty << 32), 0x0BADC0DEULL, 0};
+    svBitVecVal words[8];
+    pack(words, beat);
+    mrg_model_report(0, now, words, nbeats, keep_ok);
+}
+
+static void outside(int sell, int account, int instrument, uint32_t price, uint32_t qty)
+{
+    outside_full(sell, account, instrument, price, qty, 4, 1);
+    next(4);
+}
+
+/* SEC_READ with W the current cycle, of the staged SEC_INDEX */
+static void share_read(void)
+{
+    mrg_model_write(now, 0x051C, 0);
+    next(1);
+}
+
+static int snapshot_is(long long position, long long open_buy, long long open_sell, const char *name)
+{
+    long long got[3] = {mrg_model_sec_snapshot(0), mrg_model_sec_snapshot(1), mrg_model_sec_snapshot(2)};
+    int ok = got[0] == position && got[1] == open_buy && got[2] == open_sell;
+    if (!ok)
+        printf("  %s: snapshot %lld %lld %lld, expected %lld %lld %lld\n", name, got[0], got[1], got[2], position,
+               open_buy, open_sell);
+    check(ok, name);
+    return ok;
+}
+
+static int shares_are(int security, long long position, long long open_buy, long long open_sell, const char *name)
+{
+    long long got[3] = {mrg_model_sec_position(security), mrg_model_sec_open_buy(security),
+                        mrg_model_sec_open_sell(security)};
+    int ok = got[0] == position && got[1] == open_buy && got[2] == open_sell;
+    if (!ok)
+        printf("  %s: security %d at %lld %lld %lld, expected %lld %lld %lld\n", name, security, got[0], got[1],
+               got[2], position, open_buy, open_sell);
+    check(ok, name);
+    return ok;
+}
+
+/* Two legs on two instruments, four cycles apart */
+static long long pair_on(sent_t *g, int sell0, int instrument0, uint32_t qty0, int sell1, int instrument1,
+                         uint32_t qty1, uint64_t id)
+{
+    g[0] = leg(0, 2, sell0, 3, instrument0, 100, qty0, id);
+    next(4);
+    g[1] = leg(1, 2, sell1, 3, instrument1, 100, qty1, id);
+    long long a = now;
+    next(4);
+    return a;
+}
+
+/* Small build with one class, account 3 without limits and a band of 50 to 150 on every listing used */
+static void positions_setup(int build)
+{
+    mrg_model_init(build);
+    now = 100;
+    set_class(0, 4, 0x300, 0, 50);
+    set_account(3, MAX63, MAX63, MAX63, MAX63, 0, 0);
+    set_account(5, MAX63, MAX63, 50, 50, 0, 0);
+}
+
+static void quote_all(int first, int last)
+{
+    for (int i = first; i <= last; i++) {
+        md(0x31, i, 100, 100);
+        next(1);
+    }
+    next(40);
+}
+
+/* Interface specification, Share check and Securities */
+static void test_share_limits(void)
+{
+    sent_t s, g[2];
+    long long a, w;
+
+    printf("positions: setup\n");
+    positions_setup(0);
+    check(mrg_model_sec_open_buy(0) == 0 && mrg_model_sec_position(511) == 0 && mrg_model_sec_snapshot(1) == 0 &&
+              mrg_model_sec_open_buy(512) == 0,
+          "shares zero after reset");
+    set_listing(20, 0x01, 1, 7);
+    set_listing(21, 0x01, 1, 512 + 7);
+    set_listing(22, 0x01, 1, 8);
+    set_listing(23, 0x01, 1, 9);
+    set_listing(24, 0x01, 1, 9);
+    set_listing(43, 0x01, 1, 27);
+    set_listing(45, 0x01, 1, 0);
+    set_security(7, 1, 1000, 1000);
+    set_security(9, 1, 100, 100);
+    set_security(27, 1, 1000, 0);
+    quote_all(20, 45);
+    mark_counters();
+
+    /* Two listings of one security, the second named modulo the count */
+    printf("positions: one security on two instruments\n");
+    s = order(1, 0, 3, 20, 100, 600, 0x7000);
+    expect_reason(&s, 0, "buy 600 on the first listing");
+    s = order(1, 0, 3, 21, 100, 400, 0x7001);
+    expect_reason(&s, 0, "buy 400 on the second listing reaches the maximum long");
+    s = order(1, 0, 3, 20, 100, 1, 0x7002);
+    expect_reason(&s, 24, "one more share fails POSITION_LONG");
+    s = order(1, 1, 3, 21, 100, 1000, 0x7003);
+    expect_reason(&s, 0, "sell 1000 reaches the maximum short");
+    s = order(1, 1, 3, 20, 100, 1, 0x7004);
+    expect_reason(&s, 25, "one more share fails POSITION_SHORT");
+    shares_are(7, 0, 1000, 1000, "open buy and sell summed over both listings");
+
+    /* Lower codes win over 24 and 25 */
+    s = order(1, 0, 5, 20, 100, 1, 0x7005);
+    expect_reason(&s, 18, "LONG before POSITION_LONG");
+    s = order(1, 1, 5, 21, 100, 1, 0x7006);
+    expect_reason(&s, 19, "SHORT before POSITION_SHORT");
+    s = order(1, 0, 3, 20, 100, 1, 0x7000);
+    expect_reason(&s, 6, "DUPLICATE before POSITION_LONG");
+    check(delta(56) == 1 && delta(57) == 1, "REJECT_24 and REJECT_25 count");
+
+    /* A disabled security keeps its totals */
+    printf("positions: disabled security\n");
+    s = order(1, 0, 3, 22, 100, 5000, 0x7010);
+    expect_reason(&s, 0, "buy 5000 on a disabled security");
+    shares_are(8, 0, 5000, 0, "disabled security reserves");
+    report(0x22, 0, 100, 5000, 0x7010);
+    next(12);
+    shares_are(8, 5000, 0, 0, "disabled security fill moves the position");
+    set_security(8, 1, 5000, 0);
+    next(4);
+    s = order(1, 0, 3, 22, 100, 1, 0x7011);
+    expect_reason(&s, 24, "enabled later, the position counts");
+    s = order(1, 1, 3, 22, 100, 1, 0x7012);
+    expect_reason(&s, 0, "a sell within the long position passes a zero maximum short");
+    shares_are(8, 5000, 0, 1, "sell reserved");
+
+    /* Limits commit in W, seen from A = W + 3 */
+    printf("positions: limits seen from W + 3\n");
+    stage_security(27, 1, 0, 0);
+    w = now;
+    mrg_model_write(w, 0x0518, 1);
+    now = w + 2;
+    s = order(1, 0, 3, 43, 100, 1, 0x7020);
+    expect_reason(&s, 0, "A = W + 2 reads the old maximum long");
+    stage_security(27, 1, 1000, 0);
+    w = now;
+    mrg_model_write(w, 0x0518, 1);
+    now = w + 2;
+    s = order(1, 0, 3, 43, 100, 1, 0x7021);
+    expect_reason(&s, 24, "A = W + 2 reads the old zero");
+    stage_security(27, 1, 0, 0);
+    w = now;
+    mrg_model_write(w, 0x0518, 1);
+    now = w + 3;
+    s = order(1, 0, 3, 43, 100, 1, 0x7022);
+    expect_reason(&s, 24, "A = W + 3 reads the new zero");
+    stage_security(27, 1, 1000, 0);
+    w = now;
+    mrg_model_write(w, 0x0518, 1);
+    now = w + 3;
+    s = order(1, 0, 3, 43, 100, 1, 0x7023);
+    expect_reason(&s, 0, "A = W + 3 reads the new maximum");
+
+    /* An index at or above the count commits nothing */
+    set_security(512, 1, 0, 0);
+    next(4);
+    s = order(1, 0, 3, 45, 100, 1, 0x7024);
+    expect_reason(&s, 0, "SEC_INDEX 512 leaves security 0 disabled");
+
+    /* Group legs on one security, each side on its own total */
+    printf("positions: group with a buy and a sell on one security\n");
+    mark_counters();
+    a = pair_on(g, 0, 23, 60, 0, 24, 41, 0x7030);
+    expect_pair(g, a, 24, "two buys summed to 101 over 100");
+    a = pair_on(g, 0, 23, 60, 1, 24, 100, 0x7031);
+    expect_pair(g, a, 0, "buy 60 and sell 100 each within its side");
+    shares_are(9, 0, 60, 100, "group reserves on both sides of one security");
+    a = pair_on(g, 0, 24, 40, 1, 23, 1, 0x7032);
+    expect_pair(g, a, 25, "the sell leg alone fails");
+    a = pair_on(g, 1, 23, 1, 0, 24, 41, 0x7033);
+    expect_pair(g, a, 24, "both fail, POSITION_LONG wins");
+    a = pair_on(g, 0, 23, 20, 0, 24, 20, 0x7034);
+    expect_pair(g, a, 0, "two buys summed to the maximum");
+    shares_are(9, 0, 100, 100, "second group reserved");
+    check(delta(56) == 4 && delta(57) == 2 && delta(9) == 3, "group rejects counted per leg");
+
+    /* Each leg reads the limits in force at its own arrival */
+    set_security(9, 1, 1000, 100);
+    next(4);
+    s = order(1, 0, 3, 45, 100, 1, 0x7037);
+    expect_reason(&s, 0, "order between the limit commits");
+    stage_security(9, 1, 105, 100);
+    g[0] = leg(0, 2, 0, 3, 23, 100, 3, 0x7035);
+    next(1);
+    mrg_model_write(now, 0x0518, 1);
+    next(3);
+    g[1] = leg(1, 2, 0, 3, 24, 100, 3, 0x7035);
+    a = now;
+    next(4);
+    expect_pair(g, a, 24, "leg 1 checked against the lower limit it read");
+    stage_security(9, 1, 1000, 100);
+    g[0] = leg(0, 2, 0, 3, 23, 100, 3, 0x7036);
+    next(1);
+    mrg_model_write(now, 0x0518, 1);
+    next(3);
+    g[1] = leg(1, 2, 0, 3, 24, 100, 3, 0x7036);
+    a = now;
+    next(4);
+    expect_pair(g, a, 24, "leg 0 checked against the lower limit it read");
+    a = pair_on(g, 0, 24, 3, 0, 23, 3, 0x7038);
+    expect_pair(g, a, 0, "both legs read the higher limit");
+}
+
+/* Interface specification, Share reservation and Report releases and positions */
+static void test_share_groups(void)
+{
+    sent_t g[4];
+    long long a;
+
+    printf("positions: four legs on four securities\n");
+    positions_setup(0);
+    for (int i = 0; i < 4; i++)
+        set_listing(25 + i, 0x01, 1, 10 + i);
+    for (int i = 0; i < 4; i++)
+        set_security(10 + i, 1, 1000, 1000);
+    quote_all(25, 28);
+    mark_counters();
+
+    static const int sides[4] = {0, 1, 0, 1};
+    static const uint32_t qty[4] = {10, 20, 30, 40};
+    for (int i = 0; i < 4; i++) {
+        g[i] = leg(i, 4, sides[i], 3, 25 + i, 100, qty[i], 0x7100);
+        a = now;
+        next(4);
+    }
+    for (int i = 0; i < 4; i++)
+        expect_leg(0, &g[i], a, i, 0, "four-leg group accepted");
+    shares_are(10, 0, 10, 0, "leg 0 reserved");
+    shares_are(11, 0, 0, 20, "leg 1 reserved");
+    shares_are(12, 0, 30, 0, "leg 2 reserved");
+    shares_are(13, 0, 0, 40, "leg 3 reserved");
+
+    report_leg(0x20, 0, 0, 0, 0, 0x7100);
+    for (int i = 0; i < 4; i++)
+        report_leg(0x21, 0, i, 100, 4 + i, 0x7100);
+    next(12);
+    shares_are(10, 4, 6, 0, "partial fill of leg 0");
+    shares_are(11, -5, 0, 15, "partial fill of leg 1");
+    shares_are(12, 6, 24, 0, "partial fill of leg 2");
+    shares_are(13, -7, 0, 33, "partial fill of leg 3");
+
+    report_leg(0x23, 0, 0, 0, 0, 0x7100);
+    next(12);
+    shares_are(10, 4, 0, 0, "cancel releases leg 0");
+    shares_are(11, -5, 0, 0, "cancel releases leg 1");
+    shares_are(12, 6, 0, 0, "cancel releases leg 2");
+    shares_are(13, -7, 0, 0, "cancel releases leg 3");
+    check(!mrg_model_is_open(0x7100) && delta(2) == 6, "group closed after six reports");
+
+    /* An overfill releases what the leg held and moves the position by the whole fill */
+    for (int i = 0; i < 4; i++) {
+        g[i] = leg(i, 4, sides[i], 3, 25 + i, 100, qty[i], 0x7101);
+        a = now;
+        next(4);
+    }
+    for (int i = 0; i < 4; i++)
+        expect_leg(0, &g[i], a, i, 0, "second four-leg group accepted");
+    report_leg(0x21, 0, 2, 100, 50, 0x7101);
+    report_leg(0x22, 0, 1, 100, 5, 0x7101);
+    next(12);
+    shares_are(12, 56, 0, 0, "overfill of leg 2");
+    shares_are(11, -10, 0, 0, "short full fill of leg 1 releases all of it");
+    report_leg(0x22, 0, 0, 100, 10, 0x7101);
+    report_leg(0x22, 0, 3, 100, 40, 0x7101);
+    report_leg(0x22, 0, 2, 100, 1, 0x7101);
+    next(12);
+    shares_are(10, 14, 0, 0, "full fill of leg 0");
+    shares_are(13, -47, 0, 0, "full fill of leg 3");
+    check(!mrg_model_is_open(0x7101) && mrg_model_sec_position(12) == 57, "last leg closes the group");
+}
+
+/* Interface specification, Share check (replace), Reject reasons (MISMATCH) and Report releases */
+static void test_share_replace(void)
+{
+    sent_t s, g[2];
+    long long a;
+
+    printf("positions: replace rules\n");
+    positions_setup(0);
+    set_listing(29, 0x01, 1, 14);
+    set_listing(31, 0x01, 1, 16);
+    set_listing(32, 0x01, 1, 17);
+    set_listing(44, 0x01, 1, 28);
+    set_security(14, 1, 1000, 1000);
+    quote_all(29, 44);
+
+    s = order(1, 0, 3, 29, 100, 800, 0x7200);
+    expect_reason(&s, 0, "buy 800");
+    next(8);
+    s = order(3, 0, 3, 29, 100, 1001, 0x7200);
+    expect_reason(&s, 24, "replace adding 201 over the maximum");
+    s = order(3, 0, 3, 29, 100, 1000, 0x7200);
+    expect_reason(&s, 0, "replace adding 200 to the maximum");
+    shares_are(14, 0, 1000, 0, "replace reserves Qp - Ql");
+    report(0x24, 0, 0, 0, 0x7200);
+    next(12);
+    shares_are(14, 0, 1000, 0, "replaced report releases nothing");
+    set_security(14, 1, 0, 1000);
+    next(4);
+    s = order(3, 0, 3, 29, 100, 300, 0x7200);
+    expect_reason(&s, 0, "replace down passes a zero maximum");
+    shares_are(14, 0, 1000, 0, "replace down reserves nothing");
+    report(0x24, 0, 0, 0, 0x7200);
+    next(12);
+    shares_are(14, 0, 300, 0, "replaced report releases 700");
+
+    s = order(1, 1, 3, 29, 100, 500, 0x7201);
+    expect_reason(&s, 0, "sell 500");
+    next(8);
+    s = order(3, 1, 3, 29, 100, 1200, 0x7201);
+    expect_reason(&s, 25, "sell replace adding 700 over the maximum short");
+    s = order(3, 1, 3, 29, 100, 1000, 0x7201);
+    expect_reason(&s, 0, "sell replace to the maximum short");
+    report(0x25, 3, 0, 0, 0x7201);
+    next(12);
+    shares_are(14, 0, 300, 500, "rejected replace releases its addition");
+
+    /* Buy 100, replace to 500, fill 200 before the replaced report */
+    printf("positions: fills racing a replace\n");
+    s = order(1, 0, 3, 31, 100, 100, 0x7210);
+    expect_reason(&s, 0, "buy 100");
+    next(8);
+    s = order(3, 0, 3, 31, 100, 500, 0x7210);
+    expect_reason(&s, 0, "replace to 500");
+    shares_are(16, 0, 500, 0, "500 reserved");
+    report(0x21, 0, 100, 200, 0x7210);
+    next(12);
+    shares_are(16, 200, 300, 0, "fill of 200 releases 200");
+    report(0x24, 0, 0, 0, 0x7210);
+    next(12);
+    shares_are(16, 200, 300, 0, "replaced report releases nothing");
+    report(0x22, 0, 100, 300, 0x7210);
+    next(12);
+    shares_are(16, 500, 0, 0, "full fill releases the rest");
+
+    /* Buy 100, replace to 50, fill 30, full fill 20 */
+    s = order(1, 0, 3, 31, 100, 100, 0x7211);
+    expect_reason(&s, 0, "buy 100");
+    next(8);
+    s = order(3, 0, 3, 31, 100, 50, 0x7211);
+    expect_reason(&s, 0, "replace to 50");
+    shares_are(16, 500, 100, 0, "replace down adds nothing");
+    report(0x21, 0, 100, 30, 0x7211);
+    next(12);
+    shares_are(16, 530, 70, 0, "fill of 30 releases 30");
+    report(0x22, 0, 100, 20, 0x7211);
+    next(12);
+    shares_are(16, 550, 0, 0, "full fill with the replace pending releases everything");
+    check(!mrg_model_is_open(0x7211), "order closed");
+
+    /* Remap with an order open */
+    printf("positions: replace after a remap\n");
+    s = order(1, 0, 3, 32, 100, 100, 0x7220);
+    expect_reason(&s, 0, "buy 100 on security 17");
+    set_listing(32, 0x01, 1, 18);
+    next(4);
+    s = order(3, 0, 3, 32, 100, 150, 0x7220);
+    expect_reason(&s, 8, "replace after the remap fails MISMATCH");
+    s = order(3, 0, 3, 32, 100, 50, 0x7220);
+    expect_reason(&s, 8, "replace down after the remap fails MISMATCH");
+    s = order(1, 0, 3, 32, 100, 10, 0x7221);
+    expect_reason(&s, 0, "new order on the remapped listing");
+    shares_are(17, 0, 100, 0, "open order stays on security 17");
+    shares_are(18, 0, 10, 0, "new order on security 18");
+    report(0x21, 0, 100, 40, 0x7220);
+    next(12);
+    shares_are(17, 40, 60, 0, "fill on the recorded security");
+    s = order(2, 0, 3, 32, 0, 0, 0x7220);
+    expect_reason(&s, 0, "cancel after the remap");
+    report(0x23, 0, 0, 0, 0x7220);
+    next(12);
+    shares_are(17, 40, 0, 0, "cancelled report releases on the recorded security");
+    shares_are(18, 0, 10, 0, "security 18 untouched");
+
+    /* A replace of a group gets no share check */
+    printf("positions: replace of a group\n");
+    a = pair_on(g, 0, 44, 10, 0, 44, 10, 0x7230);
+    expect_pair(g, a, 0, "group on a disabled security");
+    set_security(28, 1, 0, 0);
+    next(4);
+    s = order(3, 0, 3, 44, 100, 100, 0x7230);
+    expect_reason(&s, 23, "GROUP_REPLACE, not POSITION_LONG");
+    set_listing(44, 0x01, 1, 29);
+    next(4);
+    s = order(3, 0, 3, 44, 100, 100, 0x7230);
+    expect_reason(&s, 23, "GROUP_REPLACE after a remap, not MISMATCH");
+    shares_are(28, 0, 20, 0, "group still reserves on its recorded security");
+}
+
+/* Interface specification, Outside fills and Execution report input */
+static void test_outside_fills(void)
+{
+    long long w;
+
+    printf("positions: outside fills\n");
+    positions_setup(0);
+    set_listing(20, 0x01, 2, 7);
+    set_listing(33, 0x00, 1, 7);
+    set_listing(40, 0x01, 0xFFFF, 25);
+    set_instrument(34, 0x01, 1, 100000, 1000000);
+    quote_all(20, 20);
+    mark_counters();
+
+    outside(0, 3, 20, 100, 10);
+    next(12);
+    shares_are(7, 10, 0, 0, "outside buy moves the security position");
+    check(mrg_model_position(3) == 2000, "outside buy moves the account position by q * p * t");
+    outside(1, 3, 20, 50, 4);
+    next(12);
+    shares_are(7, 6, 0, 0, "outside sell");
+    check(mrg_model_position(3) == 1600, "account position after the sell");
+    outside(0, 3, 33, 100, 10);
+    outside(0, 3, 35, 100, 10);
+    next(12);
+    shares_are(7, 6, 0, 0, "not valid instruments move nothing");
+    check(delta(12) == 2 && delta(13) == 2, "OUT_APPLIED and OUT_DROPPED");
+
+    /* Malformed only for what the message shows */
+    outside(0, 3, 20, 0, 10);
+    outside(0, 3, 20, 100, 0);
+    outside(0, 64, 20, 100, 10);
+    outside(0, 3, 2048, 100, 10);
+    outside_full(0, 3, 20, 100, 10, 3, 1);
+    next(4);
+    outside_full(0, 3, 20, 100, 10, 4, 0);
+    next(4);
+    outside(0, 63, 2047, 100, 10);
+    next(12);
+    check(delta(3) == 6 && delta(12) == 2 && delta(13) == 3, "malformed outside fills");
+    check(delta(2) == 0 && delta(4) == 0 && delta(5) == 0, "outside fills are not reports of an order");
+
+    /* The report copy sees an instrument commit from R = W + 3 */
+    reg(0x0100, 41);
+    reg(0x0104, 0x01);
+    reg(0x011C, 26);
+    w = now;
+    mrg_model_write(w, 0x0118, 1);
+    outside_full(0, 3, 41, 100, 10, 4, 1);
+    next(1);
+    outside_full(0, 3, 41, 100, 7, 4, 1);
+    next(20);
+    shares_are(26, 7, 0, 0, "R = W + 2 dropped, R = W + 3 applied");
+    check(delta(12) == 3 && delta(13) == 4, "report copy boundary counted");
+    check(mrg_model_counter_at(12, w + 12) == 2 && mrg_model_counter_at(12, w + 13) == 3,
+          "OUT_APPLIED counted at R + 9");
+
+    /* Saturation of both positions */
+    printf("positions: saturation\n");
+    outside(0, 6, 40, 0xFFFFFFFFu, 0xFFFFFFFFu);
+    next(12);
+    check(mrg_model_position(6) == (long long)MAX63, "account position saturates");
+    shares_are(25, 0xFFFFFFFFLL, 0, 0, "security position after a large fill");
+    outside(1, 6, 40, 1, 1);
+    next(12);
+    check(mrg_model_position(6) == (long long)MAX63 - 0xFFFF, "account position leaves saturation");
+
+    /* Reaching 2^63 in shares takes 2^31 fills, so start near the edge */
+    model.shares_now[25].position = model.shares_seen[25].position = (i128)MAX63 - 10;
+    model.shares_now[24].position = model.shares_seen[24].position = -(i128)MAX63 + 10;
+    set_listing(39, 0x01, 1, 24);
+    outside(0, 6, 40, 1, 100);
+    outside(1, 6, 39, 1, 100);
+    next(12);
+    shares_are(25, (long long)MAX63, 0, 0, "security position saturates up");
+    shares_are(24, -(long long)MAX63, 0, 0, "security position saturates down");
+    reg(0x0500, 25);
+    next(20);
+    share_read();
+    next(20);
+    outside(1, 6, 40, 1, 5);
+    next(30);
+    snapshot_is((long long)MAX63, 0, 0, "snapshot between the saturated fill and the next");
+    share_read();
+    next(20);
+    snapshot_is((long long)MAX63 - 5, 0, 0, "snapshot after the sell from saturation");
+}
+
+/* Interface specification, Share check and Visibility */
+static void test_share_visibility(void)
+{
+    sent_t s;
+    long long ar;
+
+    printf("positions: R + 15 and R + 16\n");
+    positions_setup(0);
+    set_listing(35, 0x01, 1, 19);
+    set_listing(38, 0x01, 1, 22);
+    set_security(19, 1, 100, 100);
+    set_security(22, 1, 100, 100);
+    quote_all(35, 38);
+
+    /* Cancelled report merged in R, order issued in R + 15 */
+    s = order(1, 0, 3, 35, 100, 100, 0x7300);
+    expect_reason(&s, 0, "buy 100 to the maximum");
+    next(12);
+    ar = now;
+    report(0x23, 0, 0, 0, 0x7300);
+    now = ar + 15;
+    s = order(1, 0, 3, 35, 100, 1, 0x7301);
+    expect_reason(&s, 24, "release not seen at I = R + 15");
+
+    /* And in R + 16 */
+    next(20);
+    s = order(1, 0, 3, 35, 100, 100, 0x7302);
+    expect_reason(&s, 0, "buy 100 again");
+    next(12);
+    ar = now;
+    report(0x23, 0, 0, 0, 0x7302);
+    now = ar + 16;
+    s = order(1, 0, 3, 35, 100, 1, 0x7303);
+    expect_reason(&s, 0, "release seen at I = R + 16");
+
+    /* Outside fills on both sides of the boundary */
+    next(20);
+    ar = now;
+    outside(0, 3, 38, 100, 100);
+    now = ar + 15;
+    s = order(1, 0, 3, 38, 100, 1, 0x7304);
+    expect_reason(&s, 0, "outside buy not seen at I = R + 15");
+    next(20);
+    ar = now;
+    outside(1, 3, 38, 100, 100);
+    now = ar + 16;
+    s = order(1, 0, 3, 38, 100, 1, 0x7305);
+    expect_reason(&s, 0, "outside sell seen at I = R + 16");
+    next(20);
+    s = order(1, 0, 3, 38, 100, 99, 0x7306);
+    expect_reason(&s, 24, "position 0 and open buy 2 leave 98");
+    shares_are(22, 0, 2, 0, "security 22 after both outside fills");
+}
+
+/* Interface specification, Share read */
+static void test_share_read(void)
+{
+    sent_t s[6];
+    long long a, ar;
+
+    printf("positions: share read\n");
+    positions_setup(0);
+    set_listing(36, 0x01, 1, 20);
+    quote_all(36, 36);
+    reg(0x0500, 20);
+    next(20);
+
+    /* Order commit in C = W - 3, not counted */
+    a = now;
+    s[0] = order(1, 0, 3, 36, 100, 10, 0x7400);
+    next(a + 11 + 3 - now);
+    share_read();
+    next(20);
+    snapshot_is(0, 0, 0, "commit in W - 3 not counted");
+    share_read();
+    next(20);
+    snapshot_is(0, 10, 0, "commit counted later");
+
+    /* Order commit in C = W - 4, counted */
+    a = now;
+    s[1] = order(1, 1, 3, 36, 100, 7, 0x7401);
+    next(a + 11 + 4 - now);
+    share_read();
+    next(20);
+    snapshot_is(0, 10, 7, "commit in W - 4 counted");
+
+    /* Report in R = W - 20 and commit in C = W - 3, neither counted, both already applied */
+    ar = now;
+    report(0x22, 0, 100, 10, 0x7400);
+    next(ar + 8 - now);
+    s[2] = order(1, 0, 3, 36, 100, 5, 0x7402);
+    next(ar + 2 + 20 - now);
+    share_read();
+    next(20);
+    snapshot_is(0, 10, 7, "report in W - 20 not counted");
+
+    /* Report in R = W - 21 and commit in C = W - 4, both counted */
+    ar = now;
+    report(0x21, 0, 100, 3, 0x7401);
+    next(ar + 8 - now);
+    s[3] = order(1, 0, 3, 36, 100, 2, 0x7403);
+    next(ar + 2 + 21 - now);
+    share_read();
+    next(20);
+    snapshot_is(7, 7, 4, "report in W - 21 counted");
+    shares_are(20, 7, 7, 4, "quiescent totals");
+    for (int i = 0; i < 4; i++)
+        expect_reason(&s[i], 0, "share read orders accepted");
+
+    /* An index out of range loads zero */
+    reg(0x0500, 512);
+    share_read();
+    next(20);
+    snapshot_is(0, 0, 0, "SEC_INDEX 512 reads zero");
+    reg(0x0500, 20);
+    share_read();
+    next(20);
+    snapshot_is(7, 7, 4, "SEC_INDEX 20 again");
+
+    mrg_model_init(0);
+    check(mrg_model_sec_snapshot(0) == 0 && mrg_model_sec_snapshot(1) == 0 && mrg_model_sec_snapshot(2) == 0 &&
+              mrg_model_sec_position(20) == 0 && mrg_model_sec_open_buy(20) == 0,
+          "reset clears the shares and the snapshot");
+
+    /* After reset every listing names security 0 and no security is enabled */
+    now = 100;
+    set_class(0, 4, 0x300, 0, 50);
+    set_account(3, MAX63, MAX63, MAX63, MAX63, 0, 0);
+    set_instrument(36, 0x01, 1, 100000, 100000000);
+    quote_all(36, 36);
+    s[0] = order(1, 0, 3, 36, 100, 50000, 0x7410);
+    expect_reason(&s[0], 0, "no limit after reset");
+    shares_are(0, 0, 50000, 0, "listing on security 0 after reset");
+}
+
+/* Interface specification, Builds and Securities */
+static void test_shares_large(void)
+{
+    sent_t s, g[4];
+    long long a;
+
+    printf("positions: large build\n");
+    positions_setup(1);
+    set_listing(16383, 0x01, 1, 0xFFFF);
+    set_listing(16382, 0x01, 1, 4096 + 5);
+    set_security(4095, 1, 30, 30);
+    quote_all(16382, 16383);
+    s = order(1, 0, 3, 16383, 100, 20, 0x7500);
+    expect_reason(&s, 0, "security 4095");
+    s = order(1, 0, 3, 16382, 100, 25, 0x7501);
+    expect_reason(&s, 0, "security 4096 + 5 is 5");
+    shares_are(4095, 0, 20, 0, "large build security 4095");
+    shares_are(5, 0, 25, 0, "large build security 5");
+
+    /* Groups on two lanes in one cycle meet the limit in serial order */
+    for (int i = 0; i < 2; i++) {
+        for (int lane = 0; lane < 2; lane++)
+            g[2 * lane + i] = send_on(lane, leg_beat0(i, 2, 0, 0, 3, 16383), 100, 3, 0x7510 + (uint64_t)lane, 4, 1,
+                                      0, 0);
+        a = now;
+        next(4);
+    }
+    for (int i = 0; i < 2; i++) {
+        expect_leg(0, &g[i], a, i, 0, "lane 0 group takes 6");
+        expect_leg(1, &g[2 + i], a, i, 24, "lane 1 group finds 26 reserved");
+    }
+    reg(0x0500, 4095);
+    next(20);
+    share_read();
+    next(20);
+    snapshot_is(0, 26, 0, "large build snapshot");
+    reg(0x0500, 4096);
+    share_read();
+    next(20);
+    snapshot_is(0, 0, 0, "SEC_INDEX 4096 reads zero");
+}
+
 /* Square root */
 static void test_sqrt(void)
 {
@@ -1751,6 +2450,14 @@ int main(void)
     test_groups_small();
     test_groups_random();
     test_groups_large();
+
+    test_share_limits();
+    test_share_groups();
+    test_share_replace();
+    test_outside_fills();
+    test_share_visibility();
+    test_share_read();
+    test_shares_large();
 
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
