@@ -1795,6 +1795,108 @@ static void test_share_read(void)
     shares_are(0, 0, 50000, 0, "listing on security 0 after reset");
 }
 
+/* Share reservations of every open order and group on a security, by side */
+static void share_sums(int security, i128 *buy, i128 *sell)
+{
+    *buy = *sell = 0;
+    for (size_t i = 0; i < (size_t)16 * model.cfg.sets; i++) {
+        const entry_t *e = &model.table[i];
+        if (!e->used)
+            continue;
+        if (!e->group) {
+            if (e->security == security)
+                *(e->sell ? sell : buy) += share_reservation(e);
+            continue;
+        }
+        const leg_record_t *g = &model.legs[e->record];
+        for (int j = 0; j < g->n; j++)
+            if (!g->done[j] && g->security[j] == security)
+                *(g->sell[j] ? sell : buy) += g->qty[j];
+    }
+}
+
+/* Interface specification, Share reservation: the open buy and sell are the sums over open orders */
+static void test_shares_random(void)
+{
+    printf("positions: random traffic against the reservation sums\n");
+    positions_setup(0);
+    set_listing(46, 0x01, 1, 30);
+    set_listing(47, 0x01, 1, 31);
+    set_listing(48, 0x01, 1, 30);
+    set_security(30, 1, 4000, 4000);
+    quote_all(46, 48);
+
+    uint64_t x = 0x9E3779B97F4A7C15ULL;
+    int sums_ok = 1, seen_ok = 1, accepts = 0;
+    for (int step = 0; step < 4000; step++) {
+        x ^= x << 13;
+        x ^= x >> 7;
+        x ^= x << 17;
+        uint64_t id = 0xF000 + x % 16;
+        int instrument = 46 + (int)((x >> 5) % 3);
+        int sell = (int)((x >> 7) & 1);
+        uint32_t qty = 1 + (uint32_t)((x >> 20) % 300);
+        switch ((x >> 8) % 10) {
+        case 0:
+        case 1:
+            send_on(0, single_beat0(1, sell, 3, instrument), 100, qty, id, 4, 1, 0, 0);
+            next(4);
+            break;
+        case 2:
+            send_on(0, single_beat0(3, sell, 3, instrument), 100, qty, id, 4, 1, 0, 0);
+            next(4);
+            break;
+        case 3:
+            for (int i = 0; i < 3; i++) {
+                uint64_t r = x >> (24 + 6 * i);
+                send_on(0, leg_beat0(i, 3, (int)(r & 1), 0, 3, 46 + (int)((r >> 1) % 3)), 100,
+                        1 + (uint32_t)((r >> 3) % 200), id, 4, 1, 0, 0);
+                next(4);
+            }
+            break;
+        case 4:
+            outside(sell, 3, instrument, 100, qty);
+            break;
+        case 5:
+            if ((x >> 40) % 8 == 0) {
+                set_listing(47, 0x01, 1, 30 + (int)((x >> 44) & 1));
+                break;
+            }
+            /* fall through */
+        default: {
+            static const int types[8] = {0x20, 0x21, 0x21, 0x22, 0x23, 0x24, 0x25, 0x21};
+            int type = types[(x >> 12) & 7];
+            report_leg(type, 1 + (int)((x >> 15) % 3), (int)((x >> 17) % 3), 100, qty / 2 + 1, id);
+            break;
+        }
+        }
+        next(12);
+        for (int security = 30; security < 32; security++) {
+            i128 buy, sell_sum;
+            share_sums(security, &buy, &sell_sum);
+            sums_ok &= model.shares_now[security].open_buy == buy && model.shares_now[security].open_sell == sell_sum;
+        }
+        while (mrg_model_pending()) {
+            svBitVecVal w[8];
+            long long c;
+            for (int stream = 0; stream < 2; stream++)
+                while (mrg_model_expect(0, stream, w, &c))
+                    accepts += stream == 0;
+        }
+    }
+    for (int i = 0; i < 16; i++)
+        report_leg(0x23, 0, 0, 0, 0, 0xF000 + (uint64_t)i);
+    next(40);
+    send_on(0, single_beat0(1, 0, 3, 46), 100, 1, 0xF100, 4, 1, 0, 0);
+    next(40);
+    for (int security = 30; security < 32; security++) {
+        seen_ok &= memcmp(&model.shares_now[security], &model.shares_seen[security], sizeof(exposure_t)) == 0;
+        seen_ok &= model.shares_now[security].open_sell == 0;
+    }
+    check(accepts > 300 && sums_ok, "open buy and sell equal the reservation sums after every event");
+    check(seen_ok && mrg_model_sec_open_buy(30) == 1, "every order closed releases everything");
+}
+
 /* Interface specification, Builds and Securities */
 static void test_shares_large(void)
 {
@@ -2457,6 +2559,7 @@ int main(void)
     test_outside_fills();
     test_share_visibility();
     test_share_read();
+    test_shares_random();
     test_shares_large();
 
     printf("%d passed, %d failed\n", passed, failed);
