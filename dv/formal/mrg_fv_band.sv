@@ -7,7 +7,8 @@ module mrg_fv_band
     localparam mrg_cfg_t CFG = FvBandCfg,
     localparam int unsigned L = CFG.ord_lanes,
     localparam int unsigned Depth = CFG.instruments,
-    localparam int unsigned IndexWidth = $clog2(Depth)
+    localparam int unsigned IndexWidth = $clog2(Depth),
+    localparam int unsigned SecIndexWidth = $clog2(CFG.securities)
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,6 +54,14 @@ module mrg_fv_band
     if (!band.valid || message.price < band.low || message.price > band.high) return RSN_PRICE_BAND;
     if (message.qty > ins.max_qty) return RSN_MAX_QTY;
     return RSN_NONE;
+  endfunction
+
+  // Record as the tables hold it, with the security modulo the security count
+  function automatic instr_rec_t stored_of(input instr_rec_t ins);
+    instr_rec_t stored;
+    stored = ins;
+    stored.security = SecWidth'(ins.security[SecIndexWidth-1:0]);
+    return stored;
   endfunction
 
   // Design
@@ -129,7 +138,7 @@ module mrg_fv_band
       ins_valid_q1 <= ins_wr_valid_i;
       ins_valid_q2 <= ins_valid_q1;
       if (ins_valid_q2 && 32'(ins_q2.instrument) < Depth) begin
-        instr_q[ins_q2.instrument[IndexWidth-1:0]] <= ins_q2.instr;
+        instr_q[ins_q2.instrument[IndexWidth-1:0]] <= stored_of(ins_q2.instr);
       end
       if (band_wr_valid_i && 32'(band_wr_i.instrument) < Depth) begin
         band_q[band_wr_i.instrument[IndexWidth-1:0]] <= band_wr_i.band;

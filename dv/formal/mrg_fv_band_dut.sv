@@ -7,7 +7,9 @@ module mrg_fv_band_dut
     localparam mrg_cfg_t CFG = FvBandCfg,
     localparam int unsigned L = CFG.ord_lanes,
     localparam int unsigned Depth = CFG.instruments,
-    localparam int unsigned IndexWidth = $clog2(Depth)
+    localparam int unsigned IndexWidth = $clog2(Depth),
+    localparam int unsigned SecIndexWidth = $clog2(CFG.securities),
+    localparam int unsigned RowWidth = $bits(instr_rec_t) - SecWidth + SecIndexWidth
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,19 +46,25 @@ module mrg_fv_band_dut
       .ins_wr_t (instr_wr_t),
       .band_wr_t(band_wr_t)
   ) u_ref (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .init_done_o        (init_done_o),
-      .ins_wr_valid_i     (ins_wr_valid_i),
-      .ins_wr_i           (ins_wr_i),
-      .band_wr_valid_i    (band_wr_valid_i),
-      .band_wr_i          (band_wr_i),
-      .rd_valid_i         (msg_valid_i),
-      .rd_req_i           (ref_req),
-      .rd_rsp_o           (ref_rsp),
-      .cls_rd_valid_i     (1'b0),
-      .cls_rd_instrument_i('0),
-      .cls_rd_class_o     (cls_rd_class)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .init_done_o            (init_done_o),
+      .ins_wr_valid_i         (ins_wr_valid_i),
+      .ins_wr_i               (ins_wr_i),
+      .band_wr_valid_i        (band_wr_valid_i),
+      .band_wr_i              (band_wr_i),
+      .sec_wr_valid_i         (1'b0),
+      .sec_wr_i               ('0),
+      .rd_valid_i             (msg_valid_i),
+      .rd_req_i               (ref_req),
+      .rd_rsp_o               (ref_rsp),
+      .sec_rsp_o              (),
+      .rpt_ins_rd_valid_i     (1'b0),
+      .rpt_ins_rd_instrument_i('0),
+      .rpt_ins_o              (),
+      .cls_rd_valid_i         (1'b0),
+      .cls_rd_instrument_i    ('0),
+      .cls_rd_class_o         (cls_rd_class)
   );
 
   for (genvar lane = 0; lane < L; lane++) begin : g_lane
@@ -80,10 +88,16 @@ module mrg_fv_band_dut
         .res_o        (res_o[lane])
     );
 
-    // Bring out the replica's words
+    // Bring out the replica's words. The stored record ends with the security, cut to the
+    // security count.
     for (genvar index = 0; index < Depth; index++) begin : g_word
-      assign instr_word_o[lane][index] = u_ref.g_lane[lane].u_instr_ram.g_flops.words[index];
-      assign band_word_o[lane][index]  = u_ref.g_lane[lane].u_band_ram.g_flops.words[index];
+      logic [RowWidth-1:0] row;
+
+      assign row = u_ref.g_lane[lane].u_instr_ram.g_flops.words[index];
+      assign instr_word_o[lane][index] = {
+        row[RowWidth-1:SecIndexWidth], SecWidth'(row[SecIndexWidth-1:0])
+      };
+      assign band_word_o[lane][index] = u_ref.g_lane[lane].u_band_ram.g_flops.words[index];
     end
   end
 
