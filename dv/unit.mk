@@ -85,6 +85,19 @@ tb_mrg_leg_lane_LISTS := dv/unit/tb_mrg_leg_lane.f
 tb_mrg_leg_lane_SEED := 1
 tb_mrg_leg_lane_OPTIONS := +SEED=$(tb_mrg_leg_lane_SEED)
 
+TESTS += tb_mrg_ref tb_mrg_ref_large
+
+tb_mrg_ref_TOP := tb_mrg_ref
+tb_mrg_ref_LISTS := dv/unit/tb_mrg_ref.f
+tb_mrg_ref_SEED := 1
+tb_mrg_ref_OPTIONS := +SEED=$(tb_mrg_ref_SEED)
+
+tb_mrg_ref_large_TOP := tb_mrg_ref
+tb_mrg_ref_large_LISTS := $(tb_mrg_ref_LISTS)
+tb_mrg_ref_large_SEED := 2
+tb_mrg_ref_large_DEFINES := MRG_TB_LARGE
+tb_mrg_ref_large_OPTIONS := +SEED=$(tb_mrg_ref_large_SEED)
+
 # Multi-leg smoke of the whole block, with a directed bench of its own
 TESTS += tb_mrg_leg_top
 
