@@ -11,7 +11,9 @@ module mrg_leg_lane
     parameter type unit_t = leg_unit_t,
     parameter type grp_t = grp_lane_t,
     parameter type bank_req_t = leg_bank_req_t,
-    parameter type bank_rsp_t = leg_bank_rsp_t
+    parameter type bank_rsp_t = leg_bank_rsp_t,
+    parameter type lim_t = sec_lim_t,
+    parameter type pos_t = pos_lane_t
 ) (
     input logic clk,
     // The assertions also read the reset in their disable condition.
@@ -21,7 +23,7 @@ module mrg_leg_lane
 
     // Arrival, in A + 1 for a message and E + 1 for a timeout expiry in E
     input logic msg_valid_i,
-    // Only the header fields, side and quantity of the message are used here.
+    // Only the header fields, kind, side and quantity of the message are used here.
     // verilator lint_off UNUSEDSIGNAL
     input msg_t msg_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -51,7 +53,15 @@ module mrg_leg_lane
 
     // Bank read of a group commit: request in C - 1, registered response in C
     input  bank_req_t bank_req_i,
-    output bank_rsp_t bank_rsp_o
+    output bank_rsp_t bank_rsp_o,
+
+    // Security of the message's instrument in A + 2, and its limits in A + 3
+    input logic [SecWidth-1:0] security_i,
+    input lim_t                sec_rsp_i,
+
+    // Share terms of each unit, registered into A + 4 (E + 4 for a timeout)
+    output logic pos_valid_o,
+    output pos_t pos_o
 );
 
   localparam int unsigned Banks = 2;
@@ -328,6 +338,132 @@ module mrg_leg_lane
 
   assign bank_rsp_o = bank_rsp_q;
 
+  // Share terms of one leg, as read at its own arrival
+  typedef struct packed {
+    logic                       check;
+    logic [SecWidth-1:0]        security;
+    logic                       sell;
+    logic [QtyWidth-1:0]        qty;
+    logic [ShareLimitWidth-1:0] limit;
+  } share_t;
+
+  // Arrival carried from A + 1 to its share terms in A + 3
+  typedef struct packed {
+    logic                     unit;     // completes a unit, whose terms leave in A + 4
+    logic                     held;     // a held leg, whose terms wait for its group
+    logic                     checked;  // a new order, replace or group with no receive reason
+    logic [LegIndexWidth-1:0] last;     // slot of a held leg, or the unit's last leg
+    logic                     sell;
+    logic [QtyWidth-1:0]      qty;
+  } pos_tag_t;
+
+  pos_tag_t                pos_tag_d;
+  pos_tag_t                pos_tag_q1;
+  pos_tag_t                pos_tag_q2;
+  logic                    pos_valid_q1;
+  logic                    pos_valid_q2;
+  logic     [SecWidth-1:0] security_q;
+
+  always_comb begin
+    pos_tag_d = '0;
+    pos_tag_d.unit = unit_valid_o;
+    pos_tag_d.held = hold;
+    pos_tag_d.checked = unit_valid_o && !breaks && !stray && !timeout_i &&
+        (msg_i.kind == KIND_NEW || msg_i.kind == KIND_REPLACE);
+    if (hold) pos_tag_d.last = hold_index;
+    else if (completes) pos_tag_d.last = LegIndexWidth'(held_q);
+    pos_tag_d.sell = msg_i.sell;
+    pos_tag_d.qty  = msg_i.qty;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_valid_q1 <= 1'b0;
+      pos_valid_q2 <= 1'b0;
+    end else begin
+      pos_valid_q1 <= arrive;
+      pos_valid_q2 <= pos_valid_q1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pos_tag_q1 <= pos_tag_d;
+    pos_tag_q2 <= pos_tag_q1;
+    if (pos_valid_q1) security_q <= security_i;
+  end
+
+  // Terms of the arrival in A + 3
+  share_t own;
+
+  always_comb begin
+    own.check = sec_rsp_i.enable;
+    own.security = security_q;
+    own.sell = pos_tag_q2.sell;
+    own.qty = pos_tag_q2.qty;
+    own.limit = pos_tag_q2.sell ? sec_rsp_i.max_short : sec_rsp_i.max_long;
+  end
+
+  // Keep the terms of held legs. One set serves every group of the lane, because the group
+  // reads it in A + 3 and the next leg 0 arrives no earlier than A + 8.
+  share_t [HeldMax-1:0] terms_q;
+  logic                 terms_write;
+
+  assign terms_write = pos_valid_q2 && pos_tag_q2.held;
+
+  always_ff @(posedge clk) begin
+    if (terms_write) terms_q[pos_tag_q2.last] <= own;
+  end
+
+  // Legs of the unit: held legs from their terms and the last leg from this arrival
+  share_t [LegMax-1:0] unit_legs;
+  logic   [LegMax-1:0] unit_valid_legs;
+
+  always_comb begin
+    for (int unsigned leg = 0; leg < LegMax; leg++) begin
+      if (leg < HeldMax && LegIndexWidth'(leg) != pos_tag_q2.last) unit_legs[leg] = terms_q[leg];
+      else unit_legs[leg] = own;
+      unit_valid_legs[leg] = pos_tag_q2.checked && LegIndexWidth'(leg) <= pos_tag_q2.last;
+    end
+  end
+
+  // Sum the quantities of every leg on the same security and side
+  pos_t pos_d;
+
+  always_comb begin
+    pos_d = '0;
+    pos_d.valid = unit_valid_legs;
+    for (int unsigned leg = 0; leg < LegMax; leg++) begin
+      if (unit_valid_legs[leg]) begin
+        pos_d.legs[leg].check = unit_legs[leg].check;
+        pos_d.legs[leg].security = unit_legs[leg].security;
+        pos_d.legs[leg].sell = unit_legs[leg].sell;
+        pos_d.legs[leg].qty = unit_legs[leg].qty;
+        pos_d.legs[leg].limit = unit_legs[leg].limit;
+        for (int unsigned other = 0; other < LegMax; other++) begin
+          if (unit_valid_legs[other] && unit_legs[other].security == unit_legs[leg].security &&
+              unit_legs[other].sell == unit_legs[leg].sell) begin
+            pos_d.legs[leg].total = pos_d.legs[leg].total + ShareSumWidth'(unit_legs[other].qty);
+          end
+        end
+      end
+    end
+  end
+
+  logic pos_valid_q;
+  pos_t pos_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pos_valid_q <= 1'b0;
+    else pos_valid_q <= pos_valid_q2 && pos_tag_q2.unit;
+  end
+
+  always_ff @(posedge clk) begin
+    if (pos_valid_q2 && pos_tag_q2.unit) pos_q <= pos_d;
+  end
+
+  assign pos_valid_o = pos_valid_q;
+  assign pos_o = pos_q;
+
 `ifndef SYNTHESIS
   // A timeout comes only while a group is open, never with a message
   a_timeout_open :
@@ -378,6 +514,42 @@ module mrg_leg_lane
   a_bank_read_due :
   assert property (@(posedge clk) disable iff (!rst_n) bank_req_own |-> read_due_q[bank_req_i.bank])
   else $error("lane %0d: bank %0d read with no group waiting for it", LANE, bank_req_i.bank);
+
+  // Share terms of every unit three cycles after its strobe
+  a_pos_after_unit :
+  assert property (@(posedge clk) disable iff (!rst_n) pos_valid_o == $past(unit_valid_o, 3))
+  else $error("lane %0d: share terms not at A + 4 of their unit", LANE);
+
+  // The held terms that a group reads were written by its own legs, after its leg 0 and
+  // before the read. The bank of each arrival tells groups apart, since it alternates at
+  // every leg 0.
+  logic [        1:0] terms_bank_line_q;
+  logic [HeldMax-1:0] terms_ready_q;
+  logic [HeldMax-1:0] terms_bank_q;
+
+  always_ff @(posedge clk) begin
+    terms_bank_line_q <= {terms_bank_line_q[0], hold ? hold_bank : bank_q};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      terms_ready_q <= '0;
+      terms_bank_q  <= '0;
+    end else if (terms_write) begin
+      if (pos_tag_q2.last == '0) terms_ready_q <= HeldMax'(1);
+      else terms_ready_q[pos_tag_q2.last] <= 1'b1;
+      terms_bank_q[pos_tag_q2.last] <= terms_bank_line_q[1];
+    end
+  end
+
+  for (genvar leg = 0; leg < HeldMax; leg++) begin : g_terms_check
+    a_terms_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pos_valid_q2 && pos_tag_q2.unit && pos_tag_q2.checked &&
+        LegIndexWidth'(leg) < pos_tag_q2.last
+        |-> terms_ready_q[leg] && terms_bank_q[leg] == terms_bank_line_q[1])
+    else $error("lane %0d: held terms of leg %0d not its group's at the group's read", LANE, leg);
+  end
 `endif
 
 endmodule

@@ -5,8 +5,9 @@
 // model written from the lane sequence, units and timing of the interface specification:
 // the unit strobe and its k in A + 1, pace in A + 2, the lane result of each unit in A + 6
 // (lowest leg reason of a group, LEG_SEQUENCE for broken and timeout units), the exact
-// 65-bit held totals and sides of a group, and the held legs read back through the bank
-// port at a commit between A + 11 and A + 14, requested in the cycle before.
+// 65-bit held totals and sides of a group, the held legs read back through the bank
+// port at a commit between A + 11 and A + 14, requested in the cycle before, and the share
+// terms of each unit in A + 4 from the security given in A + 2 and its limits in A + 3.
 
 `timescale 1ns / 1ps
 
@@ -43,6 +44,10 @@ module tb_mrg_leg_lane;
   grp_lane_t     grp;
   leg_bank_req_t bank_req;
   leg_bank_rsp_t bank_rsp;
+  logic [SecWidth-1:0] security;
+  sec_lim_t      sec_rsp;
+  logic          pos_valid;
+  pos_lane_t     pos;
 
   mrg_leg_lane #(
       .LANE(0)
@@ -65,7 +70,11 @@ module tb_mrg_leg_lane;
       .res_o          (res),
       .grp_o          (grp),
       .bank_req_i     (bank_req),
-      .bank_rsp_o     (bank_rsp)
+      .bank_rsp_o     (bank_rsp),
+      .security_i     (security),
+      .sec_rsp_i      (sec_rsp),
+      .pos_valid_o    (pos_valid),
+      .pos_o          (pos)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -80,7 +89,14 @@ module tb_mrg_leg_lane;
     logic [IdWidth-1:0] id;
     bit          sell;
     logic [QtyWidth-1:0] qty;
+    bit          fault;  // a receive reason: kind none
   } event_t;
+
+  // Security of the message's instrument and its limits, as mrg_ref would read them
+  typedef struct {
+    logic [SecWidth-1:0] security;
+    sec_lim_t            limits;
+  } share_in_t;
 
   // Collar result of one message, as mrg_collar would give it
   typedef struct {
@@ -91,8 +107,9 @@ module tb_mrg_leg_lane;
   } cres_t;
 
   typedef struct {
-    event_t ev;
-    cres_t  res;
+    event_t    ev;
+    cres_t     res;
+    share_in_t sh;
   } held_leg_t;
 
   // Expected outputs, by cycle
@@ -129,6 +146,9 @@ module tb_mrg_leg_lane;
   cres_t     drive_res[int unsigned];
   exp_pace_t exp_pace[int unsigned];
   exp_bank_t exp_bank_rd[int unsigned];
+  pos_lane_t exp_pos[int unsigned];
+  logic [SecWidth-1:0] drive_sec[int unsigned];
+  sec_lim_t  drive_lim[int unsigned];
 
   // Model of the lane, from the specification
   bit          m_open;
@@ -170,20 +190,68 @@ module tb_mrg_leg_lane;
     return r;
   endfunction
 
+  // Random security and limits: few securities, so legs of a group often share one
+  function automatic share_in_t random_share();
+    share_in_t sh;
+    sh.security = (rng.range(4) == 0) ? SecWidth'(rng.next32()) : SecWidth'(rng.range(2));
+    sh.limits.enable = rng.range(3) != 0;
+    sh.limits.max_long = ShareLimitWidth'(rng.next64());
+    sh.limits.max_short = ShareLimitWidth'(rng.next64());
+    return sh;
+  endfunction
+
+  // Message kind as the receiver decodes it
+  function automatic ord_kind_e kind_of(input event_t ev);
+    if (ev.fault) return KIND_NONE;
+    case (ev.mtype)
+      8'h01: return KIND_NEW;
+      8'h02: return KIND_CANCEL;
+      8'h03: return KIND_REPLACE;
+      8'h04: return (ev.index == 0 && (ev.count < 2 || ev.count > 4)) ? KIND_NONE : KIND_NEW;
+      default: return KIND_NONE;
+    endcase
+  endfunction
+
+  // Share terms of a unit whose legs are all checked. Each leg's total is the sum of the
+  // quantities of every leg on its security and side, its own included.
+  function automatic pos_lane_t share_terms(input held_leg_t legs[$]);
+    pos_lane_t p = '0;
+    foreach (legs[j]) begin
+      longint unsigned total = 0;
+      foreach (legs[i]) begin
+        if (legs[i].sh.security == legs[j].sh.security && legs[i].ev.sell == legs[j].ev.sell)
+          total += longint'(legs[i].ev.qty);
+      end
+      p.valid[j] = 1'b1;
+      p.legs[j].check = legs[j].sh.limits.enable;
+      p.legs[j].security = legs[j].sh.security;
+      p.legs[j].sell = legs[j].ev.sell;
+      p.legs[j].qty = legs[j].ev.qty;
+      p.legs[j].total = ShareSumWidth'(total);
+      p.legs[j].limit = legs[j].ev.sell ? legs[j].sh.limits.max_short :
+          legs[j].sh.limits.max_long;
+    end
+    return p;
+  endfunction
+
   // Apply one arrival to the model and record what the DUT must do. c is A + 1.
-  task automatic model_arrival(input event_t ev, input cres_t r, input int unsigned c,
-                               output bit is_unit, output exp_unit_t u);
+  task automatic model_arrival(input event_t ev, input cres_t r, input share_in_t sh,
+                               input int unsigned c, output bit is_unit, output exp_unit_t u);
     bit is_leg;
     bit count_ok;
     bit fits;
     exp_res_t er;
     exp_pace_t ep;
+    pos_lane_t epos;
+    ord_kind_e kind;
 
     is_unit = 1'b1;
     u = '{group: 0, broken: 0, timeout: 0, k: 1};
     er = '{timeout: 0, forced: 0, group: 0, reason: 0, own: r, buy_legs: 0, sell_legs: 0,
            buy_held: 0, sell_held: 0};
     ep = '{open: 0, k: 1};
+    epos = '0;
+    kind = kind_of(ev);
 
     if (ev.is_timeout) begin
       // Unit of the held legs
@@ -203,7 +271,7 @@ module tb_mrg_leg_lane;
           m_session = ev.session;
           m_account = ev.account;
           m_id = ev.id;
-          m_held.push_back('{ev: ev, res: r});
+          m_held.push_back('{ev: ev, res: r, sh: sh});
           is_unit = 0;
         end else if (is_leg && ev.index != 0) begin
           u.broken = 1;
@@ -211,12 +279,19 @@ module tb_mrg_leg_lane;
           er.reason = RSN_LEG_SEQUENCE;
         end else begin
           er.reason = r.reason;
+          // A new order or replace is leg 0 of its own unit
+          if (kind == KIND_NEW || kind == KIND_REPLACE) begin
+            held_leg_t single[$];
+            single.push_back('{ev: ev, res: r, sh: sh});
+            epos = share_terms(single);
+            units_seen["pos_single"]++;
+          end
         end
       end else begin
         fits = is_leg && ev.index == m_held.size() && ev.count == m_n &&
             ev.session == m_session && ev.account == m_account && ev.id == m_id;
         if (fits && m_held.size() < m_n - 1) begin
-          m_held.push_back('{ev: ev, res: r});
+          m_held.push_back('{ev: ev, res: r, sh: sh});
           is_unit = 0;
         end else if (fits) begin
           exp_bank_t eb;
@@ -234,10 +309,26 @@ module tb_mrg_leg_lane;
               er.buy_held += 128'(m_held[j].res.notional);
             end
           end
-          // Read the bank back at a commit cycle C between A + 11 and A + 14
+          // Read the bank back at a commit cycle C between A + 11 and A + 14. A group whose
+          // last leg has a receive reason issues with kind none and is never read.
           eb.bank = unit_bank;
           eb.legs = m_held;
-          exp_bank_rd[c + 10 + rng.range(3)] = eb;
+          if (!ev.fault) exp_bank_rd[c + 10 + rng.range(3)] = eb;
+          // Share terms of every leg, with the totals per security and side
+          if (kind == KIND_NEW) begin
+            held_leg_t legs[$] = m_held;
+            legs.push_back('{ev: ev, res: r, sh: sh});
+            epos = share_terms(legs);
+            units_seen["pos_group"]++;
+            foreach (legs[j]) begin
+              foreach (legs[i]) begin
+                if (i > j && legs[i].sh.security == legs[j].sh.security) begin
+                  if (legs[i].ev.sell == legs[j].ev.sell) units_seen["pos_same_side"]++;
+                  else units_seen["pos_both_sides"]++;
+                end
+              end
+            end
+          end
           m_open = 0;
           m_held.delete();
         end else begin
@@ -256,6 +347,13 @@ module tb_mrg_leg_lane;
     exp_pace[c+1] = ep;
     if (is_unit) exp_res[c+ResDelay] = er;
     if (!ev.is_timeout) drive_res[c+ResDelay] = r;
+
+    // Security in A + 2, limits in A + 3 and the unit's share terms in A + 4
+    if (!ev.is_timeout) begin
+      drive_sec[c+1] = sh.security;
+      drive_lim[c+2] = sh.limits;
+    end
+    if (is_unit) exp_pos[c+3] = epos;
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -277,6 +375,7 @@ module tb_mrg_leg_lane;
     ev.id = id;
     ev.sell = rng.range(1);
     ev.qty = QtyWidth'(rng.next32());
+    ev.fault = rng.range(29) == 0;
     return ev;
   endfunction
 
@@ -352,6 +451,7 @@ module tb_mrg_leg_lane;
   int unsigned groups;
   bit          pending_bank[int unsigned];
 
+  // Security and limits carry noise outside their cycles, as a RAM output would
   task automatic drive_idle();
     msg_valid = 0;
     msg = '0;
@@ -360,6 +460,8 @@ module tb_mrg_leg_lane;
     res_valid_in = 0;
     res_in = '0;
     bank_req = '0;
+    security = SecWidth'(rng.next32());
+    sec_rsp = sec_lim_t'({rng.next64(), rng.next64()});
   endtask
 
   task automatic check_cycle(input bit arrived, input bit is_unit, input exp_unit_t u);
@@ -423,6 +525,21 @@ module tb_mrg_leg_lane;
       exp_bank_rd.delete(cycle);
     end else if (bank_rsp !== '0) fail("bank response without a request for this lane");
 
+    // Share terms of a unit in A + 4, every leg compared while valid
+    if (exp_pos.exists(cycle)) begin
+      pos_lane_t ep = exp_pos[cycle];
+      if (!pos_valid) fail("share terms missing");
+      else if (pos.valid !== ep.valid) fail($sformatf("share legs %b, expected %b", pos.valid,
+                                                      ep.valid));
+      else begin
+        for (int unsigned j = 0; j < LegMax; j++) begin
+          if (ep.valid[j] && pos.legs[j] !== ep.legs[j])
+            fail($sformatf("share leg %0d %p, expected %p", j, pos.legs[j], ep.legs[j]));
+        end
+      end
+      exp_pos.delete(cycle);
+    end else if (pos_valid) fail("share terms without a unit three cycles earlier");
+
     // A group is open from A + 1 of its leg 0 up to and including the arrival A of its unit.
     // This cycle is A + 1 of the event driven in it, which the model has already applied.
     if (open !== (arrived ? m_open : open_before))
@@ -449,7 +566,8 @@ module tb_mrg_leg_lane;
     scenarios_done = 0;
 
     while (cycle < MaxCycles && (scenarios_done < Scenarios || plan.size() != 0 ||
-                                 exp_res.size() != 0 || exp_bank_rd.size() != 0)) begin
+                                 exp_res.size() != 0 || exp_bank_rd.size() != 0 ||
+                                 exp_pos.size() != 0)) begin
       @(negedge clk);
       cycle++;
       drive_idle();
@@ -465,6 +583,16 @@ module tb_mrg_leg_lane;
         res_in.unit_notional = drive_res[cycle].unit_notional;
         res_in.tick = drive_res[cycle].tick;
         drive_res.delete(cycle);
+      end
+
+      // Security in A + 2 and its limits in A + 3
+      if (drive_sec.exists(cycle)) begin
+        security = drive_sec[cycle];
+        drive_sec.delete(cycle);
+      end
+      if (drive_lim.exists(cycle)) begin
+        sec_rsp = drive_lim[cycle];
+        drive_lim.delete(cycle);
       end
 
       // Bank read request in the cycle before a group commit, sometimes for another lane
@@ -497,6 +625,8 @@ module tb_mrg_leg_lane;
             end else begin
               msg_valid = 1;
               msg = '0;
+              msg.kind = kind_of(ev);
+              msg.reason = (msg.kind == KIND_NONE) ? RSN_FIELD : RSN_NONE;
               msg.sell = ev.sell;
               msg.session = ev.session;
               msg.account = ev.account;
@@ -509,7 +639,7 @@ module tb_mrg_leg_lane;
               leg.count = LegCountWidth'(ev.count);
             end
             #0.1;
-            model_arrival(ev, r, cycle, is_unit, u);
+            model_arrival(ev, r, random_share(), cycle, is_unit, u);
             // Next arrival no earlier than A + 4k, sometimes much later
             gap_k = is_unit ? u.k : 1;
             next_arrival = cycle + 4 * gap_k + ((rng.range(9) == 0) ? rng.range(40) : rng.range(2));
@@ -526,7 +656,9 @@ module tb_mrg_leg_lane;
     $display("units: %p, bank reads %0d, cycles %0d", units_seen, bank_reads, cycle);
     if (cycle >= MaxCycles) fail("ran out of cycles");
     if (units_seen["group"] < 100 || units_seen["timeout"] < 20 || units_seen["broken"] < 50 ||
-        units_seen["total_over_2^63"] < 10)
+        units_seen["total_over_2^63"] < 10 || units_seen["pos_single"] < 100 ||
+        units_seen["pos_group"] < 100 || units_seen["pos_same_side"] < 50 ||
+        units_seen["pos_both_sides"] < 50)
       fail("too few units of some kind");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
