@@ -11,6 +11,7 @@ module mrg_dec
     parameter type grp_t = grp_lane_t,
     parameter type giss_t = grp_iss_t,
     parameter type cnt_grp_t = cnt_grp_ev_t,
+    parameter type pos_t = pos_lane_t,
     localparam int unsigned L = CFG.ord_lanes
 ) (
     input logic clk,
@@ -28,17 +29,24 @@ module mrg_dec
     input logic  [L-1:0] unit_bank_i,
     input grp_t  [L-1:0] grp_lane_i,
 
+    // Share terms of each unit from the lane parts in A + 4
+    input logic [L-1:0] pos_valid_i,
+    input pos_t [L-1:0] pos_i,
+
     output logic  iss_valid_o,
     output iss_t  iss_o,
     output giss_t grp_iss_o,
     output logic  iss_lane_valid_o,
     output res_t  iss_lane_o,
     output grp_t  iss_grp_lane_o,
+    output logic  iss_pos_valid_o,
+    output pos_t  iss_pos_o,
 
     input  logic [ReasonWidth-1:0] oid_reason_i,
     input  logic [ReasonWidth-1:0] thr_reason_i,
     input  logic [ReasonWidth-1:0] expo_reason_i,
     input  logic [ReasonWidth-1:0] leg_reason_i,
+    input  logic [ReasonWidth-1:0] pos_reason_i,
     output logic                   commit_valid_o,
     output logic                   commit_accept_o,
 
@@ -118,6 +126,7 @@ module mrg_dec
     logic                     group;
     logic                     broken;
     logic                     timeout;
+    logic                     shares;       // a new order, replace or group: share terms go on
   } track_t;
 
   // Commit outcome of a unit waiting for release
@@ -296,6 +305,7 @@ module mrg_dec
     next_track.group = next_unit.group;
     next_track.broken = next_unit.broken;
     next_track.timeout = next_unit.timeout;
+    next_track.shares = next_iss.kind == KIND_NEW || next_iss.kind == KIND_REPLACE;
     next_track.lane = next_lane;
     next_track.wait_cycles = WaitWidth'(next_age);
 
@@ -410,11 +420,50 @@ module mrg_dec
   assign iss_lane_o = lane_res_now[track_q[LaneResultOffset].lane];
   assign iss_grp_lane_o = grp_lane_now[track_q[LaneResultOffset].lane];
 
+  // Share terms, held per lane from A + 4 until I + 2. The lane's next unit brings its own no
+  // earlier than A + 8, and I + 2 is at most A + 7.
+  pos_t [           L-1:0] pos_q;
+  pos_t                    pos_now;
+  logic [           L-1:0] pos_held_q;
+  logic [           L-1:0] pos_take;
+  logic [LaneSelWidth-1:0] pos_lane;
+  logic                    pos_shares;
+
+  assign pos_lane   = track_q[PosIssueOffset].lane;
+  assign pos_shares = track_q[PosIssueOffset].shares;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < L; lane++) begin
+      if (pos_valid_i[lane]) pos_q[lane] <= pos_i[lane];
+    end
+  end
+
+  // Terms arriving in the cycle they are needed go straight through
+  always_comb begin
+    pos_now = pos_valid_i[pos_lane] ? pos_i[pos_lane] : pos_q[pos_lane];
+    for (int lane = 0; lane < L; lane++) begin
+      pos_take[lane] = track_valid_q[PosIssueOffset] && (pos_lane == LaneSelWidth'(lane));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_held_q <= '0;
+    end else begin
+      pos_held_q <= (pos_held_q | pos_valid_i) & ~pos_take;
+    end
+  end
+
+  // No leg goes on for a cancel or a unit issued with kind none
+  assign iss_pos_valid_o = track_valid_q[PosIssueOffset];
+  assign iss_pos_o = pos_shares ? pos_now : '0;
+
   // Commit
 
   track_t                   commit_track;
   logic   [ReasonWidth-1:0] commit_reason;
   logic   [ReasonWidth-1:0] commit_expo_reason;
+  logic   [ReasonWidth-1:0] commit_pos_reason;
 
   assign commit_track = track_q[CommitOffset];
   assign commit_valid_o = track_valid_q[CommitOffset];
@@ -422,17 +471,22 @@ module mrg_dec
   // Accept is the block's critical loop, so it takes the registered lane pass and the
   // unit reasons only
   assign commit_accept_o = commit_pass_q && (oid_reason_i == '0) && (thr_reason_i == '0) &&
-      (expo_reason_i == '0) && (leg_reason_i == '0);
+      (expo_reason_i == '0) && (leg_reason_i == '0) && (pos_reason_i == '0);
 
-  // A replace of a group is not checked for exposure
+  // A replace of a group is not checked for exposure or shares
   assign commit_expo_reason = (oid_reason_i == RSN_GROUP_REPLACE) ? RSN_NONE : expo_reason_i;
+  assign commit_pos_reason = (oid_reason_i == RSN_GROUP_REPLACE) ? RSN_NONE : pos_reason_i;
 
   assign commit_reason = lowest_reason(
       lowest_reason(
           commit_track.reason, oid_reason_i
       ),
       lowest_reason(
-          thr_reason_i, lowest_reason(commit_expo_reason, leg_reason_i))
+          lowest_reason(
+              thr_reason_i, commit_expo_reason
+          ),
+          lowest_reason(
+              leg_reason_i, commit_pos_reason))
   );
 
   assign cnt_valid_o = commit_valid_o;
@@ -643,10 +697,11 @@ module mrg_dec
         (CreditWidth'(rej_free[lane]) >= CreditWidth'(flight_q[lane]) + CreditWidth'(CreditSlack));
   end
 
-  // Fields of the lane result and message that this unit does not use
+  // Fields of the lane result, message and track record that this unit does not use
   logic unused_fields;
   always_comb begin
-    unused_fields = ^{iss_lane_o.notional, iss_lane_o.unit_notional, iss_lane_o.tick};
+    unused_fields = ^{iss_lane_o.notional, iss_lane_o.unit_notional, iss_lane_o.tick,
+                      commit_track.shares};
     for (int lane = 0; lane < L; lane++) begin
       unused_fields = unused_fields ^ msg_i[lane].kill;
     end
@@ -670,6 +725,15 @@ module mrg_dec
     assert property (@(posedge clk) disable iff (!rst_n)
         lane_res_valid_i[lane] |-> !lane_res_held_q[lane] || lane_res_take[lane])
     else $error("mrg_dec: lane %0d result overwritten", lane);
+
+    // Share terms likewise, at issue + 2
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pos_take[lane] |-> pos_valid_i[lane] || pos_held_q[lane])
+    else $error("mrg_dec: lane %0d share terms missing at issue + %0d", lane, PosIssueOffset);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pos_valid_i[lane] |-> !pos_held_q[lane] || pos_take[lane])
+    else $error("mrg_dec: lane %0d share terms overwritten", lane);
 
     // Pad entry lands in a free stage
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -8,6 +8,7 @@ module mrg_sva_dec
     parameter type res_t = lane_res_t,
     parameter type iss_t = ord_iss_t,
     parameter type unit_t = leg_unit_t,
+    parameter type pos_t = pos_lane_t,
     localparam int unsigned L = CFG.ord_lanes,
     localparam int unsigned FreeWidth = 4,
     localparam int unsigned FlightWidth = 4
@@ -21,16 +22,21 @@ module mrg_sva_dec
     input res_t [L-1:0] lane_res_i,
     input logic  [L-1:0] unit_valid_i,
     input unit_t [L-1:0] unit_i,
+    input logic  [L-1:0] pos_valid_i,
+    input pos_t  [L-1:0] pos_i,
 
     input logic iss_valid_o,
     input iss_t iss_o,
     input logic iss_lane_valid_o,
     input res_t iss_lane_o,
+    input logic iss_pos_valid_o,
+    input pos_t iss_pos_o,
 
     input logic [ReasonWidth-1:0] oid_reason_i,
     input logic [ReasonWidth-1:0] thr_reason_i,
     input logic [ReasonWidth-1:0] expo_reason_i,
     input logic [ReasonWidth-1:0] leg_reason_i,
+    input logic [ReasonWidth-1:0] pos_reason_i,
     input logic                   commit_valid_o,
     input logic                   commit_accept_o,
     input logic [ReasonWidth-1:0] cnt_reason_o,
@@ -100,6 +106,8 @@ module mrg_sva_dec
     int unsigned            k;
     res_t                   lane_res;
     bit                     has_lane_res;
+    pos_t                   pos;
+    bit                     has_pos;
   } unit_rec_t;
 
   typedef struct {
@@ -114,6 +122,7 @@ module mrg_sva_dec
   longint unsigned now;
   int unsigned arrived[L];
   int unsigned resulted[L];
+  int unsigned posed[L];
   int unsigned pushed[L];
   ref_t waiting[$];
   ref_t stage_ref[Stages];
@@ -131,6 +140,11 @@ module mrg_sva_dec
   logic exp_look_stored;
   res_t exp_look;
   int unsigned exp_look_lane;
+  logic exp_pos_valid;
+  logic exp_pos_stored;
+  logic exp_pos_shares;
+  pos_t exp_pos;
+  int unsigned exp_pos_lane;
   logic exp_commit_valid;
   logic [ReasonWidth-1:0] exp_commit_base;
   logic [L-1:0] exp_push_accept;
@@ -208,6 +222,21 @@ module mrg_sva_dec
       exp_look = unit.lane_res;
     end
 
+    // Share terms likewise, kept only for a new order, replace or group
+    exp_pos_valid = stage_valid[PosIssueOffset];
+    exp_pos_stored = 1'b0;
+    exp_pos_shares = 1'b0;
+    exp_pos = '0;
+    exp_pos_lane = 0;
+    at = stage_ref[PosIssueOffset];
+    if (stage_valid[PosIssueOffset] && units[at.lane].exists(at.seq)) begin
+      unit = units[at.lane][at.seq];
+      exp_pos_lane = at.lane;
+      exp_pos_stored = unit.has_pos;
+      exp_pos_shares = issue_of(at.lane, unit).kind inside {KIND_NEW, KIND_REPLACE};
+      exp_pos = unit.pos;
+    end
+
     exp_commit_valid = stage_valid[CommitOffset];
     exp_commit_base = '0;
     at = stage_ref[CommitOffset];
@@ -247,6 +276,7 @@ module mrg_sva_dec
         push_due[lane].delete();
         arrived[lane]  = 0;
         resulted[lane] = 0;
+        posed[lane] = 0;
         pushed[lane]   = 0;
         for (int unsigned stream = 0; stream < Streams; stream++) begin
           sent[lane][stream].delete();
@@ -283,7 +313,7 @@ module mrg_sva_dec
       at = stage_ref[CommitOffset];
       if (stage_valid[CommitOffset] && units[at.lane].exists(at.seq)) begin
         final_reason = commit_reason_of(exp_commit_base, oid_reason_i, thr_reason_i,
-                                        expo_reason_i, leg_reason_i);
+                                        expo_reason_i, leg_reason_i, pos_reason_i);
         for (int unsigned m = 0; m < units[at.lane][at.seq].k; m++) begin
           if (records[at.lane].exists(units[at.lane][at.seq].first + m)) begin
             records[at.lane][units[at.lane][at.seq].first + m].final_reason = final_reason;
@@ -298,6 +328,13 @@ module mrg_sva_dec
           units[lane][resulted[lane]].lane_res = lane_res_i[lane];
           units[lane][resulted[lane]].has_lane_res = 1'b1;
           resulted[lane]++;
+        end
+
+        // Take share terms in unit order
+        if (pos_valid_i[lane] && units[lane].exists(posed[lane])) begin
+          units[lane][posed[lane]].pos = pos_i[lane];
+          units[lane][posed[lane]].has_pos = 1'b1;
+          posed[lane]++;
         end
 
         // Retire beats as they are taken
@@ -337,7 +374,9 @@ module mrg_sva_dec
               first: arrived[lane] - 32'(unit_i[lane].outcomes),
               k: 32'(unit_i[lane].outcomes),
               lane_res: '0,
-              has_lane_res: 1'b0
+              has_lane_res: 1'b0,
+              pos: '0,
+              has_pos: 1'b0
           };
           for (int unsigned i = 0; i < 32'(unit_i[lane].outcomes); i++) begin
             push_due[lane].push_back(now + PushDelay + LegSpacing * i);
@@ -355,15 +394,17 @@ module mrg_sva_dec
     expect_next();
   end
 
-  // Commit reason: the lowest failing reason, with the exposure reason dropped for a
-  // replace of a group. The unit reasons are arguments, so an assertion passes sampled values.
+  // Commit reason: the lowest failing reason, with the exposure and share reasons dropped for
+  // a replace of a group. The unit reasons are arguments, so an assertion passes sampled values.
   function automatic logic [ReasonWidth-1:0] commit_reason_of(
       input logic [ReasonWidth-1:0] base, input logic [ReasonWidth-1:0] oid,
       input logic [ReasonWidth-1:0] thr, input logic [ReasonWidth-1:0] expo,
-      input logic [ReasonWidth-1:0] leg);
+      input logic [ReasonWidth-1:0] leg, input logic [ReasonWidth-1:0] pos);
     logic [ReasonWidth-1:0] expo_kept;
+    logic [ReasonWidth-1:0] pos_kept;
     expo_kept = (oid == RSN_GROUP_REPLACE) ? RSN_NONE : expo;
-    return lowest(lowest(base, oid), lowest(thr, lowest(expo_kept, leg)));
+    pos_kept = (oid == RSN_GROUP_REPLACE) ? RSN_NONE : pos;
+    return lowest(lowest(base, oid), lowest(thr, lowest(expo_kept, lowest(leg, pos_kept))));
   endfunction
 
   // Report how much was checked
@@ -391,6 +432,18 @@ module mrg_sva_dec
   ))
   else $error("mrg_sva_dec: lane result without an issue");
 
+  a_share_terms :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_valid_o |-> ##(PosIssueOffset) iss_pos_valid_o && exp_pos_valid &&
+      iss_pos_o == (!exp_pos_shares ? '0 : exp_pos_stored ? exp_pos : pos_i[exp_pos_lane]))
+  else $error("mrg_sva_dec: share terms not presented at issue + %0d", PosIssueOffset);
+
+  a_share_terms_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_pos_valid_o |-> $past(
+      iss_valid_o, PosIssueOffset
+  ))
+  else $error("mrg_sva_dec: share terms without an issue");
+
   a_commit_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       iss_valid_o |-> ##(CommitOffset) commit_valid_o)
@@ -405,7 +458,7 @@ module mrg_sva_dec
   a_commit_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid_o |-> cnt_reason_o == commit_reason_of(
-      exp_commit_base, oid_reason_i, thr_reason_i, expo_reason_i, leg_reason_i) &&
+      exp_commit_base, oid_reason_i, thr_reason_i, expo_reason_i, leg_reason_i, pos_reason_i) &&
       commit_accept_o == (cnt_reason_o == '0))
   else $error("mrg_sva_dec: commit outcome is not the lowest failing reason");
 

@@ -2,7 +2,7 @@
 
 // Short records for the four-lane unit. mrg_dec looks at no field of the issue record but its
 // kind, and at no field of the lane result but its reason, and it never looks inside the group
-// part of the lane result, so one bit stands for each other field.
+// part of the lane result or the share terms, so one bit stands for each other field.
 package mrg_dec_proof_pkg;
 
   import mrg_pkg::*;
@@ -29,6 +29,8 @@ package mrg_dec_proof_pkg;
 
   typedef struct packed {logic [1:0] tag;} short_grp_t;
 
+  typedef struct packed {logic [1:0] tag;} short_pos_t;
+
 endpackage
 
 module mrg_dec_proof_unit
@@ -38,6 +40,7 @@ module mrg_dec_proof_unit
     parameter type iss_t = ord_iss_t,
     parameter type res_t = lane_res_t,
     parameter type grp_t = grp_lane_t,
+    parameter type pos_t = pos_lane_t,
     parameter int unsigned ResultWidth = 1,
     localparam int unsigned L = CFG.ord_lanes
 ) (
@@ -48,6 +51,7 @@ module mrg_dec_proof_unit
     input logic [ReasonWidth-1:0] thr_reason_i,
     input logic [ReasonWidth-1:0] expo_reason_i,
     input logic [ReasonWidth-1:0] leg_reason_i,
+    input logic [ReasonWidth-1:0] pos_reason_i,
 
     input  logic      [L-1:0]           msg_valid_i,
     input  ord_msg_t  [L-1:0]           msg_i,
@@ -57,6 +61,8 @@ module mrg_dec_proof_unit
     input  leg_unit_t [L-1:0]           unit_i,
     input  logic      [L-1:0]           bank_i,
     input  grp_t      [L-1:0]           grp_i,
+    input  logic      [L-1:0]           pos_valid_i,
+    input  pos_t      [L-1:0]           pos_i,
     input  logic      [L-1:0]           ord_tready_i,
     input  logic      [L-1:0]           rej_tready_i,
     output logic      [ResultWidth-1:0] result_o
@@ -71,6 +77,8 @@ module mrg_dec_proof_unit
   logic                                iss_lane_valid;
   res_t                                iss_lane;
   grp_t                                iss_grp_lane;
+  logic                                iss_pos_valid;
+  pos_t                                iss_pos;
   logic                                commit_valid;
   logic                                commit_accept;
   logic        [L-1:0]                 credit_ok;
@@ -111,7 +119,8 @@ module mrg_dec_proof_unit
       .unit_t   (leg_unit_t),
       .grp_t    (grp_t),
       .giss_t   (grp_iss_t),
-      .cnt_grp_t(cnt_grp_ev_t)
+      .cnt_grp_t(cnt_grp_ev_t),
+      .pos_t    (pos_t)
   ) u_dec (
       .clk             (clk),
       .rst_n           (reset_n),
@@ -123,16 +132,21 @@ module mrg_dec_proof_unit
       .unit_i          (unit_i),
       .unit_bank_i     (bank_i),
       .grp_lane_i      (grp_i),
+      .pos_valid_i     (pos_valid_i),
+      .pos_i           (pos_i),
       .iss_valid_o     (iss_valid),
       .iss_o           (iss),
       .grp_iss_o       (grp_iss),
       .iss_lane_valid_o(iss_lane_valid),
       .iss_lane_o      (iss_lane),
       .iss_grp_lane_o  (iss_grp_lane),
+      .iss_pos_valid_o (iss_pos_valid),
+      .iss_pos_o       (iss_pos),
       .oid_reason_i    (oid_reason_i),
       .thr_reason_i    (thr_reason_i),
       .expo_reason_i   (expo_reason_i),
       .leg_reason_i    (leg_reason_i),
+      .pos_reason_i    (pos_reason_i),
       .commit_valid_o  (commit_valid),
       .commit_accept_o (commit_accept),
       .credit_ok_o     (credit_ok),
@@ -166,6 +180,8 @@ module mrg_dec_proof_unit
     iss_valid ? {iss, grp_iss} : '0,
     iss_lane_valid,
     iss_lane_valid ? {iss_lane, iss_grp_lane} : '0,
+    iss_pos_valid,
+    iss_pos_valid ? iss_pos : '0,
     commit_valid,
     commit_accept,
     cnt_valid,
@@ -182,10 +198,12 @@ module mrg_dec_proof
   import mrg_pkg::*;
   import mrg_dec_proof_pkg::*;
 #(
-    localparam int unsigned NarrowWidth =
-        result_width(1, $bits(ord_iss_t), $bits(lane_res_t), $bits(grp_lane_t)),
-    localparam int unsigned WideWidth =
-        result_width(4, $bits(short_iss_t), $bits(short_res_t), $bits(short_grp_t))
+    localparam int unsigned NarrowWidth = result_width(
+        1, $bits(ord_iss_t), $bits(lane_res_t), $bits(grp_lane_t), $bits(pos_lane_t)
+    ),
+    localparam int unsigned WideWidth = result_width(
+        4, $bits(short_iss_t), $bits(short_res_t), $bits(short_grp_t), $bits(short_pos_t)
+    )
 ) (
     input logic clk,
     input logic rst_n,
@@ -194,6 +212,7 @@ module mrg_dec_proof
     input logic [ReasonWidth-1:0] thr_reason_i,
     input logic [ReasonWidth-1:0] expo_reason_i,
     input logic [ReasonWidth-1:0] leg_reason_i,
+    input logic [ReasonWidth-1:0] pos_reason_i,
 
     input  logic      [0:0]             narrow_msg_valid_i,
     input  ord_msg_t  [0:0]             narrow_msg_i,
@@ -203,6 +222,8 @@ module mrg_dec_proof
     input  leg_unit_t [0:0]             narrow_unit_i,
     input  logic      [0:0]             narrow_bank_i,
     input  grp_lane_t [0:0]             narrow_grp_i,
+    input  logic      [0:0]             narrow_pos_valid_i,
+    input  pos_lane_t [0:0]             narrow_pos_i,
     input  logic      [0:0]             narrow_ord_tready_i,
     input  logic      [0:0]             narrow_rej_tready_i,
     output logic      [NarrowWidth-1:0] narrow_o,
@@ -215,6 +236,8 @@ module mrg_dec_proof
     input  leg_unit_t [3:0]           wide_unit_i,
     input  logic      [3:0]           wide_bank_i,
     input  short_grp_t [3:0]          wide_grp_i,
+    input  logic      [3:0]           wide_pos_valid_i,
+    input  short_pos_t [3:0]          wide_pos_i,
     input  logic      [3:0]           wide_ord_tready_i,
     input  logic      [3:0]           wide_rej_tready_i,
     output logic      [WideWidth-1:0] wide_o
@@ -223,9 +246,9 @@ module mrg_dec_proof
   // Width of the result of one unit with a given lane count. The pad entry and the raw slot of
   // mrg_dec take three bits each.
   function automatic int unsigned result_width(input int unsigned lanes, iss_bits, res_bits,
-                                               grp_bits);
-    return 1 + iss_bits + $bits(grp_iss_t) + 1 + res_bits + grp_bits + 2 + 1 + ReasonWidth +
-        $bits(cnt_grp_ev_t) + lanes + 3 + 1 + ReasonWidth + 3 + LegCountWidth;
+                                               grp_bits, pos_bits);
+    return 1 + iss_bits + $bits(grp_iss_t) + 1 + res_bits + grp_bits + 1 + pos_bits + 2 + 1 +
+        ReasonWidth + $bits(cnt_grp_ev_t) + lanes + 3 + 1 + ReasonWidth + 3 + LegCountWidth;
   endfunction
 
   logic started = 1'b0;
@@ -247,6 +270,7 @@ module mrg_dec_proof
       .thr_reason_i (thr_reason_i),
       .expo_reason_i(expo_reason_i),
       .leg_reason_i (leg_reason_i),
+      .pos_reason_i (pos_reason_i),
       .msg_valid_i  (narrow_msg_valid_i),
       .msg_i        (narrow_msg_i),
       .res_valid_i  (narrow_res_valid_i),
@@ -255,6 +279,8 @@ module mrg_dec_proof
       .unit_i       (narrow_unit_i),
       .bank_i       (narrow_bank_i),
       .grp_i        (narrow_grp_i),
+      .pos_valid_i  (narrow_pos_valid_i),
+      .pos_i        (narrow_pos_i),
       .ord_tready_i (narrow_ord_tready_i),
       .rej_tready_i (narrow_rej_tready_i),
       .result_o     (narrow_o)
@@ -265,6 +291,7 @@ module mrg_dec_proof
       .iss_t(short_iss_t),
       .res_t(short_res_t),
       .grp_t(short_grp_t),
+      .pos_t(short_pos_t),
       .ResultWidth(WideWidth)
   ) u_wide (
       .clk          (clk),
@@ -273,6 +300,7 @@ module mrg_dec_proof
       .thr_reason_i (thr_reason_i),
       .expo_reason_i(expo_reason_i),
       .leg_reason_i (leg_reason_i),
+      .pos_reason_i (pos_reason_i),
       .msg_valid_i  (wide_msg_valid_i),
       .msg_i        (wide_msg_i),
       .res_valid_i  (wide_res_valid_i),
@@ -281,6 +309,8 @@ module mrg_dec_proof
       .unit_i       (wide_unit_i),
       .bank_i       (wide_bank_i),
       .grp_i        (wide_grp_i),
+      .pos_valid_i  (wide_pos_valid_i),
+      .pos_i        (wide_pos_i),
       .ord_tready_i (wide_ord_tready_i),
       .rej_tready_i (wide_rej_tready_i),
       .result_o     (wide_o)
