@@ -439,6 +439,31 @@ Interfaces
 
 The merged report of an outside fill is not passed to ``mrg_oid``: ``rpt_valid`` stays low in its merge cycle, so the open-order table sees an idle slot and ``rpt_res_valid`` is low in ``R + 10``. ``mrg_exec`` carries the fill and its instrument read to ``R + 10`` and forms the result there itself, as an applied fill with no terms or as a drop, so the currency position change of ``amt`` and the counter event follow the usual report path.
 
+Lane path
+~~~~~~~~~
+
+``mrg_ref`` stores the security of an instrument record in ``log2(S)`` bits, so the security is reduced modulo the security count ``S`` when the record is written, and ``ref_rsp.instr.security`` carries zero upper bits. Each order lane has its own replica of the security limits table with ``S`` rows. ``sec_wr`` passes three registers and is written to every replica in ``W + 4``. In ``A + 2`` each lane reads its replica at the security that the instrument read of ``A + 1`` returned, and ``sec_rsp`` leaves the RAM in ``A + 3``. That read sees the writes up to ``A + 1``, so an arrival with ``A >= W + 3`` gets the new limits. The report copy holds the valid flag, the tick size and the reduced security of every instrument. It is written with the lane replicas in ``W + 3`` and read by ``rpt_ins_rd`` in ``R + 1``, so an outside fill with ``R >= W + 3`` sees the commit and one with ``R = W + 2`` does not. The initialization sweep clears the limits replicas and the report copy together with the instrument tables, in ``max(instruments, securities)`` cycles.
+
+The lane part of ``mrg_leg`` carries the side, quantity and kind of each arrival from ``A + 1``, registers the security in ``A + 2`` and forms the leg's terms from ``sec_rsp`` in ``A + 3``. These are the check flag (``ENABLE``), the security, the side, the quantity, and the maximum short for a sell or the maximum long for a buy. A held leg writes its terms into its slot of a single set of three slots per lane. A unit takes the held slots below its last leg and the terms of the arriving leg, and in the same cycle six pairwise compares of security and side and a four-input add per leg form each leg's total. ``pos_lane`` is registered into ``A + 4``. One set of slots is enough, because the group reads them in ``A + 3`` and the next leg 0 arrives no earlier than ``A + 8``. The lane part asserts that every slot a group reads was written by a leg of that group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Legs valid in ``pos_lane``
+   * - New order or replace
+     - Leg 0, with the total equal to its quantity
+   * - Group whose last leg has no receive reason
+     - Legs 0 to ``n - 1``
+   * - Cancel, message with a receive reason, broken sequence
+     - None
+   * - Timeout (``pos_lane`` in ``E + 4``)
+     - None
+
+A held leg with a receive reason keeps its terms, because that reason already fails the group in the lane result.
+
+``mrg_dec`` keeps the last ``pos_lane`` of each lane and presents it as ``iss_pos`` in ``I + 2``. When the unit issues in ``A + 2``, its terms arrive in that same cycle and pass straight through. The lane's next unit brings its terms no earlier than ``A + 8``, which is after ``I + 2 <= A + 7``, so the held value is never overwritten before it is used. ``iss_pos`` is zero for a cancel and for a unit issued with kind none. In ``C``, ``commit_accept`` also requires ``pos_reason`` to be zero, and the reported reason is the lowest nonzero reason of all units. When the open-order reason is ``GROUP_REPLACE``, the exposure and share reasons are dropped, since a replace of a group gets neither check.
+
 Placement of the share tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
