@@ -136,6 +136,9 @@ module mrg_top
   ref_rsp_t      [L-1:0] ref_rsp;
   logic          [L-1:0] lane_res_valid;
   lane_res_t     [L-1:0] lane_res;
+  sec_lim_t      [L-1:0] sec_rsp;
+  logic          [L-1:0] pos_lane_valid;
+  pos_lane_t     [L-1:0] pos_lane;
 
   // Lane parts of mrg_leg
   ord_leg_t      [L-1:0] leg;
@@ -211,7 +214,9 @@ module mrg_top
         .unit_t    (leg_unit_t),
         .grp_t     (grp_lane_t),
         .bank_req_t(leg_bank_req_t),
-        .bank_rsp_t(leg_bank_rsp_t)
+        .bank_rsp_t(leg_bank_rsp_t),
+        .lim_t     (sec_lim_t),
+        .pos_t     (pos_lane_t)
     ) u_leg_lane (
         .clk         (clk),
         .rst_n       (rst_sync_n),
@@ -231,7 +236,11 @@ module mrg_top
         .res_o       (unit_res[lane]),
         .grp_o       (unit_grp[lane]),
         .bank_req_i  (leg_bank_req),
-        .bank_rsp_o  (lane_bank_rsp[lane])
+        .bank_rsp_o  (lane_bank_rsp[lane]),
+        .security_i  (ref_rsp[lane].instr.security),
+        .sec_rsp_i   (sec_rsp[lane]),
+        .pos_valid_o (pos_lane_valid[lane]),
+        .pos_o       (pos_lane[lane])
     );
   end
 
@@ -258,7 +267,10 @@ module mrg_top
       .req_t    (ref_req_t),
       .rsp_t    (ref_rsp_t),
       .ins_wr_t (instr_wr_t),
-      .band_wr_t(band_wr_t)
+      .band_wr_t(band_wr_t),
+      .lim_t    (sec_lim_t),
+      .sec_wr_t (sec_wr_t),
+      .rpt_ins_t(ins_rpt_t)
   ) u_ref (
       .clk                (clk),
       .rst_n              (rst_sync_n),
@@ -272,8 +284,27 @@ module mrg_top
       .rd_rsp_o           (ref_rsp),
       .cls_rd_valid_i     (cls_rd_valid),
       .cls_rd_instrument_i(cls_rd_instrument),
-      .cls_rd_class_o     (cls_rd_class)
+      .cls_rd_class_o     (cls_rd_class),
+      .sec_wr_valid_i     (sec_wr_valid),
+      .sec_wr_i           (sec_wr),
+      .sec_rsp_o          (sec_rsp),
+      .rpt_ins_rd_valid_i (rpt_ins_rd_valid),
+      .rpt_ins_rd_instrument_i(rpt_ins_rd_instrument),
+      .rpt_ins_o          (rpt_ins)
   );
+
+  // Share tables, outside fills and security commits
+  logic                         sec_wr_valid;
+  sec_wr_t                      sec_wr;
+  logic                         rpt_ins_rd_valid;
+  logic        [InstrWidth-1:0] rpt_ins_rd_instrument;
+  ins_rpt_t                     rpt_ins;
+
+  assign sec_wr_valid = 1'b0;
+  assign sec_wr = '0;
+  assign rpt_ins_rd_valid = 1'b0;
+  assign rpt_ins_rd_instrument = '0;
+  assign pos_reason = RSN_NONE;
 
   // Decision, serializer and egress
   logic                        iss_valid;
@@ -288,6 +319,9 @@ module mrg_top
   logic      [ReasonWidth-1:0] leg_reason;
   grp_iss_t                    grp_iss;
   grp_lane_t                   iss_grp_lane;
+  logic                        iss_pos_valid;
+  pos_lane_t                   iss_pos;
+  logic      [ReasonWidth-1:0] pos_reason;
 
   mrg_dec #(
       .CFG(CFG),
@@ -297,7 +331,8 @@ module mrg_top
       .unit_t(leg_unit_t),
       .grp_t(grp_lane_t),
       .giss_t(grp_iss_t),
-      .cnt_grp_t(cnt_grp_ev_t)
+      .cnt_grp_t(cnt_grp_ev_t),
+      .pos_t(pos_lane_t)
   ) u_dec (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -334,7 +369,12 @@ module mrg_top
       .rej_out_tlast   (rej_out_tlast),
       .cnt_valid_o     (cnt_ev.ord_valid),
       .cnt_reason_o    (cnt_ev.ord_reason),
-      .cnt_grp_o       (cnt_grp_ev)
+      .cnt_grp_o       (cnt_grp_ev),
+      .pos_valid_i     (pos_lane_valid),
+      .pos_i           (pos_lane),
+      .iss_pos_valid_o (iss_pos_valid),
+      .iss_pos_o       (iss_pos),
+      .pos_reason_i    (pos_reason)
   );
 
   // Leg table
