@@ -6,19 +6,23 @@ module mrg_exec_amt
     parameter type rpt_res_t = oid_rpt_res_t,
     parameter type grp_res_t = grp_rpt_res_t,
     parameter type amt_t = rpt_amt_t,
-    parameter type grp_amt_t = mrg_pkg::grp_amt_t
+    parameter type grp_amt_t = mrg_pkg::grp_amt_t,
+    parameter type pos_amt_t = mrg_pkg::pos_amt_t
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic     res_valid_i,
-    input rpt_res_t res_i,
-    input grp_res_t grp_res_i,
+    input logic                         res_valid_i,
+    input rpt_res_t                     res_i,
+    input logic     [LegIndexWidth-1:0] res_leg_i,
+    input grp_res_t                     grp_res_i,
 
     output logic     amt_valid_o,
     output amt_t     amt_o,
     output logic     grp_amt_valid_o,
-    output grp_amt_t grp_amt_o
+    output grp_amt_t grp_amt_o,
+    output logic     pos_amt_valid_o,
+    output pos_amt_t pos_amt_o
 );
 
   localparam int unsigned PartWidth = 16;
@@ -97,6 +101,12 @@ module mrg_exec_amt
   logic          [ AmountWidth-1:0] before_amount;
   logic          [ AmountWidth-1:0] after_amount;
   product_t                         position_value;
+
+  // Share releases and position, in the same stages
+  pos_amt_t                         share_in;
+  pos_amt_t                         share_q        [ Stages-1];
+  logic                             share_change;
+  logic                             share_change_q;
 
   // Unsigned 16 by 16 multiply
   function automatic part_product_t part_product(input logic [PartWidth-1:0] a,
@@ -205,6 +215,7 @@ module mrg_exec_amt
 
   assign amt_valid_o = valid_q[Stages-1] && !group_q[Stages-1];
   assign grp_amt_valid_o = valid_q[Stages-1] && group_q[Stages-1];
+  assign pos_amt_valid_o = valid_q[Stages-1] && share_change_q;
 
   // Advance the data pipeline
   always_ff @(posedge clk) begin
@@ -289,7 +300,60 @@ module mrg_exec_amt
     grp_amt_o.pos_sell <= sell_q[Stages-2];
   end
 
+  // Take share terms from the legs of a group, or from the order as leg 0. The filled leg
+  // of a group gives the position its security and side.
+  always_comb begin
+    share_in = '0;
+    if (grp_res_i.group) begin
+      for (int leg = 0; leg < LegMax; leg++) begin
+        share_in.legs[leg].security = grp_res_i.legs[leg].security;
+        share_in.legs[leg].sell     = grp_res_i.legs[leg].sell;
+        share_in.legs[leg].shares   = grp_res_i.legs[leg].released_qty;
+      end
+      share_in.pos_security = grp_res_i.legs[res_leg_i].security;
+      share_in.pos_sell     = grp_res_i.legs[res_leg_i].sell;
+    end else begin
+      share_in.legs[0].security = res_i.security;
+      share_in.legs[0].sell     = res_i.sell;
+      share_in.pos_security     = res_i.security;
+      share_in.pos_sell         = res_i.sell;
+    end
+    share_in.pos_valid = res_i.is_fill;
+    share_in.pos_qty   = res_i.fill_qty;
+  end
+
+  // A leg or position that does not change is not presented
+  always_comb begin
+    share_change = share_q[Stages-2].pos_valid;
+    for (int leg = 0; leg < LegMax; leg++) begin
+      share_change |= share_q[Stages-2].legs[leg].shares != '0;
+    end
+  end
+
+  // Subtract the shares held after the report from those held before, as reservations
+  always_ff @(posedge clk) begin
+    share_q[0] <= share_in;
+
+    share_q[1] <= share_q[0];
+    if (!group_q[0]) share_q[1].legs[0].shares <= before_qty_q - after_qty_q;
+
+    for (int stage = 2; stage < Stages - 1; stage++) begin
+      share_q[stage] <= share_q[stage-1];
+    end
+
+    pos_amt_o <= share_q[Stages-2];
+    for (int leg = 0; leg < LegMax; leg++) begin
+      pos_amt_o.legs[leg].valid <= share_q[Stages-2].legs[leg].shares != '0;
+    end
+    share_change_q <= share_change;
+  end
+
 `ifndef SYNTHESIS
+  // Check that a report never raises the shares an order holds
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q[0] && !group_q[0] |-> after_qty_q <= before_qty_q)
+  else $error("report share reservation grew");
+
   // Check that a single report never raises its reservation
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_q[Stages-2] && !group_q[Stages-2] |-> after_amount <= before_amount)

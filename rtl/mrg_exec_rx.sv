@@ -3,6 +3,7 @@
 module mrg_exec_rx
   import mrg_pkg::*;
 #(
+    parameter mrg_cfg_t CFG = CFG_SMALL,
     parameter type rpt_t = rpt_iss_t,
     localparam int unsigned KeepWidth = BeatWidth / 8
 ) (
@@ -29,6 +30,8 @@ module mrg_exec_rx
   localparam logic [BeatIndexWidth-1:0] IdBeat = BeatIndexWidth'(2);
   localparam logic [BeatIndexWidth-1:0] LastBeat = BeatIndexWidth'(MsgBeats - 1);
   localparam logic [BeatIndexWidth-1:0] Overlong = BeatIndexWidth'(MsgBeats);
+  localparam int unsigned AcctLsb = 32;
+  localparam int unsigned InstrLsb = 48;
 
   logic                           fire;
   logic                           keep_full;
@@ -37,12 +40,16 @@ module mrg_exec_rx
   logic                           type_ok_q;
   logic                           fill_q;
   logic                           amounts_ok_q;
+  logic                           range_ok_q;
   logic                           well_formed;
 
   logic      [               7:0] beat_type;
   logic      [               7:0] beat_request;
   logic                           type_known;
   logic                           is_fill;
+  logic                           is_outside;
+  logic                           has_terms;
+  logic                           in_range;
   logic                           is_rejected;
   ord_kind_e                      request_kind;
   logic                           type_ok;
@@ -59,9 +66,11 @@ module mrg_exec_rx
   // Decode the type byte of beat 0
   assign beat_type    = s_tdata_i[7:0];
   assign beat_request = s_tdata_i[15:8];
-  assign type_known   = (beat_type >= RPT_ACK) && (beat_type <= RPT_REJECTED);
+  assign type_known   = (beat_type >= RPT_ACK) && (beat_type <= RPT_OUTSIDE);
   assign is_fill      = (beat_type == RPT_PARTIAL) || (beat_type == RPT_FILL);
+  assign is_outside   = (beat_type == RPT_OUTSIDE);
   assign is_rejected  = (beat_type == RPT_REJECTED);
+  assign has_terms    = is_fill || is_outside;
 
   always_comb begin
     unique case (beat_request)
@@ -74,9 +83,13 @@ module mrg_exec_rx
 
   assign type_ok = type_known && (!is_rejected || (request_kind != KIND_NONE));
 
+  // Check the account and instrument of an outside fill against the build
+  assign in_range = !is_outside || ((32'(s_tdata_i[AcctLsb+:AcctWidth]) < CFG.accounts) &&
+      (32'(s_tdata_i[InstrLsb+:InstrWidth]) < CFG.instruments));
+
   // Check the message at its last beat
   assign well_formed = (beat_q == LastBeat) && keep_ok_q && keep_full && type_ok_q &&
-      (!fill_q || amounts_ok_q);
+      range_ok_q && (!fill_q || amounts_ok_q);
 
   // Count beats and qualify the message
   always_ff @(posedge clk or negedge rst_n) begin
@@ -86,6 +99,7 @@ module mrg_exec_rx
       type_ok_q    <= 1'b0;
       fill_q       <= 1'b0;
       amounts_ok_q <= 1'b0;
+      range_ok_q   <= 1'b0;
       msg_valid_o  <= 1'b0;
       malformed_o  <= 1'b0;
     end else begin
@@ -100,9 +114,10 @@ module mrg_exec_rx
         end
 
         if (beat_q == FirstBeat) begin
-          keep_ok_q <= keep_full;
-          type_ok_q <= type_ok;
-          fill_q    <= is_fill;
+          keep_ok_q  <= keep_full;
+          type_ok_q  <= type_ok;
+          range_ok_q <= in_range;
+          fill_q     <= has_terms;
         end else begin
           keep_ok_q <= keep_ok_q && keep_full;
         end
@@ -115,12 +130,15 @@ module mrg_exec_rx
     end
   end
 
-  // Capture fields, fill terms only for fills
+  // Capture fields, fill terms only for fills and outside fills
   always_ff @(posedge clk) begin
     if (fire && (beat_q == FirstBeat)) begin
-      msg_o.rtype    <= rpt_type_e'(beat_type);
-      msg_o.rej_kind <= is_rejected ? request_kind : KIND_NONE;
-      leg_o          <= is_fill ? s_tdata_i[RptLegLsb+:RptLegWidth] : '0;
+      msg_o.rtype      <= rpt_type_e'(beat_type);
+      msg_o.rej_kind   <= is_rejected ? request_kind : KIND_NONE;
+      msg_o.sell       <= is_outside && s_tdata_i[OutsideSideBit];
+      msg_o.account    <= is_outside ? s_tdata_i[AcctLsb+:AcctWidth] : '0;
+      msg_o.instrument <= is_outside ? s_tdata_i[InstrLsb+:InstrWidth] : '0;
+      leg_o            <= is_fill ? s_tdata_i[RptLegLsb+:RptLegWidth] : '0;
     end
 
     if (fire && (beat_q == PriceBeat)) begin

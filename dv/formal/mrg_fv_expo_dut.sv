@@ -223,11 +223,14 @@ module mrg_fv_expo_dut
       .rst_n          (rst_n),
       .res_valid_i    (rpt_res_valid),
       .res_i          (rpt_res),
+      .res_leg_i      ('0),
       .grp_res_i      (grp_res_amt),
       .amt_valid_o    (amt_valid),
       .amt_o          (amt),
       .grp_amt_valid_o(grp_amt_valid),
-      .grp_amt_o      (grp_amt)
+      .grp_amt_o      (grp_amt),
+      .pos_amt_valid_o(),
+      .pos_amt_o      ()
   );
 
   mrg_expo #(

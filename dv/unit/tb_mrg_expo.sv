@@ -154,11 +154,14 @@ module tb_mrg_expo;
       .rst_n          (rst_n),
       .res_valid_i    (amt_res_valid),
       .res_i          (amt_res),
+      .res_leg_i      ('0),
       .grp_res_i      (amt_grp_res),
       .amt_valid_o    (amt_out_valid),
       .amt_o          (amt_out),
       .grp_amt_valid_o(amt_grp_out_valid),
-      .grp_amt_o      (amt_grp_out)
+      .grp_amt_o      (amt_grp_out),
+      .pos_amt_valid_o(),
+      .pos_amt_o      ()
   );
 
   // Clock
