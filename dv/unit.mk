@@ -7,6 +7,13 @@ tb_mrg_expo_LISTS := dv/unit/tb_mrg_expo.f
 tb_mrg_expo_SEED := 1
 tb_mrg_expo_OPTIONS := +SEED=$(tb_mrg_expo_SEED)
 
+TESTS += tb_mrg_exec_amt
+
+tb_mrg_exec_amt_TOP := tb_mrg_exec_amt
+tb_mrg_exec_amt_LISTS := dv/unit/tb_mrg_exec_amt.f
+tb_mrg_exec_amt_SEED := 1
+tb_mrg_exec_amt_OPTIONS := +SEED=$(tb_mrg_exec_amt_SEED)
+
 TESTS += tb_mrg_thr
 
 tb_mrg_thr_TOP := tb_mrg_thr
