@@ -10,7 +10,10 @@ module mrg_cfg
     parameter type sess_wr_t = mrg_pkg::sess_wr_t,
     parameter type class_t = class_rec_t,
     parameter type cnt_ev_t = mrg_pkg::cnt_ev_t,
-    parameter type cnt_grp_ev_t = mrg_pkg::cnt_grp_ev_t
+    parameter type cnt_grp_ev_t = mrg_pkg::cnt_grp_ev_t,
+    parameter type sec_wr_t = mrg_pkg::sec_wr_t,
+    parameter type snap_req_t = pos_snap_req_t,
+    parameter type snap_rsp_t = pos_snap_rsp_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,21 +45,27 @@ module mrg_cfg
     input cnt_grp_ev_t cnt_grp_ev_i,
     input logic group_open_i,
     input logic [LegRecordWidthMax:0] leg_free_i,
+    input logic snap_valid_i,
+    input snap_rsp_t snap_i,
 
-    output logic                           ins_wr_valid_o,
-    output ins_wr_t                        ins_wr_o,
-    output logic                           acct_wr_valid_o,
-    output acct_wr_t                       acct_wr_o,
-    output logic                           sess_wr_valid_o,
-    output sess_wr_t                       sess_wr_o,
-    output class_t   [    CFG.classes-1:0] class_tab_o,
-    output logic                           sweep_trigger_o,
-    output logic                           kill_reg_o,
-    output logic     [LegTimeoutWidth-1:0] leg_timeout_o
+    output logic                            ins_wr_valid_o,
+    output ins_wr_t                         ins_wr_o,
+    output logic                            acct_wr_valid_o,
+    output acct_wr_t                        acct_wr_o,
+    output logic                            sess_wr_valid_o,
+    output sess_wr_t                        sess_wr_o,
+    output logic                            sec_wr_valid_o,
+    output sec_wr_t                         sec_wr_o,
+    output logic                            snap_valid_o,
+    output snap_req_t                       snap_o,
+    output class_t    [    CFG.classes-1:0] class_tab_o,
+    output logic                            sweep_trigger_o,
+    output logic                            kill_reg_o,
+    output logic      [LegTimeoutWidth-1:0] leg_timeout_o
 );
 
   localparam logic [31:0] IdValue = 32'h4D52_4750;
-  localparam logic [31:0] VersionValue = 32'h0001_0100;
+  localparam logic [31:0] VersionValue = 32'h0001_0200;
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
@@ -74,8 +83,10 @@ module mrg_cfg
   localparam int unsigned CntGrpRejected = 9;
   localparam int unsigned CntGrpBroken = 10;
   localparam int unsigned CntGrpTimeout = 11;
+  localparam int unsigned CntOutApplied = 12;
+  localparam int unsigned CntOutDropped = 13;
   localparam int unsigned CntRejectBase = 32;
-  localparam int unsigned CounterCount = CntRejectBase + GroupReasonCount;
+  localparam int unsigned CounterCount = CntRejectBase + PosReasonCount;
   localparam int unsigned CounterIndexWidth = 7;
   localparam int unsigned CounterSlots = 1 << $clog2(CounterCount);
 
@@ -108,6 +119,13 @@ module mrg_cfg
   commit_kind_e                            wr_commit_kind;
   logic                                    wr_known;
   logic                                    wr_read_only;
+
+  // Share read state
+  logic                                    read_now;
+  logic                                    snap_wait;
+  logic                                    snap_wait_d;
+  logic                                    snap_zero_q;
+  snap_rsp_t                               snapshot_q;
 
   // Read channel state
   logic                                    arready_q;
@@ -160,10 +178,13 @@ module mrg_cfg
     if (s_axil_wvalid && wready_q) wdata_q <= s_axil_wdata;
   end
 
-  // Refuse the next write until the response of this one has been taken
+  // Refuse the next write until the response of this one has been taken. A share read
+  // holds its response until the snapshot has been loaded.
   assign commit_wait_d = commit_wait ? !init_done_i : wr_fire && wr_is_commit && !init_done_i;
-  assign bvalid_d = (bvalid_q && !s_axil_bready) || (wr_fire && !(wr_is_commit && !init_done_i)) ||
-      (commit_wait && init_done_i);
+  assign read_now = commit_now && (commit_now_kind == COMMIT_READ);
+  assign snap_wait_d = read_now || (snap_wait && !snap_valid_i);
+  assign bvalid_d = (bvalid_q && !s_axil_bready) || (wr_fire && !wr_is_commit) ||
+      (commit_now && (commit_now_kind != COMMIT_READ)) || (snap_wait && snap_valid_i);
 
   // Readies stay low in reset, so no access is taken while the logic behind them is held
   always_ff @(posedge clk or negedge rst_n) begin
@@ -171,8 +192,8 @@ module mrg_cfg
       awready_q <= 1'b0;
       wready_q  <= 1'b0;
     end else begin
-      awready_q <= !aw_held_d && !bvalid_d && !commit_wait_d;
-      wready_q  <= !w_held_d && !bvalid_d && !commit_wait_d;
+      awready_q <= !aw_held_d && !bvalid_d && !commit_wait_d && !snap_wait_d;
+      wready_q  <= !w_held_d && !bvalid_d && !commit_wait_d && !snap_wait_d;
     end
   end
 
@@ -184,15 +205,17 @@ module mrg_cfg
     wr_commit_kind = COMMIT_INS;
     unique case (wr_addr)
       AddrId, AddrVersion, AddrBuild, AddrInstruments, AddrAccounts, AddrSessions, AddrLegRecords,
-          AddrStatus, AddrLegFree: begin
+          AddrSecurities, AddrStatus, AddrLegFree, AddrSecPositionLo, AddrSecPositionHi,
+          AddrSecOpenBuyLo, AddrSecOpenBuyHi, AddrSecOpenSellLo, AddrSecOpenSellHi: begin
         wr_read_only = 1'b1;
       end
       AddrCtrl, AddrLegTimeout, AddrInsIndex, AddrInsFlags, AddrInsTick, AddrInsMaxQty, AddrInsMaxNotionalLo,
-          AddrInsMaxNotionalHi, AddrAccIndex, AddrAccOpenBuyLo, AddrAccOpenBuyHi,
+          AddrInsMaxNotionalHi, AddrInsSecurity, AddrAccIndex, AddrAccOpenBuyLo, AddrAccOpenBuyHi,
           AddrAccOpenSellLo, AddrAccOpenSellHi, AddrAccLongLo, AddrAccLongHi, AddrAccShortLo,
           AddrAccShortHi, AddrAccThrInterval, AddrAccThrBurst, AddrClsIndex, AddrClsK,
           AddrClsFactor, AddrClsMinWidth, AddrClsMaxWidth, AddrSesIndex, AddrSesThrInterval,
-          AddrSesThrBurst: begin
+          AddrSesThrBurst, AddrSecIndex, AddrSecFlags, AddrSecMaxLongLo, AddrSecMaxLongHi,
+          AddrSecMaxShortLo, AddrSecMaxShortHi: begin
       end
       AddrInsCommit: begin
         wr_is_commit   = 1'b1;
@@ -209,6 +232,14 @@ module mrg_cfg
       AddrSesCommit: begin
         wr_is_commit   = 1'b1;
         wr_commit_kind = COMMIT_SES;
+      end
+      AddrSecCommit: begin
+        wr_is_commit   = 1'b1;
+        wr_commit_kind = COMMIT_SEC;
+      end
+      AddrSecRead: begin
+        wr_is_commit   = 1'b1;
+        wr_commit_kind = COMMIT_READ;
       end
       default: begin
         wr_read_only = wr_addr >= AddrCounterBase && wr_addr < AddrCounterLimit;
@@ -230,43 +261,52 @@ module mrg_cfg
     end
   end
 
-  // Write response and held commits
+  // Write response, held commits and the share read in flight
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bvalid_q         <= 1'b0;
       bresp_q          <= RespOkay;
       commit_wait      <= 1'b0;
       commit_wait_kind <= COMMIT_INS;
+      snap_wait        <= 1'b0;
     end else begin
-      if (bvalid_q && s_axil_bready) begin
-        bvalid_q <= 1'b0;
-      end
+      bvalid_q    <= bvalid_d;
+      commit_wait <= commit_wait_d;
+      snap_wait   <= snap_wait_d;
 
       if (wr_fire) begin
-        bresp_q <= (wr_known && !wr_read_only) ? RespOkay : RespSlvErr;
-        if (wr_is_commit && !init_done_i) begin
-          commit_wait      <= 1'b1;
-          commit_wait_kind <= wr_commit_kind;
-        end else begin
-          bvalid_q <= 1'b1;
-        end
+        bresp_q          <= (wr_known && !wr_read_only) ? RespOkay : RespSlvErr;
+        commit_wait_kind <= wr_commit_kind;
+      end
+    end
+  end
+
+  // Load the snapshot in the cycle of its response, zero for an index past the count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_zero_q <= 1'b0;
+      snapshot_q  <= '0;
+    end else begin
+      if (read_now) begin
+        snap_zero_q <= 32'(staged.sec_index) >= CFG.securities;
       end
 
-      if (commit_wait && init_done_i) begin
-        commit_wait <= 1'b0;
-        bvalid_q    <= 1'b1;
+      if (snap_wait && snap_valid_i) begin
+        snapshot_q <= snap_zero_q ? '0 : snap_i;
       end
     end
   end
 
   // Staging registers and commits
   mrg_cfg_stage #(
-      .CFG      (CFG),
-      .ins_wr_t (ins_wr_t),
-      .acct_wr_t(acct_wr_t),
-      .sess_wr_t(sess_wr_t),
-      .class_t  (class_t),
-      .staged_t (cfg_staged_t)
+      .CFG       (CFG),
+      .ins_wr_t  (ins_wr_t),
+      .acct_wr_t (acct_wr_t),
+      .sess_wr_t (sess_wr_t),
+      .class_t   (class_t),
+      .sec_wr_t  (sec_wr_t),
+      .snap_req_t(snap_req_t),
+      .staged_t  (cfg_staged_t)
   ) u_stage (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -282,6 +322,10 @@ module mrg_cfg
       .acct_wr_o      (acct_wr_o),
       .sess_wr_valid_o(sess_wr_valid_o),
       .sess_wr_o      (sess_wr_o),
+      .sec_wr_valid_o (sec_wr_valid_o),
+      .sec_wr_o       (sec_wr_o),
+      .snap_valid_o   (snap_valid_o),
+      .snap_o         (snap_o),
       .class_tab_o    (class_tab_o),
       .sweep_trigger_o(sweep_trigger_o),
       .kill_reg_o     (kill_reg_o),
@@ -321,7 +365,7 @@ module mrg_cfg
         end
       end
 
-      for (int rsn = 1; rsn < GroupReasonCount; rsn++) begin
+      for (int rsn = 1; rsn < PosReasonCount; rsn++) begin
         if (cnt_ev_q.ord_valid && cnt_ev_q.ord_reason == ReasonWidth'(rsn)) begin
           counter[CntRejectBase+rsn] <= counter[CntRejectBase+rsn] + outcomes;
         end
@@ -340,14 +384,23 @@ module mrg_cfg
         counter[CntGrpTimeout] <= counter[CntGrpTimeout] + 64'd1;
       end
 
+      // An outside fill is dropped with outcome unknown and counted apart from reports
       if (cnt_ev_q.rpt_valid) begin
-        unique case (cnt_ev_q.rpt_outcome)
-          RPT_OUT_APPLIED:    counter[CntRptApplied] <= counter[CntRptApplied] + 64'd1;
-          RPT_OUT_UNKNOWN:    counter[CntRptUnknown] <= counter[CntRptUnknown] + 64'd1;
-          RPT_OUT_UNEXPECTED: counter[CntRptUnexpected] <= counter[CntRptUnexpected] + 64'd1;
-          default: begin
+        if (cnt_ev_q.rpt_outside) begin
+          if (cnt_ev_q.rpt_outcome == RPT_OUT_APPLIED) begin
+            counter[CntOutApplied] <= counter[CntOutApplied] + 64'd1;
+          end else begin
+            counter[CntOutDropped] <= counter[CntOutDropped] + 64'd1;
           end
-        endcase
+        end else begin
+          unique case (cnt_ev_q.rpt_outcome)
+            RPT_OUT_APPLIED:    counter[CntRptApplied] <= counter[CntRptApplied] + 64'd1;
+            RPT_OUT_UNKNOWN:    counter[CntRptUnknown] <= counter[CntRptUnknown] + 64'd1;
+            RPT_OUT_UNEXPECTED: counter[CntRptUnexpected] <= counter[CntRptUnexpected] + 64'd1;
+            default: begin
+            end
+          endcase
+        end
       end
 
       counter[CntRptMalformed] <= counter[CntRptMalformed] + 64'($countones(
@@ -387,6 +440,7 @@ module mrg_cfg
       AddrAccounts: rd_value = CFG.accounts;
       AddrSessions: rd_value = CFG.sessions;
       AddrLegRecords: rd_value = CFG.leg_records;
+      AddrSecurities: rd_value = CFG.securities;
       AddrCtrl: rd_value = {31'd0, staged.ctrl_kill};
       AddrStatus: rd_value = {28'd0, group_open_i, sweep_busy_i, kill_state_i, init_done_i};
       AddrLegTimeout: rd_value = 32'(staged.leg_timeout);
@@ -398,6 +452,7 @@ module mrg_cfg
       AddrInsMaxQty: rd_value = staged.ins_max_qty;
       AddrInsMaxNotionalLo: rd_value = staged.ins_max_notional[31:0];
       AddrInsMaxNotionalHi: rd_value = {1'b0, staged.ins_max_notional[62:32]};
+      AddrInsSecurity: rd_value = 32'(staged.ins_security);
       AddrAccIndex: rd_value = 32'(staged.acc_index);
       AddrAccOpenBuyLo: rd_value = staged.acc_limits.max_open_buy[31:0];
       AddrAccOpenBuyHi: rd_value = {1'b0, staged.acc_limits.max_open_buy[62:32]};
@@ -417,7 +472,19 @@ module mrg_cfg
       AddrSesIndex: rd_value = 32'(staged.ses_index);
       AddrSesThrInterval: rd_value = staged.ses_thr.interval;
       AddrSesThrBurst: rd_value = staged.ses_thr.burst;
-      AddrInsCommit, AddrAccCommit, AddrClsCommit, AddrSesCommit: begin
+      AddrSecIndex: rd_value = 32'(staged.sec_index);
+      AddrSecFlags: rd_value = {31'd0, staged.sec_limits.enable};
+      AddrSecMaxLongLo: rd_value = staged.sec_limits.max_long[31:0];
+      AddrSecMaxLongHi: rd_value = {1'b0, staged.sec_limits.max_long[62:32]};
+      AddrSecMaxShortLo: rd_value = staged.sec_limits.max_short[31:0];
+      AddrSecMaxShortHi: rd_value = {1'b0, staged.sec_limits.max_short[62:32]};
+      AddrSecPositionLo: rd_value = snapshot_q.position[31:0];
+      AddrSecPositionHi: rd_value = snapshot_q.position[63:32];
+      AddrSecOpenBuyLo: rd_value = snapshot_q.open_buy[31:0];
+      AddrSecOpenBuyHi: rd_value = snapshot_q.open_buy[63:32];
+      AddrSecOpenSellLo: rd_value = snapshot_q.open_sell[31:0];
+      AddrSecOpenSellHi: rd_value = snapshot_q.open_sell[63:32];
+      AddrInsCommit, AddrAccCommit, AddrClsCommit, AddrSesCommit, AddrSecCommit, AddrSecRead: begin
         rd_write_only = 1'b1;
       end
       default: begin
@@ -487,23 +554,16 @@ module mrg_cfg
   else $error("rvalid dropped before its transfer");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_awready |-> !s_axil_bvalid && !commit_wait)
+      s_axil_awready |-> !s_axil_bvalid && !commit_wait && !snap_wait)
   else $error("write accepted with a response outstanding");
 
-  assert property (@(posedge clk) disable iff (!rst_n) commit_now |=> s_axil_bvalid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_now && (commit_now_kind != COMMIT_READ) |=> s_axil_bvalid)
   else $error("commit without its write response");
 
-  assert property (@(posedge clk) disable iff (!rst_n) wr_fire |-> !bvalid_q && !commit_wait)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_fire |-> !bvalid_q && !commit_wait && !snap_wait)
   else $error("write performed with a response outstanding");
-
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> bvalid_q == $past(
-      bvalid_d
-  ) && commit_wait == $past(
-      commit_wait_d
-  ))
-  else $error("write response state differs from its next-state terms");
 
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       s_axil_bvalid
@@ -511,6 +571,8 @@ module mrg_cfg
       wr_fire
   ) || $past(
       commit_wait
+  ) || $past(
+      snap_wait
   ))
   else $error("write response without a write");
 
@@ -539,9 +601,9 @@ module mrg_cfg
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) |-> s_axil_awready == $past(
-      !aw_held_d && !bvalid_d && !commit_wait_d
+      !aw_held_d && !bvalid_d && !commit_wait_d && !snap_wait_d
   ) && s_axil_wready == $past(
-      !w_held_d && !bvalid_d && !commit_wait_d
+      !w_held_d && !bvalid_d && !commit_wait_d && !snap_wait_d
   ) && s_axil_arready == $past(
       !rvalid_d
   ))
@@ -567,6 +629,42 @@ module mrg_cfg
   assert property (@(posedge clk) disable iff (!rst_n)
       cnt_ev_q.ord_valid && cnt_grp_ev_q.grp_accepted |-> cnt_ev_q.ord_reason == RSN_NONE)
   else $error("group counted as accepted with a reject reason");
+
+  // An outside fill is either applied or dropped
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cnt_ev_q.rpt_valid && cnt_ev_q.rpt_outside |->
+      cnt_ev_q.rpt_outcome inside {RPT_OUT_APPLIED, RPT_OUT_UNKNOWN})
+  else $error("outside fill counted with outcome %0d", cnt_ev_q.rpt_outcome);
+
+  // Count the cycles of a share read from its request, which the response must end in time
+  localparam int unsigned SnapFirst = SnapReadToRsp + 2;
+  localparam int unsigned SnapAgeWidth = $clog2(SnapBound + 2);
+
+  logic [SnapAgeWidth-1:0] snap_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_age_q <= '0;
+    end else if (read_now) begin
+      snap_age_q <= SnapAgeWidth'(1);
+    end else if (snap_wait && (snap_age_q <= SnapAgeWidth'(SnapBound))) begin
+      snap_age_q <= snap_age_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) read_now |=> snap_valid_o && snap_wait)
+  else $error("share read without its request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) snap_valid_i |-> snap_wait)
+  else $error("share snapshot without a read");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snap_valid_i |-> snap_age_q >= SnapAgeWidth'(SnapFirst))
+  else $error("share snapshot %0d cycles after its read, before %0d", snap_age_q, SnapFirst);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snap_wait |-> snap_age_q <= SnapAgeWidth'(SnapBound))
+  else $error("share snapshot not returned within %0d cycles", SnapBound);
 `endif
 
 endmodule

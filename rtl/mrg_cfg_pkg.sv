@@ -11,6 +11,7 @@ package mrg_cfg_pkg;
   localparam logic [15:0] AddrAccounts = 16'h0010;
   localparam logic [15:0] AddrSessions = 16'h0014;
   localparam logic [15:0] AddrLegRecords = 16'h0018;
+  localparam logic [15:0] AddrSecurities = 16'h001C;
   localparam logic [15:0] AddrCtrl = 16'h0020;
   localparam logic [15:0] AddrStatus = 16'h0024;
   localparam logic [15:0] AddrLegTimeout = 16'h0028;
@@ -22,6 +23,7 @@ package mrg_cfg_pkg;
   localparam logic [15:0] AddrInsMaxNotionalLo = 16'h0110;
   localparam logic [15:0] AddrInsMaxNotionalHi = 16'h0114;
   localparam logic [15:0] AddrInsCommit = 16'h0118;
+  localparam logic [15:0] AddrInsSecurity = 16'h011C;
   localparam logic [15:0] AddrAccIndex = 16'h0200;
   localparam logic [15:0] AddrAccOpenBuyLo = 16'h0208;
   localparam logic [15:0] AddrAccOpenBuyHi = 16'h020C;
@@ -44,15 +46,31 @@ package mrg_cfg_pkg;
   localparam logic [15:0] AddrSesThrInterval = 16'h0404;
   localparam logic [15:0] AddrSesThrBurst = 16'h0408;
   localparam logic [15:0] AddrSesCommit = 16'h040C;
+  localparam logic [15:0] AddrSecIndex = 16'h0500;
+  localparam logic [15:0] AddrSecFlags = 16'h0504;
+  localparam logic [15:0] AddrSecMaxLongLo = 16'h0508;
+  localparam logic [15:0] AddrSecMaxLongHi = 16'h050C;
+  localparam logic [15:0] AddrSecMaxShortLo = 16'h0510;
+  localparam logic [15:0] AddrSecMaxShortHi = 16'h0514;
+  localparam logic [15:0] AddrSecCommit = 16'h0518;
+  localparam logic [15:0] AddrSecRead = 16'h051C;
+  localparam logic [15:0] AddrSecPositionLo = 16'h0520;
+  localparam logic [15:0] AddrSecPositionHi = 16'h0524;
+  localparam logic [15:0] AddrSecOpenBuyLo = 16'h0528;
+  localparam logic [15:0] AddrSecOpenBuyHi = 16'h052C;
+  localparam logic [15:0] AddrSecOpenSellLo = 16'h0530;
+  localparam logic [15:0] AddrSecOpenSellHi = 16'h0534;
   localparam logic [15:0] AddrCounterBase = 16'h1000;
   localparam logic [15:0] AddrCounterLimit = 16'h1400;
 
-  // Commit kinds
-  typedef enum logic [1:0] {
-    COMMIT_INS = 2'd0,
-    COMMIT_ACC = 2'd1,
-    COMMIT_CLS = 2'd2,
-    COMMIT_SES = 2'd3
+  // Commit kinds. A share read waits for the initialization as a commit does.
+  typedef enum logic [2:0] {
+    COMMIT_INS  = 3'd0,
+    COMMIT_ACC  = 3'd1,
+    COMMIT_CLS  = 3'd2,
+    COMMIT_SES  = 3'd3,
+    COMMIT_SEC  = 3'd4,
+    COMMIT_READ = 3'd5
   } commit_kind_e;
 
   // Staging registers, read back through the register map
@@ -66,6 +84,7 @@ package mrg_cfg_pkg;
     logic [TickWidth-1:0]       ins_tick;
     logic [QtyWidth-1:0]        ins_max_qty;
     logic [AmountWidth-1:0]     ins_max_notional;
+    logic [SecWidth-1:0]        ins_security;
     logic [AcctWidth-1:0]       acc_index;
     acct_lim_t                  acc_limits;
     thr_par_t                   acc_thr;
@@ -73,6 +92,8 @@ package mrg_cfg_pkg;
     class_rec_t                 cls_staged;
     logic [SessWidth-1:0]       ses_index;
     thr_par_t                   ses_thr;
+    logic [SecWidth-1:0]        sec_index;
+    sec_lim_t                   sec_limits;
   } cfg_staged_t;
 
 endpackage

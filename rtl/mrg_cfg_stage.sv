@@ -9,6 +9,8 @@ module mrg_cfg_stage
     parameter type acct_wr_t = mrg_pkg::acct_wr_t,
     parameter type sess_wr_t = mrg_pkg::sess_wr_t,
     parameter type class_t = class_rec_t,
+    parameter type sec_wr_t = mrg_pkg::sec_wr_t,
+    parameter type snap_req_t = pos_snap_req_t,
     parameter type staged_t = cfg_staged_t
 ) (
     input logic clk,
@@ -23,16 +25,20 @@ module mrg_cfg_stage
 
     output staged_t staged_o,
 
-    output logic                           ins_wr_valid_o,
-    output ins_wr_t                        ins_wr_o,
-    output logic                           acct_wr_valid_o,
-    output acct_wr_t                       acct_wr_o,
-    output logic                           sess_wr_valid_o,
-    output sess_wr_t                       sess_wr_o,
-    output class_t   [    CFG.classes-1:0] class_tab_o,
-    output logic                           sweep_trigger_o,
-    output logic                           kill_reg_o,
-    output logic     [LegTimeoutWidth-1:0] leg_timeout_o
+    output logic                            ins_wr_valid_o,
+    output ins_wr_t                         ins_wr_o,
+    output logic                            acct_wr_valid_o,
+    output acct_wr_t                        acct_wr_o,
+    output logic                            sess_wr_valid_o,
+    output sess_wr_t                        sess_wr_o,
+    output logic                            sec_wr_valid_o,
+    output sec_wr_t                         sec_wr_o,
+    output logic                            snap_valid_o,
+    output snap_req_t                       snap_o,
+    output class_t    [    CFG.classes-1:0] class_tab_o,
+    output logic                            sweep_trigger_o,
+    output logic                            kill_reg_o,
+    output logic      [LegTimeoutWidth-1:0] leg_timeout_o
 );
 
   staged_t                       staged_q;
@@ -50,6 +56,7 @@ module mrg_cfg_stage
       staged_q.ins_tick         <= '0;
       staged_q.ins_max_qty      <= '0;
       staged_q.ins_max_notional <= '0;
+      staged_q.ins_security     <= '0;
       staged_q.acc_index        <= '0;
       staged_q.acc_limits       <= '0;
       staged_q.acc_thr          <= '0;
@@ -57,6 +64,8 @@ module mrg_cfg_stage
       staged_q.cls_staged       <= '0;
       staged_q.ses_index        <= '0;
       staged_q.ses_thr          <= '0;
+      staged_q.sec_index        <= '0;
+      staged_q.sec_limits       <= '0;
     end else if (wr_valid_i) begin
       unique case (wr_addr_i)
         AddrCtrl:             staged_q.ctrl_kill <= wr_data_i[0];
@@ -71,6 +80,7 @@ module mrg_cfg_stage
         AddrInsMaxQty:        staged_q.ins_max_qty <= wr_data_i;
         AddrInsMaxNotionalLo: staged_q.ins_max_notional[31:0] <= wr_data_i;
         AddrInsMaxNotionalHi: staged_q.ins_max_notional[62:32] <= wr_data_i[30:0];
+        AddrInsSecurity:      staged_q.ins_security <= wr_data_i[SecWidth-1:0];
         AddrAccIndex:         staged_q.acc_index <= wr_data_i[AcctWidth-1:0];
         AddrAccOpenBuyLo:     staged_q.acc_limits.max_open_buy[31:0] <= wr_data_i;
         AddrAccOpenBuyHi:     staged_q.acc_limits.max_open_buy[62:32] <= wr_data_i[30:0];
@@ -90,6 +100,12 @@ module mrg_cfg_stage
         AddrSesIndex:         staged_q.ses_index <= wr_data_i[SessWidth-1:0];
         AddrSesThrInterval:   staged_q.ses_thr.interval <= wr_data_i;
         AddrSesThrBurst:      staged_q.ses_thr.burst <= wr_data_i;
+        AddrSecIndex:         staged_q.sec_index <= wr_data_i[SecWidth-1:0];
+        AddrSecFlags:         staged_q.sec_limits.enable <= wr_data_i[0];
+        AddrSecMaxLongLo:     staged_q.sec_limits.max_long[31:0] <= wr_data_i;
+        AddrSecMaxLongHi:     staged_q.sec_limits.max_long[62:32] <= wr_data_i[30:0];
+        AddrSecMaxShortLo:    staged_q.sec_limits.max_short[31:0] <= wr_data_i;
+        AddrSecMaxShortHi:    staged_q.sec_limits.max_short[62:32] <= wr_data_i[30:0];
         default: begin
         end
       endcase
@@ -116,10 +132,14 @@ module mrg_cfg_stage
       ins_wr_valid_o  <= 1'b0;
       acct_wr_valid_o <= 1'b0;
       sess_wr_valid_o <= 1'b0;
+      sec_wr_valid_o  <= 1'b0;
+      snap_valid_o    <= 1'b0;
       sweep_trigger_o <= 1'b0;
       ins_wr_o        <= '0;
       acct_wr_o       <= '0;
       sess_wr_o       <= '0;
+      sec_wr_o        <= '0;
+      snap_o          <= '0;
     end else begin
       ins_wr_valid_o  <= commit_i && commit_kind_i == COMMIT_INS &&
           32'(staged_q.ins_index) < CFG.instruments;
@@ -127,6 +147,9 @@ module mrg_cfg_stage
           32'(staged_q.acc_index) < CFG.accounts;
       sess_wr_valid_o <= commit_i && commit_kind_i == COMMIT_SES &&
           32'(staged_q.ses_index) < CFG.sessions;
+      sec_wr_valid_o  <= commit_i && commit_kind_i == COMMIT_SEC &&
+          32'(staged_q.sec_index) < CFG.securities;
+      snap_valid_o <= commit_i && commit_kind_i == COMMIT_READ;
       sweep_trigger_o <= commit_i &&
           ((commit_kind_i == COMMIT_INS && 32'(staged_q.ins_index) < CFG.instruments) ||
            commit_kind_i == COMMIT_CLS);
@@ -138,11 +161,17 @@ module mrg_cfg_stage
       ins_wr_o.instr.tick <= staged_q.ins_tick;
       ins_wr_o.instr.max_qty <= staged_q.ins_max_qty;
       ins_wr_o.instr.max_notional <= staged_q.ins_max_notional;
+      ins_wr_o.instr.security <= staged_q.ins_security;
       acct_wr_o.account <= staged_q.acc_index;
       acct_wr_o.limits <= staged_q.acc_limits;
       acct_wr_o.thr <= staged_q.acc_thr;
       sess_wr_o.session <= staged_q.ses_index;
       sess_wr_o.thr <= staged_q.ses_thr;
+      sec_wr_o.security <= staged_q.sec_index;
+      sec_wr_o.limits <= staged_q.sec_limits;
+
+      // Read security 0 for an index past the count, whose snapshot loads zero
+      snap_o.security <= (32'(staged_q.sec_index) < CFG.securities) ? staged_q.sec_index : '0;
     end
   end
 
@@ -175,7 +204,7 @@ module mrg_cfg_stage
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {ins_wr_valid_o, acct_wr_valid_o, sess_wr_valid_o}
+      {ins_wr_valid_o, acct_wr_valid_o, sess_wr_valid_o, sec_wr_valid_o, snap_valid_o}
   ))
   else $error("two commits in one cycle");
 `endif
