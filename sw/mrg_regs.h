@@ -13,13 +13,14 @@
 #define MRG_ACCOUNTS                0x0010u
 #define MRG_SESSIONS                0x0014u
 #define MRG_LEG_RECORDS             0x0018u
+#define MRG_SECURITIES              0x001Cu
 #define MRG_CTRL                    0x0020u
 #define MRG_STATUS                  0x0024u
 #define MRG_LEG_TIMEOUT             0x0028u
 #define MRG_LEG_FREE                0x002Cu
 
 #define MRG_ID_VALUE                0x4D524750u
-#define MRG_VERSION_VALUE           0x00010100u
+#define MRG_VERSION_VALUE           0x00010200u
 #define MRG_CTRL_KILL               (1u << 0)
 #define MRG_STATUS_INIT_DONE        (1u << 0)
 #define MRG_STATUS_KILL_ACTIVE      (1u << 1)
@@ -42,10 +43,12 @@
 #define MRG_INS_MAX_NOTIONAL_LO     0x0110u
 #define MRG_INS_MAX_NOTIONAL_HI     0x0114u
 #define MRG_INS_COMMIT              0x0118u
+#define MRG_INS_SECURITY            0x011Cu
 
 #define MRG_INS_FLAGS_VALID         (1u << 0)
 #define MRG_INS_FLAGS_RESTRICTED    (1u << 1)
 #define MRG_INS_FLAGS_CLASS(c)      (((uint32_t)(c) & 0xFu) << 4)
+#define MRG_INS_SECURITY_MASK       0xFFFFu
 
 /* Account staging */
 #define MRG_ACC_INDEX               0x0200u
@@ -75,6 +78,25 @@
 #define MRG_SES_THR_BURST           0x0408u
 #define MRG_SES_COMMIT              0x040Cu
 
+/* Security limits staging and the share read */
+#define MRG_SEC_INDEX               0x0500u
+#define MRG_SEC_FLAGS               0x0504u
+#define MRG_SEC_MAX_LONG_LO         0x0508u
+#define MRG_SEC_MAX_LONG_HI         0x050Cu
+#define MRG_SEC_MAX_SHORT_LO        0x0510u
+#define MRG_SEC_MAX_SHORT_HI        0x0514u
+#define MRG_SEC_COMMIT              0x0518u
+#define MRG_SEC_READ                0x051Cu
+#define MRG_SEC_POSITION_LO         0x0520u
+#define MRG_SEC_POSITION_HI         0x0524u
+#define MRG_SEC_OPEN_BUY_LO         0x0528u
+#define MRG_SEC_OPEN_BUY_HI         0x052Cu
+#define MRG_SEC_OPEN_SELL_LO        0x0530u
+#define MRG_SEC_OPEN_SELL_HI        0x0534u
+
+#define MRG_SEC_INDEX_MASK          0xFFFFu
+#define MRG_SEC_FLAGS_ENABLE        (1u << 0)
+
 /* Counters, 64 bits each; read the low word first */
 #define MRG_COUNTER_LO(i)           (0x1000u + 8u * (uint32_t)(i))
 #define MRG_COUNTER_HI(i)           (0x1004u + 8u * (uint32_t)(i))
@@ -91,6 +113,8 @@
 #define MRG_CNT_GRP_REJECTED        9u
 #define MRG_CNT_GRP_BROKEN          10u
 #define MRG_CNT_GRP_TIMEOUT         11u
+#define MRG_CNT_OUT_APPLIED         12u
+#define MRG_CNT_OUT_DROPPED         13u
 #define MRG_CNT_REJECT(reason)      (32u + (uint32_t)(reason))
 
 /* Reject reasons, carried in byte 3 of a reject message */
@@ -117,7 +141,9 @@ enum mrg_reason {
   MRG_RSN_TABLE_FULL = 20,
   MRG_RSN_LEG_SEQUENCE = 21,
   MRG_RSN_GROUP_FULL = 22,
-  MRG_RSN_GROUP_REPLACE = 23
+  MRG_RSN_GROUP_REPLACE = 23,
+  MRG_RSN_POSITION_LONG = 24,
+  MRG_RSN_POSITION_SHORT = 25
 };
 
 /* Message types */
@@ -132,6 +158,7 @@ enum mrg_reason {
 #define MRG_RPT_CANCELLED           0x23u
 #define MRG_RPT_REPLACED            0x24u
 #define MRG_RPT_REJECTED            0x25u
+#define MRG_RPT_OUTSIDE_FILL        0x26u
 #define MRG_MD_TRADE                0x30u
 #define MRG_MD_QUOTE                0x31u
 
@@ -142,5 +169,8 @@ enum mrg_reason {
 #define MRG_RPT_LEG(j)              (((uint32_t)(j) & 0xFFu) << 16)
 #define MRG_LEG_MIN                 2u
 #define MRG_LEG_MAX                 4u
+
+/* Side of an outside fill, report beat 0 */
+#define MRG_RPT_OUTSIDE_SELL        (1u << 8)
 
 #endif
