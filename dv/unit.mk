@@ -14,6 +14,19 @@ tb_mrg_exec_amt_LISTS := dv/unit/tb_mrg_exec_amt.f
 tb_mrg_exec_amt_SEED := 1
 tb_mrg_exec_amt_OPTIONS := +SEED=$(tb_mrg_exec_amt_SEED)
 
+TESTS += tb_mrg_exec tb_mrg_exec_large
+
+tb_mrg_exec_TOP := tb_mrg_exec
+tb_mrg_exec_LISTS := dv/unit/tb_mrg_exec.f
+tb_mrg_exec_SEED := 1
+tb_mrg_exec_OPTIONS := +SEED=$(tb_mrg_exec_SEED)
+
+tb_mrg_exec_large_TOP := tb_mrg_exec
+tb_mrg_exec_large_LISTS := $(tb_mrg_exec_LISTS)
+tb_mrg_exec_large_SEED := 2
+tb_mrg_exec_large_DEFINES := MRG_TB_LARGE
+tb_mrg_exec_large_OPTIONS := +SEED=$(tb_mrg_exec_large_SEED)
+
 TESTS += tb_mrg_thr
 
 tb_mrg_thr_TOP := tb_mrg_thr
