@@ -27,6 +27,13 @@ tb_mrg_exec_large_SEED := 2
 tb_mrg_exec_large_DEFINES := MRG_TB_LARGE
 tb_mrg_exec_large_OPTIONS := +SEED=$(tb_mrg_exec_large_SEED)
 
+TESTS += tb_mrg_cfg
+
+tb_mrg_cfg_TOP := tb_mrg_cfg
+tb_mrg_cfg_LISTS := dv/unit/tb_mrg_cfg.f
+tb_mrg_cfg_SEED := 1
+tb_mrg_cfg_OPTIONS := +SEED=$(tb_mrg_cfg_SEED)
+
 TESTS += tb_mrg_thr
 
 tb_mrg_thr_TOP := tb_mrg_thr
