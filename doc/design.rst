@@ -444,6 +444,71 @@ Placement of the share tables
 
 ``mrg_pos`` reads its order copies in ``I + 2`` with the securities of ``iss_pos``. A read in ``I + 2`` sees the writes of cycles up to ``I + 1``, so the report-side writes are placed at the end of ``R + 17`` to meet ``I >= R + 16``, and the order commits of ``I + 2`` to ``I + 8`` are forwarded. The share read uses the leg-3 copies in the first cycle ``X`` from ``T + 2`` on in which the unit at the read stage has no leg 3, which comes within four cycles, and so sees the order commits up to ``X - 1 = W - 4`` and the reports with ``R + 17 <= X - 1``.
 
+Report path and registers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mrg_exec_rx`` decodes an outside fill at its first beat: the side from bit 8, the account and the instrument, and it fills ``sell``, ``account`` and ``instrument`` of ``rpt_iss_t``, which stay zero for every other type. The account and instrument are compared with the build's counts there, and the price and quantity are checked as for a fill, so an outside fill is malformed only for what the message shows and takes its merge slot like any other report. The merge is unchanged.
+
+``mrg_exec`` keeps an outside fill off ``rpt_valid`` and reads its instrument from the report copy in ``mrg_ref`` with ``rpt_ins_rd`` in ``R + 1``. The response of ``R + 2`` and the fill's side, account, price and quantity ride a delay line to ``R + 10``, where the fill takes the place of the empty table result. It becomes an applied fill with the instrument's tick size and security and no terms, so the currency release is zero and ``amt`` carries ``q * p * t`` in ``R + 14``, or, when the instrument is not valid, a result with outcome unknown. ``mrg_exec`` asserts that ``rpt_res_valid`` follows ``rpt_valid`` by exactly ten cycles and never falls in the slot of an outside fill. The counter event of every report, outside fills included, is presented in ``R + 10`` as before, with ``rpt_outside`` set for an outside fill.
+
+``mrg_exec_amt`` forms ``pos_amt`` beside ``amt`` and ``grp_amt`` in the same four stages, with no multiplier:
+
+* A single order releases ``S_before - S_after`` on leg 0 with ``S = max(Ql, Qp)`` while a replace is pending and ``S = Ql`` otherwise. These are the quantity operands of the currency reservation, which ``R + 11`` already holds, and the subtraction is registered into ``R + 12``. The table presents zero terms after a report that closes an order, so ``S_after`` is zero there.
+* A group releases ``released_qty`` of leg ``j`` on ``legs[j]``, with that leg's security and side.
+* A fill moves the position by ``q`` on the recorded security and side. For a group fill these are the filled leg's, selected from ``grp_rpt_res`` by the leg index that ``mrg_exec`` carries from the merge, and for an outside fill they are the instrument's security and the message's side.
+
+A leg is valid only when its release is not zero, and ``pos_amt_valid`` is raised only for an applied report that releases shares or moves a position, so an acknowledgement or a replace that does not lower the reservation presents nothing to ``mrg_pos``.
+
+``mrg_cfg`` adds ``SECURITIES``, ``INS_SECURITY`` (16 bits into ``ins_wr.instr.security``, reduced by the table owner) and the ``SEC_`` registers. The staging registers and both new strobes are in ``mrg_cfg_stage``. ``SEC_COMMIT`` and ``SEC_READ`` are two more commit kinds, so both wait for the end of the initialization as the other commits do. A commit presents ``sec_wr`` in ``W + 1`` unless the index is at or above the build's count. A ``SEC_READ`` accepted in ``T`` presents ``snap_req`` in ``T + 1``, or in the cycle after the initialization ends when it was written during it, and keeps ``awready``, ``wready`` and ``bvalid`` low until ``snap_rsp`` arrives. The snapshot registers are loaded at the end of that cycle and ``bvalid`` rises in the next. For an index past the count the request names security 0 and the registers load zero, so the timing is the same. ``mrg_cfg`` asserts that the response comes between five and ``SnapBound`` cycles after the cycle before the request. Counters 12 and 13 count outside fills by their outcome, and ``REJECT_c`` runs to ``c = 25``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Unit
+     - Cycle
+     - Content
+   * - ``rpt_ins_rd_valid_o``, ``rpt_ins_rd_instrument_o``
+     - ``mrg_exec``
+     - ``R + 1``
+     - Read of the report copy for an outside fill
+   * - ``rpt_ins_i``
+     - ``mrg_exec``
+     - ``R + 2``
+     - ``ins_rpt_t`` of that instrument
+   * - ``cnt_outside_o``
+     - ``mrg_exec``
+     - ``R + 10``, with ``cnt_valid_o``
+     - ``cnt_ev.rpt_outside``
+   * - ``pos_amt_valid_o``, ``pos_amt_o``
+     - ``mrg_exec``, ``mrg_exec_amt``
+     - ``R + 14``
+     - ``pos_amt_t``
+   * - ``res_leg_i``
+     - ``mrg_exec_amt``
+     - ``R + 10``
+     - Filled leg of a group fill, beside ``res_i``
+   * - ``sec_wr_valid_o``, ``sec_wr_o``
+     - ``mrg_cfg``, ``mrg_cfg_stage``
+     - ``W + 1``
+     - ``sec_wr_t``
+   * - ``snap_valid_o``, ``snap_o``
+     - ``mrg_cfg``, ``mrg_cfg_stage``
+     - ``T + 1``
+     - ``pos_snap_req_t``
+   * - ``snap_valid_i``, ``snap_i``
+     - ``mrg_cfg``
+     - ``W``
+     - ``pos_snap_rsp_t``
+
+Three unit testbenches cover this part, with expected values taken from the specification:
+
+* ``tb_mrg_exec_amt`` checks ``pos_amt``, ``amt`` and ``grp_amt`` against the report tables: fills that meet a pending replace, a full fill with a replace down pending, replaced and rejected replaces both ways, per-leg group releases and outside fills, then 20,000 random reports.
+* ``tb_mrg_exec`` (one lane) and ``tb_mrg_exec_large`` (four lanes) send reports, outside fills and malformed messages, with a table result ten cycles after each merged report and an instrument read stub. They check the merge cycles, the instrument read, the counter event and the amounts of every outside fill.
+* ``tb_mrg_cfg`` checks the new registers, the commit strobes, share reads at every response delay from five to ten cycles, past the count and during the initialization, and counters 12, 13, 56 and 57.
+
+The share path through ``mrg_pos`` and the top level is not covered by these benches.
+
 Market data
 -----------
 
