@@ -50,8 +50,9 @@ module mrg_exec
     output logic         [P-1:0] cnt_malformed_o
 );
 
-  // Report with the leg index of a fill, merged as one
+  // Report with the leg index of a fill and the outside-fill flag, merged as one
   typedef struct packed {
+    logic                   outside;
     logic [RptLegWidth-1:0] leg;
     rpt_t                   rpt;
   } leg_rpt_t;
@@ -103,6 +104,9 @@ module mrg_exec
         .leg_o      (lane_msg[lane].leg),
         .malformed_o(cnt_malformed_o[lane])
     );
+
+    // Decode the outside fill ahead of the merge register, off the path to the table
+    assign lane_msg[lane].outside = lane_msg[lane].rpt.rtype == RPT_OUTSIDE;
   end
 
   // Merge into one stream
@@ -119,7 +123,7 @@ module mrg_exec
   );
 
   // Keep outside fills away from the open-order table
-  assign merged_outside = merged.rpt.rtype == RPT_OUTSIDE;
+  assign merged_outside = merged.outside;
   assign rpt_valid_o = merged_valid && !merged_outside;
   assign rpt_o = merged.rpt;
   assign rpt_leg_o = merged.leg;
