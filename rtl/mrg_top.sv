@@ -300,11 +300,16 @@ module mrg_top
   logic        [InstrWidth-1:0] rpt_ins_rd_instrument;
   ins_rpt_t                     rpt_ins;
 
-  assign sec_wr_valid = 1'b0;
-  assign sec_wr = '0;
-  assign rpt_ins_rd_valid = 1'b0;
-  assign rpt_ins_rd_instrument = '0;
+  logic                         pos_amt_valid;
+  pos_amt_t                     pos_amt;
+  logic                         snap_req_valid;
+  pos_snap_req_t                snap_req;
+  logic                         snap_rsp_valid;
+  pos_snap_rsp_t                snap_rsp;
+
   assign pos_reason = RSN_NONE;
+  assign snap_rsp_valid = 1'b0;
+  assign snap_rsp = '0;
 
   // Decision, serializer and egress
   logic                        iss_valid;
@@ -483,7 +488,9 @@ module mrg_top
       .rpt_res_t(oid_rpt_res_t),
       .grp_res_t(grp_rpt_res_t),
       .amt_t    (rpt_amt_t),
-      .grp_amt_t(grp_amt_t)
+      .grp_amt_t(grp_amt_t),
+      .ins_rpt_t(ins_rpt_t),
+      .pos_amt_t(pos_amt_t)
   ) u_exec (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -496,6 +503,9 @@ module mrg_top
       .rpt_valid_o    (rpt_valid),
       .rpt_o          (rpt),
       .rpt_leg_o      (rpt_leg),
+      .rpt_ins_rd_valid_o(rpt_ins_rd_valid),
+      .rpt_ins_rd_instrument_o(rpt_ins_rd_instrument),
+      .rpt_ins_i      (rpt_ins),
       .rpt_res_valid_i(rpt_res_valid),
       .rpt_res_i      (rpt_res),
       .grp_rpt_res_i  (grp_rpt_res),
@@ -503,8 +513,11 @@ module mrg_top
       .amt_o          (amt),
       .grp_amt_valid_o(grp_amt_valid),
       .grp_amt_o      (grp_amt),
+      .pos_amt_valid_o(pos_amt_valid),
+      .pos_amt_o      (pos_amt),
       .cnt_valid_o    (cnt_ev.rpt_valid),
       .cnt_outcome_o  (cnt_ev.rpt_outcome),
+      .cnt_outside_o  (cnt_ev.rpt_outside),
       .cnt_malformed_o(cnt_ev.rpt_malformed[P-1:0])
   );
 
@@ -623,7 +636,10 @@ module mrg_top
       .sess_wr_t   (sess_wr_t),
       .class_t     (class_rec_t),
       .cnt_ev_t    (cnt_ev_t),
-      .cnt_grp_ev_t(cnt_grp_ev_t)
+      .cnt_grp_ev_t(cnt_grp_ev_t),
+      .sec_wr_t    (sec_wr_t),
+      .snap_req_t  (pos_snap_req_t),
+      .snap_rsp_t  (pos_snap_rsp_t)
   ) u_cfg (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -662,7 +678,13 @@ module mrg_top
       .class_tab_o    (class_tab),
       .sweep_trigger_o(sweep_trigger),
       .kill_reg_o     (kill_reg),
-      .leg_timeout_o  (leg_timeout)
+      .leg_timeout_o  (leg_timeout),
+      .sec_wr_valid_o (sec_wr_valid),
+      .sec_wr_o       (sec_wr),
+      .snap_valid_o   (snap_req_valid),
+      .snap_o         (snap_req),
+      .snap_valid_i   (snap_rsp_valid),
+      .snap_i         (snap_rsp)
   );
 
 `ifndef SYNTHESIS
