@@ -548,7 +548,7 @@ package mrg_tb_env_pkg;
             0: nbeats = 1 + rnd(3);
             1: nbeats = 5 + rnd(3);
             2: bad_keep = rnd(4);
-            3: m[7:0] = chance(50) ? 8'h1F : 8'(8'h26 + rnd(8));
+            3: m[7:0] = chance(50) ? 8'h1F : 8'(8'h27 + rnd(8));
             4: begin
               m[7:0]  = RptRejected;
               m[15:8] = chance(50) ? 8'd0 : 8'(4 + rnd(200));

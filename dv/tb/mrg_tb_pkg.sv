@@ -198,7 +198,7 @@ package mrg_tb_pkg;
   localparam int RespSlvErr = 2;
 
   localparam int IdValue = 'h4D524750;
-  localparam int VersionValue = 'h00010100;
+  localparam int VersionValue = 'h00010200;
   localparam int LegTimeoutReset = 'h400;
 
   localparam longint unsigned Max63 = 64'h7FFF_FFFF_FFFF_FFFF;
