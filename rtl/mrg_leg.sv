@@ -7,6 +7,7 @@ module mrg_leg
     parameter type iss_t = ord_iss_t,
     parameter type grp_t = grp_iss_t,
     parameter type lane_t = lane_res_t,
+    parameter type pos_t = pos_lane_t,
     parameter type bank_req_t = leg_bank_req_t,
     parameter type bank_rsp_t = leg_bank_rsp_t,
     parameter type alloc_t = leg_alloc_t,
@@ -33,6 +34,12 @@ module mrg_leg
     input  grp_t                        grp_iss_i,
     input  lane_t                       iss_lane_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                        iss_pos_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The record takes only the securities of the legs, the share terms belong to the position
+    // unit.
+    input  pos_t                        iss_pos_i,
+    // verilator lint_on UNUSEDSIGNAL
     output bank_req_t                   bank_req_o,
     input  bank_rsp_t                   bank_rsp_i,
     output alloc_t                      alloc_o,
@@ -55,6 +62,7 @@ module mrg_leg
   localparam int unsigned IndexWidth = $clog2(Records);
   localparam int unsigned PtrWidth = IndexWidth + 1;
   localparam int unsigned LaneStage = LaneResultOffset;
+  localparam int unsigned PosStage = PosIssueOffset;
   localparam int unsigned BankStage = CommitOffset - 1;
   localparam int unsigned CommitStage = CommitOffset;
   localparam int unsigned ReadStage = mrg_oid_pkg::OidViewStage;
@@ -62,7 +70,7 @@ module mrg_leg
   localparam int unsigned LastStage = RptCommitOffset - 1;
   localparam int unsigned FreeDelay = LegFreeVisible - 1;
   localparam int unsigned RefBits = $bits(leg_ref_t);
-  localparam int unsigned OrderBits = $bits(leg_order_t);
+  localparam int unsigned SecBits = $clog2(CFG.securities);
   localparam int unsigned ReportBits = $bits(leg_report_t);
   localparam logic [IndexWidth-1:0] LastIndex = IndexWidth'(Records - 1);
 
@@ -71,6 +79,38 @@ module mrg_leg
   begin : g_records_check
     $error("mrg_leg: leg_records must be a power of two from 2 to %0d", 2 ** LegRecordWidthMax);
   end
+
+  // Stored order half, with the securities cut to the build's count
+  typedef struct packed {
+    logic                           generation;
+    logic [LegCountWidth-1:0]       count;
+    leg_terms_t [LegMax-1:0]        legs;
+    logic [LegMax-1:0][SecBits-1:0] securities;
+  } order_word_t;
+
+  localparam int unsigned OrderBits = $bits(order_word_t);
+
+  function automatic order_word_t order_pack(input leg_order_t order);
+    order_word_t word;
+    word.generation = order.generation;
+    word.count = order.count;
+    word.legs = order.legs;
+    for (int leg = 0; leg < LegMax; leg++) begin
+      word.securities[leg] = order.securities[leg][SecBits-1:0];
+    end
+    return word;
+  endfunction
+
+  function automatic leg_order_t order_unpack(input order_word_t word);
+    leg_order_t order;
+    order.generation = word.generation;
+    order.count = word.count;
+    order.legs = word.legs;
+    for (int leg = 0; leg < LegMax; leg++) begin
+      order.securities[leg] = SecWidth'(word.securities[leg]);
+    end
+    return order;
+  endfunction
 
   // Record of a group as it moves to its commit
   typedef struct packed {
@@ -158,6 +198,24 @@ module mrg_leg
     end
   end
 
+  // Hold the securities of the valid legs from the serializer until the commit, in the
+  // build's width
+  logic [LegMax-1:0][SecBits-1:0] securities_q  [PosStage+1:CommitStage];
+  logic [LegMax-1:0][SecBits-1:0] securities_in;
+
+  always_comb begin
+    for (int leg = 0; leg < LegMax; leg++) begin
+      securities_in[leg] = iss_pos_i.valid[leg] ? iss_pos_i.legs[leg].security[SecBits-1:0] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    securities_q[PosStage+1] <= securities_in;
+    for (int stage = PosStage + 2; stage <= CommitStage; stage++) begin
+      securities_q[stage] <= securities_q[stage-1];
+    end
+  end
+
   // Read the issuing lane's bank for the commit
   always_comb begin
     bank_req_o.valid = stage_valid_q[BankStage];
@@ -196,6 +254,9 @@ module mrg_leg
     group_order = '0;
     group_order.generation = head_q.generation;
     group_order.count = stage_q[CommitStage].count;
+    for (int leg = 0; leg < LegMax; leg++) begin
+      group_order.securities[leg] = SecWidth'(securities_q[CommitStage][leg]);
+    end
     for (int leg = 0; leg < LegMax - 1; leg++) begin
       if (LegCountWidth'(leg) < last_index) group_order.legs[leg] = bank_rsp_i.legs[leg];
     end
@@ -226,7 +287,7 @@ module mrg_leg
       .rd_data(order_rd_data),
       .wr_en  (group_accept),
       .wr_addr(head_q.index[IndexWidth-1:0]),
-      .wr_data(group_order)
+      .wr_data(order_pack(group_order))
   );
 
   // Report half, cleared by the sweep under generation zero
@@ -472,7 +533,7 @@ module mrg_leg
   always_comb begin
     track_read = track_q[DataStage];
     if (track_read.group) begin
-      track_read.order  = leg_order_t'(order_rd_data);
+      track_read.order  = order_unpack(order_word_t'(order_rd_data));
       track_read.report = leg_report_t'(report_rd_data);
     end else begin
       track_read.order  = '0;
@@ -516,6 +577,17 @@ module mrg_leg
   end
 
 `ifndef SYNTHESIS
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic securities_fit(input pos_t pos);
+    // verilator lint_on UNUSEDSIGNAL
+    logic fit;
+    fit = 1'b1;
+    for (int leg = 0; leg < LegMax; leg++) begin
+      fit &= !pos.valid[leg] || (32'(pos.legs[leg].security) < CFG.securities);
+    end
+    return fit;
+  endfunction
+
   // Track which records are free, to catch a record handed out twice or freed twice
   logic record_free[Records];
 
@@ -600,6 +672,23 @@ module mrg_leg
       group_commit |-> $past(bank_req_o.valid))
   else $error("mrg_leg: group commit without a bank read");
 
+  // verilog_format: on
+
+  // verilog_format: off
+  // The share terms follow the issue by a fixed offset
+  a_pos_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_pos_valid_i == $past(iss_valid_i, PosStage))
+  else $error("mrg_leg: iss_pos_valid_i out of step with the issue");
+
+  // The serializer presents every valid leg's security in the build's width
+  logic pos_fit;
+
+  assign pos_fit = securities_fit(iss_pos_i);
+
+  a_security_range :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_pos_valid_i |-> pos_fit)
+  else $error("mrg_leg: leg security out of range");
   // verilog_format: on
 
   // A leg record write of the report commit follows a report in the last tracking stage
