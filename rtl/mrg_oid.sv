@@ -7,6 +7,7 @@ module mrg_oid
     parameter mrg_cfg_t CFG = CFG_SMALL,
     parameter type iss_t = ord_iss_t,
     parameter type lane_t = lane_res_t,
+    parameter type pos_t = pos_lane_t,
     parameter type look_t = oid_look_t,
     parameter type rpt_t = rpt_iss_t,
     parameter type rpt_res_t = oid_rpt_res_t,
@@ -33,6 +34,11 @@ module mrg_oid
     // verilator lint_off UNUSEDSIGNAL
     // The lane reason and notional belong to the decision and exposure units.
     input  lane_t                   iss_lane_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                    iss_pos_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The entry records only leg 0's security, the share terms belong to the position unit.
+    input  pos_t                    iss_pos_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic                    look_valid_o,
     output look_t                   look_o,
@@ -65,6 +71,8 @@ module mrg_oid
 
   localparam int unsigned LookStage = OidLookupOffset;
   localparam int unsigned LaneStage = LaneResultOffset;
+  localparam int unsigned PosStage = PosIssueOffset;
+  localparam int unsigned SecBits = $clog2(CFG.securities);
 
   // Table
   logic                          ord_rd_en;
@@ -249,6 +257,16 @@ module mrg_oid
     end
   end
 
+  // Hold leg 0's security from the serializer until the commit, in the build's width
+  logic [SecBits-1:0] security_q[PosStage+1:OidLastStage];
+
+  always_ff @(posedge clk) begin
+    security_q[PosStage+1] <= iss_pos_i.legs[0].security[SecBits-1:0];
+    for (int stage = PosStage + 2; stage <= OidLastStage; stage++) begin
+      security_q[stage] <= security_q[stage-1];
+    end
+  end
+
   // Carry the group flag to the commit
   logic grp_q[1:OidLastStage];
 
@@ -305,6 +323,7 @@ module mrg_oid
       .ord_iss_i      (ord_iss),
       .ord_unit_i     (unit_q[OidLastStage]),
       .ord_tick_i     (tick_q[OidLastStage]),
+      .ord_security_i (SecWidth'(security_q[OidLastStage])),
       .ord_view_i     (ord_view),
       .ord_group_i    (grp_q[OidLastStage]),
       .leg_alloc_i    (leg_alloc_i),
@@ -335,6 +354,18 @@ module mrg_oid
   // The lane result follows the issue by a fixed offset
   assert property (@(posedge clk) disable iff (!rst_n) iss_lane_valid_i == look_valid_q[LaneStage])
   else $error("mrg_oid: iss_lane_valid_i out of step with the issue");
+
+  // verilog_format: off
+  // So do the share terms
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_pos_valid_i == $past(iss_valid_i, PosStage))
+  else $error("mrg_oid: iss_pos_valid_i out of step with the issue");
+  // verilog_format: on
+
+  // The serializer presents the security in the build's width
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_pos_valid_i && iss_pos_i.valid[0] |-> 32'(iss_pos_i.legs[0].security) < CFG.securities)
+  else $error("mrg_oid: security out of range");
 
   // Streams wait for the table to be cleared
   assert property (@(posedge clk) disable iff (!rst_n) !init_done_o |-> !iss_valid_i && !rpt_valid_i)

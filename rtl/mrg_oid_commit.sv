@@ -33,6 +33,7 @@ module mrg_oid_commit
     // verilator lint_on UNUSEDSIGNAL
     input logic      [UnitWidth-1:0] ord_unit_i,
     input logic      [TickWidth-1:0] ord_tick_i,
+    input logic      [ SecWidth-1:0] ord_security_i,
     input oid_view_t                 ord_view_i,
     input logic                      ord_group_i,
 
@@ -196,7 +197,8 @@ module mrg_oid_commit
         ord_id_i,
         ord_terms,
         ord_tick_i,
-        ord_group_i
+        ord_group_i,
+        ord_security_i
       );
     end
   end

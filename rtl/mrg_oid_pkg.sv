@@ -34,9 +34,11 @@ package mrg_oid_pkg;
 
   // Order half, request part, written by every accepted order
   typedef struct packed {
-    logic   cancel_toggle;
-    logic   replace_toggle;
-    terms_t pend;
+    logic                cancel_toggle;
+    logic                replace_toggle;
+    terms_t              pend;
+    // Recorded by the new order and kept by every later write
+    logic [SecWidth-1:0] security;
   } oid_request_t;
 
   // Report half, written by every applied report
@@ -165,9 +167,7 @@ package mrg_oid_pkg;
     // Select the open slot, at most one matches
     view.hit = |match;
     for (int slot = 0; slot < OidSlots; slot++) begin
-      if (match[slot]) begin
-        view.slot = oid_slot_t'(slot);
-      end
+      if (match[slot]) view.slot = oid_slot_t'(slot);
       view.order |= order[slot] & {$bits(oid_order_t) {match[slot]}};
       view.request |= request[slot] & {$bits(oid_request_t) {match[slot]}};
       view.report |= report[slot] & {$bits(oid_report_t) {match[slot]}};
@@ -264,7 +264,7 @@ package mrg_oid_pkg;
       input oid_view_t view, input oid_sets_t sets, input logic valid, input ord_kind_e kind,
       input logic sell, input logic [AcctWidth-1:0] account,
       input logic [InstrWidth-1:0] instrument, input logic [IdWidth-1:0] id, input terms_t terms,
-      input logic [TickWidth-1:0] tick, input logic group);
+      input logic [TickWidth-1:0] tick, input logic group, input logic [SecWidth-1:0] security);
     oid_order_res_t res;
     oid_entry_t entry;
     logic mismatch;
@@ -272,7 +272,7 @@ package mrg_oid_pkg;
 
     entry = oid_entry(view.order, view.request, view.report);
     mismatch = (view.order.sell != sell) || (view.order.account != account) ||
-        (view.order.instrument != instrument);
+        (view.order.instrument != instrument) || (view.request.security != security);
 
     // Keep the request half unless the order changes it
     res = '0;
@@ -305,6 +305,8 @@ package mrg_oid_pkg;
           res.wr.order.terms = terms;
         end
         res.wr.request = '0;
+        // Record the security read at the order's own arrival, which its replaces must match
+        res.wr.request.security = group ? '0 : security;
       end
       KIND_CANCEL: begin
         if (!view.hit) begin
@@ -329,9 +331,7 @@ package mrg_oid_pkg;
         res.wr.request.replace_toggle = !view.request.replace_toggle;
         res.wr.request.pend = terms;
       end
-      default: begin
-        res.reason = RSN_NONE;
-      end
+      default: res.reason = RSN_NONE;
     endcase
 
     res.wr.valid = valid && (kind != KIND_NONE) && (res.reason == RSN_NONE);
@@ -399,9 +399,7 @@ package mrg_oid_pkg;
             expected = entry.replace_pending;
             after.replace_pending = 1'b0;
           end
-          default: begin
-            expected = 1'b0;
-          end
+          default: expected = 1'b0;
         endcase
       end
       default: begin
@@ -435,10 +433,12 @@ package mrg_oid_pkg;
       res.res.account = view.order.account;
       res.res.sell = view.order.sell;
       res.res.tick = view.order.tick;
+      res.res.security = view.request.security;
       res.res.is_fill = expected && fill;
       res.res.live_before = entry.live;
       res.res.pending_before = entry.replace_pending;
       res.res.pend_before = entry.replace_pending ? entry.pend : '0;
+      // The after terms stay zero when the report closes the order
       if (!expected) begin
         res.res.live_after = res.res.live_before;
         res.res.pending_after = res.res.pending_before;
@@ -593,6 +593,7 @@ package mrg_oid_pkg;
       remaining_after = closes ? '0 : fills[other].remaining;
       res.grp.legs[other].sell = record.order.legs[other].sell;
       res.grp.legs[other].unit_notional = record.order.legs[other].unit_notional;
+      res.grp.legs[other].security = record.order.securities[other];
       if (expected && (32'(other) < 32'(record.order.count))) begin
         res.grp.legs[other].released_qty = record.fills[other].remaining - remaining_after;
       end
@@ -608,6 +609,7 @@ package mrg_oid_pkg;
       res.res.account = view.order.account;
       res.res.sell = record.order.legs[filled].sell;
       res.res.tick = record.order.legs[filled].tick;
+      res.res.security = record.order.securities[filled];
       res.res.is_fill = expected && fill;
     end
     return res;

@@ -36,7 +36,7 @@ module mrg_oid_table
 
   localparam int unsigned AcctBits = $clog2(CFG.accounts);
   localparam int unsigned InstrBits = $clog2(CFG.instruments);
-  localparam int unsigned RequestBits = $bits(oid_request_t);
+  localparam int unsigned SecBits = $clog2(CFG.securities);
   localparam int unsigned ReportBits = $bits(oid_report_t);
   localparam int unsigned ReadPorts = 2;
   localparam int unsigned OrderPort = 0;
@@ -80,6 +80,34 @@ module mrg_oid_table
     return order;
   endfunction
 
+  // Stored request part, with the security cut to the build's count
+  typedef struct packed {
+    logic               cancel_toggle;
+    logic               replace_toggle;
+    terms_t             pend;
+    logic [SecBits-1:0] security;
+  } request_word_t;
+
+  localparam int unsigned RequestBits = $bits(request_word_t);
+
+  function automatic request_word_t request_pack(input oid_request_t request);
+    request_word_t word;
+    word.cancel_toggle = request.cancel_toggle;
+    word.replace_toggle = request.replace_toggle;
+    word.pend = request.pend;
+    word.security = request.security[SecBits-1:0];
+    return word;
+  endfunction
+
+  function automatic oid_request_t request_unpack(input request_word_t word);
+    oid_request_t request;
+    request.cancel_toggle = word.cancel_toggle;
+    request.replace_toggle = word.replace_toggle;
+    request.pend = word.pend;
+    request.security = SecWidth'(word.security);
+    return request;
+  endfunction
+
   // Clear every set after reset
   logic                init_done_q;
   logic [SetWidth-1:0] init_set_q;
@@ -111,17 +139,17 @@ module mrg_oid_table
   for (genvar slot = 0; slot < OidSlots; slot++) begin : g_slot
     localparam int unsigned Bank = slot / OidWays;
 
-    logic                                          order_wr_en;
-    logic                                          request_wr_en;
-    logic                                          report_wr_en;
-    order_word_t                                   order_wr_data;
-    oid_request_t                                  request_wr_data;
-    oid_report_t                                   report_wr_data;
-    logic         [ReadPorts-1:0]                  rd_en;
-    logic         [ReadPorts-1:0][   SetWidth-1:0] rd_addr;
-    logic         [ReadPorts-1:0][  OrderBits-1:0] order_rd_data;
-    logic         [ReadPorts-1:0][RequestBits-1:0] request_rd_data;
-    logic         [ReadPorts-1:0][ ReportBits-1:0] report_rd_data;
+    logic                                           order_wr_en;
+    logic                                           request_wr_en;
+    logic                                           report_wr_en;
+    order_word_t                                    order_wr_data;
+    request_word_t                                  request_wr_data;
+    oid_report_t                                    report_wr_data;
+    logic          [ReadPorts-1:0]                  rd_en;
+    logic          [ReadPorts-1:0][   SetWidth-1:0] rd_addr;
+    logic          [ReadPorts-1:0][  OrderBits-1:0] order_rd_data;
+    logic          [ReadPorts-1:0][RequestBits-1:0] request_rd_data;
+    logic          [ReadPorts-1:0][ ReportBits-1:0] report_rd_data;
 
     // Select init or commit writes
     assign order_wr_en = !init_done_q ||
@@ -131,7 +159,7 @@ module mrg_oid_table
     assign report_wr_en = !init_done_q ||
         (report_wr_i.valid && (report_wr_i.slot == oid_slot_t'(slot)));
     assign order_wr_data = init_done_q ? order_pack(order_wr_i.order) : '0;
-    assign request_wr_data = init_done_q ? order_wr_i.request : '0;
+    assign request_wr_data = init_done_q ? request_pack(order_wr_i.request) : '0;
     assign report_wr_data = init_done_q ? report_wr_i.report : OidReportCleared;
 
     // Read the bank's candidate set
@@ -183,10 +211,10 @@ module mrg_oid_table
     );
 
     assign ord_rd_order_o[slot]   = order_unpack(order_rd_data[OrderPort]);
-    assign ord_rd_request_o[slot] = request_rd_data[OrderPort];
+    assign ord_rd_request_o[slot] = request_unpack(request_rd_data[OrderPort]);
     assign ord_rd_report_o[slot]  = report_rd_data[OrderPort];
     assign rpt_rd_order_o[slot]   = order_unpack(order_rd_data[ReportPort]);
-    assign rpt_rd_request_o[slot] = request_rd_data[ReportPort];
+    assign rpt_rd_request_o[slot] = request_unpack(request_rd_data[ReportPort]);
     assign rpt_rd_report_o[slot]  = report_rd_data[ReportPort];
 
 `ifndef SYNTHESIS
@@ -222,12 +250,13 @@ module mrg_oid_table
       init_done_q && order_wr_i.valid && order_wr_i.insert |-> slot_free[order_wr_i.slot])
   else $error("mrg_oid_table: insert into an occupied slot");
 
-  // Account and instrument fit the stored widths
+  // Account, instrument and security fit the stored widths
   assert property (@(posedge clk) disable iff (!rst_n)
       order_wr_i.valid && order_wr_i.insert |->
       (32'(order_wr_i.order.account) < CFG.accounts) &&
-      (32'(order_wr_i.order.instrument) < CFG.instruments))
-  else $error("mrg_oid_table: account or instrument out of range");
+      (32'(order_wr_i.order.instrument) < CFG.instruments) &&
+      (32'(order_wr_i.request.security) < CFG.securities))
+  else $error("mrg_oid_table: account, instrument or security out of range");
 
   // No commits while the table is cleared
   assert property (@(posedge clk) disable iff (!rst_n)
