@@ -21,6 +21,7 @@ module tb_mrg_leg
   localparam int MergeToCommit = RptCommitOffset;
   localparam int MergeToResult = RptResultOffset;
   localparam int LaneOffset = LaneResultOffset;
+  localparam int PosOffset = PosIssueOffset;
   localparam int CommitToFree = LegFreeVisible;
   localparam int MaxErrors = 10;
   localparam longint WatchdogCycles = 400000;
@@ -36,6 +37,7 @@ module tb_mrg_leg
     logic [TickWidth-1:0] tick;
     logic [UnitWidth-1:0] unit_notional;
     logic [QtyWidth-1:0]  qty;
+    logic [SecWidth-1:0]  security;
   } leg_t;
 
   // Scheduled unit, with the reasons a directed step expects
@@ -74,6 +76,7 @@ module tb_mrg_leg
     bit                   is_fill;
     bit                   fill_sell;
     logic [TickWidth-1:0] fill_tick;
+    logic [SecWidth-1:0]  security;
     logic [QtyWidth-1:0]  released[LegMax];
     leg_t                 legs[LegMax];
   } result_t;
@@ -87,6 +90,8 @@ module tb_mrg_leg
   grp_iss_t                             grp_iss;
   logic                                 iss_lane_valid;
   lane_res_t                            iss_lane;
+  logic                                 iss_pos_valid;
+  pos_lane_t                            iss_pos;
   // verilator lint_off UNUSEDSIGNAL
   logic                                 look_valid;
   oid_look_t                            look;
@@ -121,6 +126,8 @@ module tb_mrg_leg
       .iss_i          (iss),
       .grp_iss_i      (grp_iss),
       .iss_lane_i     (iss_lane),
+      .iss_pos_valid_i(iss_pos_valid),
+      .iss_pos_i      (iss_pos),
       .bank_req_o     (bank_req),
       .bank_rsp_i     (bank_rsp),
       .alloc_o        (leg_alloc),
@@ -145,6 +152,8 @@ module tb_mrg_leg
       .iss_i           (iss),
       .iss_lane_valid_i(iss_lane_valid),
       .iss_lane_i      (iss_lane),
+      .iss_pos_valid_i (iss_pos_valid),
+      .iss_pos_i       (iss_pos),
       .look_valid_o    (look_valid),
       .look_o          (look),
       .reason_o        (oid_reason),
@@ -207,6 +216,7 @@ module tb_mrg_leg
     leg.tick = 16'(rng.range(1, 500));
     leg.unit_notional = {16'(rng.range(0, 3)), rng.next32()};
     leg.qty = rng.range(1, 1000);
+    leg.security = SecWidth'(rng.range(0, CFG.securities - 1));
     return leg;
   endfunction
 
@@ -301,6 +311,7 @@ module tb_mrg_leg
     res.is_fill = 1'b0;
     res.fill_sell = 1'b0;
     res.fill_tick = '0;
+    res.security = '0;
     for (int leg = 0; leg < LegMax; leg++) begin
       res.released[leg] = '0;
       res.legs[leg] = '{default: '0};
@@ -310,7 +321,8 @@ module tb_mrg_leg
     // Single orders only take the cancels of the drain here
     if (!e.group) begin
       if (r.rpt.rtype != RPT_CANCELLED) $fatal(1, "report other than a cancel for a single order");
-      res.outcome = RPT_OUT_APPLIED;
+      res.outcome  = RPT_OUT_APPLIED;
+      res.security = e.legs[0].security;
       open.delete(r.rpt.id);
       return res;
     end
@@ -337,6 +349,7 @@ module tb_mrg_leg
           res.is_fill = 1'b1;
           res.fill_sell = e.legs[j].sell;
           res.fill_tick = e.legs[j].tick;
+          res.security = e.legs[j].security;
           if (r.rpt.rtype == RPT_FILL) begin
             e.done[j] = 1'b1;
             closes = 1'b1;
@@ -460,6 +473,9 @@ module tb_mrg_leg
            e.fill_tick
            ));
     end
+    if ((e.is_fill || !e.group) && rpt_res.security != e.security) begin
+      fail($sformatf("%s: security %0d, expected %0d", name, rpt_res.security, e.security));
+    end
     if (e.group && (rpt_res.live_before != '0 || rpt_res.live_after != '0 ||
                     rpt_res.pend_before != '0)) begin
       fail($sformatf("%s: single-order terms in a group result", name));
@@ -486,7 +502,33 @@ module tb_mrg_leg
              e.legs[leg].unit_notional
              ));
       end
+      if (leg < e.count && grp_res.legs[leg].security != e.legs[leg].security) begin
+        fail($sformatf(
+             "%s: leg %0d security %0d, expected %0d",
+             name,
+             leg,
+             grp_res.legs[leg].security,
+             e.legs[leg].security
+             ));
+      end
     end
+  endfunction
+
+  // Share terms of an issued unit as the serializer presents them: every leg of a group, leg 0
+  // of a new order or replace and no leg of a cancel. The other fields carry filler.
+  function automatic pos_lane_t pos_of(unit_t u);
+    pos_lane_t pos;
+    int count;
+    count = u.grp.group ? int'(u.grp.tokens) : (u.iss.kind == KIND_CANCEL) ? 0 : 1;
+    pos.valid = '0;
+    for (int leg = 0; leg < LegMax; leg++) begin
+      pos.legs[leg] = pos_leg_t'({filler.next64(), filler.next64(), filler.next64()});
+      if (leg < count) begin
+        pos.valid[leg] = 1'b1;
+        pos.legs[leg].security = u.legs[leg].security;
+      end
+    end
+    return pos;
   endfunction
 
   // Drive and check one cycle
@@ -505,6 +547,8 @@ module tb_mrg_leg
     grp_iss = iss_valid ? planned[t].grp : '0;
     iss_lane_valid = planned.exists(t - LaneOffset);
     iss_lane = iss_lane_valid ? planned[t-LaneOffset].lane : lane_res_t'(filler.next64());
+    iss_pos_valid = planned.exists(t - PosOffset);
+    iss_pos = iss_pos_valid ? pos_of(planned[t-PosOffset]) : pos_lane_t'(filler.next64());
     rpt_valid = reports.exists(t);
     rpt = rpt_valid ? reports[t].rpt : rpt_iss_t'(filler.next64());
     rpt_leg = rpt_valid ? reports[t].leg : RptLegWidth'(filler.next32());
@@ -856,6 +900,8 @@ module tb_mrg_leg
     grp_iss = '0;
     iss_lane_valid = 1'b0;
     iss_lane = '0;
+    iss_pos_valid = 1'b0;
+    iss_pos = '0;
     rpt = '0;
     rpt_leg = '0;
     bank_rsp = '0;

@@ -23,6 +23,8 @@ module tb_mrg_oid
   localparam int MergeToResult = RptResultOffset;
   localparam int LaneOffset = LaneResultOffset;
   localparam int LookOffset = OidLookupOffset;
+  localparam int PosOffset = PosIssueOffset;
+  localparam int Securities = CFG.securities;
   localparam int Lead = 12;
   localparam int CollidingIds = 20;
   localparam int FillOrders = CFG.open_orders;
@@ -30,10 +32,11 @@ module tb_mrg_oid
 
   // Scheduled order with its lane result
   typedef struct {
-    ord_iss_t  iss;
-    lane_res_t lane;
-    bit        veto;
-    int        directed;
+    ord_iss_t            iss;
+    lane_res_t           lane;
+    logic [SecWidth-1:0] security;
+    bit                  veto;
+    int                  directed;
   } order_t;
 
   logic                             clk;
@@ -43,6 +46,8 @@ module tb_mrg_oid
   ord_iss_t                         iss;
   logic                             iss_lane_valid;
   lane_res_t                        iss_lane;
+  logic                             iss_pos_valid;
+  pos_lane_t                        iss_pos;
   logic                             look_valid;
   oid_look_t                        look;
   logic           [ReasonWidth-1:0] reason;
@@ -87,6 +92,8 @@ module tb_mrg_oid
       .iss_i           (iss),
       .iss_lane_valid_i(iss_lane_valid),
       .iss_lane_i      (iss_lane),
+      .iss_pos_valid_i (iss_pos_valid),
+      .iss_pos_i       (iss_pos),
       .look_valid_o    (look_valid),
       .look_o          (look),
       .reason_o        (reason),
@@ -128,6 +135,7 @@ module tb_mrg_oid
   int           reason_seen        [ReasonCount];
   int           outcome_seen       [string];
   int           accepted;
+  int           security_mismatch;
   int           table_full_in_fill;
   bit           in_fill;
 
@@ -151,6 +159,28 @@ module tb_mrg_oid
       default: name = "other";
     endcase
     return name;
+  endfunction
+
+  // Share terms of an issued order as the serializer presents them, leg 0 for a new order or
+  // replace and no leg for the rest. The other fields carry filler.
+  function automatic pos_lane_t pos_of(order_t o);
+    pos_lane_t pos;
+    pos.valid = '0;
+    for (int leg = 0; leg < LegMax; leg++) begin
+      pos.legs[leg] = pos_leg_t'({filler.next64(), filler.next64(), filler.next64()});
+    end
+    if (o.iss.kind == KIND_NEW || o.iss.kind == KIND_REPLACE) begin
+      pos.valid[0] = 1'b1;
+      pos.legs[0].security = o.security;
+    end
+    return pos;
+  endfunction
+
+  // A replace whose target differs from it only in the security
+  function automatic bit security_alone(order_t o);
+    entry_t e = model.open[o.iss.id];
+    return e.sell == o.iss.sell && e.account == o.iss.account &&
+        e.instrument == o.iss.instrument && e.security != o.security;
   endfunction
 
   // Probe the insert write against the model's choice of bank, set and way
@@ -180,6 +210,8 @@ module tb_mrg_oid
     iss = iss_valid ? orders[t].iss : ord_iss_t'(filler.next32());
     iss_lane_valid = orders.exists(t - LaneOffset);
     iss_lane = iss_lane_valid ? orders[t-LaneOffset].lane : lane_res_t'(filler.next32());
+    iss_pos_valid = orders.exists(t - PosOffset);
+    iss_pos = iss_pos_valid ? pos_of(orders[t-PosOffset]) : pos_lane_t'(filler.next64());
     rpt_valid = reports.exists(t);
     rpt = rpt_valid ? reports[t] : rpt_iss_t'(filler.next32());
 
@@ -197,7 +229,7 @@ module tb_mrg_oid
     if (commit_valid) begin
       order_t o = orders[t-IssueToCommit];
       int expected = model.check(
-          o.iss.kind, o.iss.id, o.iss.sell, o.iss.account, o.iss.instrument, t
+          o.iss.kind, o.iss.id, o.iss.sell, o.iss.account, o.iss.instrument, o.security, t
       );
       reason_seen[expected]++;
       if (o.directed >= 0 && expected != o.directed) begin
@@ -210,6 +242,7 @@ module tb_mrg_oid
              ));
       end
       if (in_fill && expected == RSN_TABLE_FULL) table_full_in_fill++;
+      if (expected == RSN_MISMATCH && security_alone(o)) security_mismatch++;
       if (reason != ReasonWidth'(expected)) begin
         fail($sformatf(
              "kind %0d ID %h: reason %0d, expected %0d", o.iss.kind, o.iss.id, reason, expected));
@@ -217,8 +250,8 @@ module tb_mrg_oid
       commit_accept = (expected == RSN_NONE) && !o.veto;
       if (commit_accept) begin
         accepted++;
-        model.commit(o.iss.kind, o.iss.id, o.iss.sell, o.iss.account, o.iss.instrument, o.iss.qty,
-                     o.lane.unit_notional, o.lane.tick, t);
+        model.commit(o.iss.kind, o.iss.id, o.iss.sell, o.iss.account, o.iss.instrument, o.security,
+                     o.iss.qty, o.lane.unit_notional, o.lane.tick, t);
         if (o.iss.kind == KIND_NEW) check_insert(o.iss.id);
       end
     end else if (reason != '0) begin
@@ -280,6 +313,7 @@ module tb_mrg_oid
     running = 0;
     iss_valid = 0;
     iss_lane_valid = 0;
+    iss_pos_valid = 0;
     rpt_valid = 0;
     commit_valid = 0;
     commit_accept = 0;
@@ -292,6 +326,7 @@ module tb_mrg_oid
       end else begin
         iss_valid = 0;
         iss_lane_valid = 0;
+        iss_pos_valid = 0;
         rpt_valid = 0;
         commit_valid = 0;
         commit_accept = 0;
@@ -316,11 +351,16 @@ module tb_mrg_oid
     wait_cycle(last_event + 1);
   endtask
 
-  // Schedule an order that commits in a given cycle
+  // Security of an instrument before any remap
+  function automatic int security_of(int instrument);
+    return (instrument * 3 + 1) % Securities;
+  endfunction
+
+  // Schedule an order that commits in a given cycle. The security defaults to the instrument's.
   function automatic void order_at(longint commit, ord_kind_e kind, logic [IdWidth-1:0] id,
                                    bit sell = 0, int account = 1, int instrument = 2, int qty = 100,
                                    longint unit = 1000, int tick = 5, bit veto = 0,
-                                   int directed = -1);
+                                   int directed = -1, int security = -1);
     order_t o;
     longint at = commit - IssueToCommit;
     if (at <= cycle || orders.exists(at)) begin
@@ -340,6 +380,7 @@ module tb_mrg_oid
     o.lane.notional = rng.next64();
     o.lane.unit_notional = UnitWidth'(unit);
     o.lane.tick = TickWidth'(tick);
+    o.security = SecWidth'((security < 0) ? security_of(instrument) : security);
     o.veto = veto;
     o.directed = directed;
     orders[at] = o;
@@ -589,6 +630,60 @@ module tb_mrg_oid
     drain();
   endtask
 
+  // Recorded securities: remaps, replaces committed right after their target, and the widest
+  // security of the build
+  task automatic test_security();
+    longint c = ahead();
+    logic [IdWidth-1:0] a = 64'h5000_0000_0000_0001;
+    logic [IdWidth-1:0] b = 64'h5000_0000_0000_0002;
+    int top = Securities - 1;
+    $display("security: remaps, forwarded targets and security %0d", top);
+
+    // A remap of the instrument fails the replace, a cancel still passes
+    order_at(c, KIND_NEW, a, 0, 3, 4, 100, 700, .security(top));
+    report_at(c + 12, RPT_ACK, a);
+    order_at(c + 20, KIND_REPLACE, a, 0, 3, 4, 90, 700, .directed(RSN_MISMATCH), .security(0));
+    order_at(c + 21, KIND_REPLACE, a, 0, 3, 4, 80, 700, .directed(RSN_NONE), .security(top));
+    report_at(c + 30, RPT_PARTIAL, a, 10);
+    report_at(c + 31, RPT_REPLACED, a);
+    order_at(c + 40, KIND_REPLACE, a, 0, 3, 4, 60, 700, .directed(RSN_MISMATCH),
+             .security(top ^ 1));
+    order_at(c + 41, KIND_CANCEL, a, .directed(RSN_NONE), .security(top ^ 1));
+    report_at(c + 50, RPT_PARTIAL, a, 5);
+    report_at(c + 51, RPT_CANCELLED, a);
+
+    // A second order whose instrument moves between its fill and its replace
+    order_at(c + 1, KIND_NEW, b, 1, 5, 6, 40, 300, .security(1));
+    report_at(c + 13, RPT_PARTIAL, b, 1);
+    order_at(c + 22, KIND_REPLACE, b, 1, 5, 6, 40, 300, .directed(RSN_MISMATCH), .security(2));
+    report_at(c + 32, RPT_FILL, b, 39);
+    drain();
+
+    // A replace and a report in each cycle after their target's commit, the first eight forwarded
+    c = ahead();
+    for (int gap = 1; gap <= IssueToCommit; gap++) begin
+      logic [IdWidth-1:0] id = 64'h5100_0000_0000_0000 | gap;
+      longint base = c + 12 * gap;
+      int security = (gap * 5) % Securities;
+      order_at(base, KIND_NEW, id, 0, 2, 3, 100, 50, .security(security));
+      order_at(base + gap, KIND_REPLACE, id, 0, 2, 3, 90, 50, .directed(RSN_MISMATCH),
+               .security(security ^ 1));
+      report_at(base + gap, RPT_PARTIAL, id, 1);
+    end
+    drain();
+
+    // The same with a matching security, which leaves the busy rule to decide
+    c = ahead();
+    for (int gap = 1; gap <= IssueToCommit; gap++) begin
+      logic [IdWidth-1:0] id = 64'h5300_0000_0000_0000 | gap;
+      longint base = c + 12 * gap;
+      int security = (gap * 7) % Securities;
+      order_at(base, KIND_NEW, id, 1, 2, 3, 100, 50, .security(security));
+      order_at(base + gap, KIND_REPLACE, id, 1, 2, 3, 90, 50, .security(security));
+    end
+    drain();
+  endtask
+
   // Seventeen and more IDs with one set in every bank
   task automatic test_collisions();
     logic [IdWidth-1:0] ids[$];
@@ -658,9 +753,12 @@ module tb_mrg_oid
         longint unit = rng.range(1, 5000);
         int tick = rng.range(1, 20);
         bit veto = rng.range(99) < 10;
+        int instrument = 2 + id[5:4];
+        int security = security_of(instrument) ^ int'(rng.range(19) == 0);
         kind = pick < 40 ? KIND_NEW : pick < 65 ? KIND_CANCEL : pick < 95 ? KIND_REPLACE :
             KIND_NONE;
-        order_at(c, kind, id, id[0] ^ flip, 1 + id[3:1], 2 + id[5:4], qty, unit, tick, veto);
+        order_at(c, kind, id, id[0] ^ flip, 1 + id[3:1], instrument, qty, unit, tick, veto, -1,
+                 security % Securities);
       end
       if (rng.range(99) < 85) begin
         rpt_type_e rtype = types[rng.range(5)];
@@ -722,6 +820,8 @@ module tb_mrg_oid
   };
 
   task automatic check_coverage();
+    $display("coverage: MISMATCH on the security alone seen %0d times", security_mismatch);
+    if (security_mismatch == 0) fail("MISMATCH on the security alone never seen");
     rsn_check(RSN_NONE);
     rsn_check(RSN_DUPLICATE);
     rsn_check(RSN_UNKNOWN_ORDER);
@@ -748,6 +848,7 @@ module tb_mrg_oid
     model = new(SetBits);
     errors = 0;
     accepted = 0;
+    security_mismatch = 0;
     in_fill = 0;
     table_full_in_fill = 0;
     last_event = 0;
@@ -758,6 +859,7 @@ module tb_mrg_oid
     test_duplicates();
     test_forwarding();
     test_busy();
+    test_security();
     test_collisions();
     test_random(RandomCycles, 1);
     test_random(RandomCycles, 0);

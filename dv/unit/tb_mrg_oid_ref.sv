@@ -12,6 +12,7 @@ package tb_mrg_oid_ref_pkg;
     bit                    sell;
     logic [AcctWidth-1:0]  account;
     logic [InstrWidth-1:0] instrument;
+    logic [SecWidth-1:0]   security;
     logic [TickWidth-1:0]  tick;
     bit                    live;
     bit                    cancel_pending;
@@ -87,7 +88,7 @@ package tb_mrg_oid_ref_pkg;
     // Lowest failing reason of the table checks
     function int check(ord_kind_e kind, logic [IdWidth-1:0] id, bit sell,
                        logic [AcctWidth-1:0] account, logic [InstrWidth-1:0] instrument,
-                       longint commit);
+                       logic [SecWidth-1:0] security, longint commit);
       bit full = 1;
       case (kind)
         KIND_NEW: begin
@@ -106,7 +107,7 @@ package tb_mrg_oid_ref_pkg;
         KIND_REPLACE: begin
           if (!open.exists(id)) return RSN_UNKNOWN_ORDER;
           if (open[id].sell != sell || open[id].account != account ||
-              open[id].instrument != instrument) begin
+              open[id].instrument != instrument || open[id].security != security) begin
             return RSN_MISMATCH;
           end
           if (open[id].cancel_pending || open[id].replace_pending) return RSN_PENDING;
@@ -120,8 +121,8 @@ package tb_mrg_oid_ref_pkg;
     // Apply an accepted order
     function void commit(ord_kind_e kind, logic [IdWidth-1:0] id, bit sell,
                          logic [AcctWidth-1:0] account, logic [InstrWidth-1:0] instrument,
-                         logic [QtyWidth-1:0] qty, logic [UnitWidth-1:0] unit,
-                         logic [TickWidth-1:0] tick, longint cycle);
+                         logic [SecWidth-1:0] security, logic [QtyWidth-1:0] qty,
+                         logic [UnitWidth-1:0] unit, logic [TickWidth-1:0] tick, longint cycle);
       case (kind)
         KIND_NEW: begin
           entry_t e;
@@ -143,6 +144,7 @@ package tb_mrg_oid_ref_pkg;
           e.sell = sell;
           e.account = account;
           e.instrument = instrument;
+          e.security = security;
           e.tick = tick;
           e.live = 0;
           e.cancel_pending = 0;
@@ -194,6 +196,7 @@ package tb_mrg_oid_ref_pkg;
       res.account = e.account;
       res.sell = e.sell;
       res.tick = e.tick;
+      res.security = e.security;
       terms(e, res.live_before, res.pend_before, res.pending_before);
 
       expected = 0;
