@@ -129,6 +129,8 @@ module mrg_fv_expo_dut
       .iss_i          (iss_i),
       .grp_iss_i      (grp_iss_i),
       .iss_lane_i     (iss_lane_i),
+      .iss_pos_valid_i(1'b0),
+      .iss_pos_i      ('0),
       .bank_req_o     (bank_req),
       .bank_rsp_i     (bank_rsp_i),
       .alloc_o        (leg_alloc),
@@ -145,7 +147,7 @@ module mrg_fv_expo_dut
 
   // Bring out the leg records
   for (genvar record = 0; record < Records; record++) begin : g_record
-    assign leg_order_o[record] = u_leg.u_order.g_flops.words[record];
+    assign leg_order_o[record] = u_leg.order_unpack(u_leg.u_order.g_flops.words[record]);
     assign leg_report_o[record] = u_leg.u_report.g_flops.words[record];
   end
 
@@ -192,6 +194,8 @@ module mrg_fv_expo_dut
       .iss_i           (iss_i),
       .iss_lane_valid_i(iss_lane_valid_i),
       .iss_lane_i      (iss_lane_i),
+      .iss_pos_valid_i (1'b0),
+      .iss_pos_i       ('0),
       .look_valid_o    (look_valid),
       .look_o          (look),
       .reason_o        (oid_reason_o),
@@ -276,15 +280,17 @@ module mrg_fv_expo_dut
       assign order_o[set][slot] = u_oid.u_table.order_unpack(
           u_oid.u_table.g_slot[slot].u_order.g_copy[0].u_ram.g_flops.words[set]
       );
-      assign request_o[set][slot] =
-          u_oid.u_table.g_slot[slot].u_request.g_copy[0].u_ram.g_flops.words[set];
+      assign request_o[set][slot] = u_oid.u_table.request_unpack(
+          u_oid.u_table.g_slot[slot].u_request.g_copy[0].u_ram.g_flops.words[set]
+      );
       assign report_o[set][slot] =
           u_oid.u_table.g_slot[slot].u_report.g_copy[0].u_ram.g_flops.words[set];
       assign order_copy_o[set][slot] = u_oid.u_table.order_unpack(
           u_oid.u_table.g_slot[slot].u_order.g_copy[1].u_ram.g_flops.words[set]
       );
-      assign request_copy_o[set][slot] =
-          u_oid.u_table.g_slot[slot].u_request.g_copy[1].u_ram.g_flops.words[set];
+      assign request_copy_o[set][slot] = u_oid.u_table.request_unpack(
+          u_oid.u_table.g_slot[slot].u_request.g_copy[1].u_ram.g_flops.words[set]
+      );
       assign report_copy_o[set][slot] =
           u_oid.u_table.g_slot[slot].u_report.g_copy[1].u_ram.g_flops.words[set];
     end

@@ -44,7 +44,8 @@ module mrg_fv_oid_dut
   logic         rpt_res_valid;
   oid_rpt_res_t rpt_res;
 
-  // Single orders only: the group and leg ports are tied off
+  // Single orders only: the group and leg ports are tied off, and every order records
+  // security 0
   mrg_oid #(
       .CFG      (CFG),
       .iss_t    (ord_iss_t),
@@ -60,6 +61,8 @@ module mrg_fv_oid_dut
       .iss_i           (iss_i),
       .iss_lane_valid_i(iss_lane_valid_i),
       .iss_lane_i      (iss_lane_i),
+      .iss_pos_valid_i (1'b0),
+      .iss_pos_i       ('0),
       .look_valid_o    (look_valid),
       .look_o          (look),
       .reason_o        (reason_o),
@@ -86,15 +89,17 @@ module mrg_fv_oid_dut
       assign order_o[set][slot] = u_oid.u_table.order_unpack(
           u_oid.u_table.g_slot[slot].u_order.g_copy[0].u_ram.g_flops.words[set]
       );
-      assign request_o[set][slot] =
-          u_oid.u_table.g_slot[slot].u_request.g_copy[0].u_ram.g_flops.words[set];
+      assign request_o[set][slot] = u_oid.u_table.request_unpack(
+          u_oid.u_table.g_slot[slot].u_request.g_copy[0].u_ram.g_flops.words[set]
+      );
       assign report_o[set][slot] =
           u_oid.u_table.g_slot[slot].u_report.g_copy[0].u_ram.g_flops.words[set];
       assign order_copy_o[set][slot] = u_oid.u_table.order_unpack(
           u_oid.u_table.g_slot[slot].u_order.g_copy[1].u_ram.g_flops.words[set]
       );
-      assign request_copy_o[set][slot] =
-          u_oid.u_table.g_slot[slot].u_request.g_copy[1].u_ram.g_flops.words[set];
+      assign request_copy_o[set][slot] = u_oid.u_table.request_unpack(
+          u_oid.u_table.g_slot[slot].u_request.g_copy[1].u_ram.g_flops.words[set]
+      );
       assign report_copy_o[set][slot] =
           u_oid.u_table.g_slot[slot].u_report.g_copy[1].u_ram.g_flops.words[set];
     end

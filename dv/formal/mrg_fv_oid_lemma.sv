@@ -296,6 +296,7 @@ module mrg_fv_oid_lemma
   rpt_iss_t rpt_data_q;
   logic [UnitWidth-1:0] unit_q;
   logic [TickWidth-1:0] tick_q;
+  logic [SecWidth-1:0] security_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -318,6 +319,7 @@ module mrg_fv_oid_lemma
     rpt_data_q <= state_i.rpt_data;
     unit_q <= state_i.unit;
     tick_q <= state_i.tick;
+    security_q <= state_i.security;
   end
 
   // Evaluate both lookups for either outcome of last cycle's order commit
@@ -349,7 +351,7 @@ module mrg_fv_oid_lemma
       view = oid_apply_report(view, rpt_expected[accepted].wr, ord_sets_q);
       ord_expected[accepted] = oid_order_eval(
           view, ord_sets_q, ord_valid_q, ord_data_q.kind, ord_data_q.sell, ord_data_q.account,
-          ord_data_q.instrument, ord_id_q, terms, tick_q, 1'b0);
+          ord_data_q.instrument, ord_id_q, terms, tick_q, 1'b0, security_q);
     end
   end
 

@@ -24,6 +24,7 @@ package mrg_fv_oid_pkg;
     rpt_iss_t                                       rpt_data;
     logic [UnitWidth-1:0]                           unit;
     logic [TickWidth-1:0]                           tick;
+    logic [SecWidth-1:0]                            security;
     logic [OidLookupOffset:OidDataStage+1]          look_valid;
     oid_look_t [OidLookupOffset:OidDataStage+1]     look;
     logic                                           ord_commit_valid;

@@ -29,6 +29,7 @@ assign oid_state_o.rpt.rd_report = u_oid.rpt_rd_report;
 assign oid_state_o.rpt_data = u_oid.u_rpt_pipe.data_q[OidLastStage];
 assign oid_state_o.unit = u_oid.unit_q[OidLastStage];
 assign oid_state_o.tick = u_oid.tick_q[OidLastStage];
+assign oid_state_o.security = SecWidth'(u_oid.security_q[OidLastStage]);
 assign oid_state_o.ord_commit_valid = u_oid.u_commit.ord_commit_valid_q;
 assign oid_state_o.rpt_commit_valid = u_oid.u_commit.rpt_commit_valid_q;
 assign oid_state_o.accepted = u_oid.u_commit.accepted_q;

@@ -85,6 +85,8 @@ module mrg_leg_proof
       .iss_i          (iss_i),
       .grp_iss_i      (grp_iss_i),
       .iss_lane_i     (iss_lane_i),
+      .iss_pos_valid_i(1'b0),
+      .iss_pos_i      ('0),
       .bank_req_o     (bank_req),
       .bank_rsp_i     (bank_rsp_i),
       .alloc_o        (alloc),
