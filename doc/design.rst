@@ -444,6 +444,43 @@ Placement of the share tables
 
 ``mrg_pos`` reads its order copies in ``I + 2`` with the securities of ``iss_pos``. A read in ``I + 2`` sees the writes of cycles up to ``I + 1``, so the report-side writes are placed at the end of ``R + 17`` to meet ``I >= R + 16``, and the order commits of ``I + 2`` to ``I + 8`` are forwarded. The share read uses the leg-3 copies in the first cycle ``X`` from ``T + 2`` on in which the unit at the read stage has no leg 3, which comes within four cycles, and so sees the order commits up to ``X - 1 = W - 4`` and the reports with ``R + 17 <= X - 1``.
 
+Recorded securities
+~~~~~~~~~~~~~~~~~~~
+
+``mrg_oid`` and the shared part of ``mrg_leg`` record the security of every open order and leg at its commit, so that a replace and every later report use the security that the order was checked and reserved on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Unit
+     - Cycle
+     - Content
+   * - ``iss_pos_valid_i``, ``iss_pos_i``
+     - ``mrg_oid``, ``mrg_leg``, inputs
+     - ``I + 2``
+     - ``iss_pos`` of the issued unit. ``mrg_oid`` takes the security of leg 0, ``mrg_leg`` that of every valid leg.
+   * - ``rpt_res_o.security``
+     - ``mrg_oid``
+     - ``R + 10``
+     - Recorded security of a single order. For a group it is the filled leg's, as are the side and tick size.
+   * - ``grp_res_o.legs[j].security``
+     - ``mrg_oid``
+     - ``R + 10``
+     - Security of leg ``j`` from the leg record
+   * - ``rpt_rsp_o.order.securities``
+     - ``mrg_leg``
+     - ``R + 8``
+     - Securities of the record, forwarded as the rest of the order half
+
+Both units carry the securities from ``I + 2`` to the commit in registers of ``log2(S)`` bits, where ``S`` is the build's security count. A single order records its security in the request part of its entry, which every later write of the order half carries along unchanged, and a group entry records zero. The request part is used because the fixed part of the large build is 186 bits wide, and 12 more bits would need a fourth macro column in each of its 32 arrays. The request word grows from 82 bits to 91, 94 and 86 bits in the small, large and reduced builds and keeps its macros.
+
+A replace compares the security of its own arrival with the recorded one beside the side, account and instrument, in the evaluation stage before the commit loop, so the loop is unchanged. A target committed between the lookup and the replace reaches the compare through the same forwarding as its other fields. A replace of a group fails ``GROUP_REPLACE`` before the compare can apply.
+
+``mrg_leg`` writes the securities of the valid legs into the order half at the group's commit. ``leg_order_t`` grows by 64 bits to 456, but the RAM word holds ``log2(S)`` bits per leg and grows from 392 bits to 428, 440 and 408 bits, within the macros of every build. The order-half writes forwarded to a report (in ``mrg_leg`` for groups accepted in ``R + 3`` to ``R + 7``, and from ``leg_order`` in ``mrg_oid_commit`` for ``R + 8``) carry the securities with the rest.
+
+When a report closes a single order, ``rpt_res`` shows ``live_after``, ``pend_after`` and ``pending_after`` as zero, so the reservation after the report is zero and the release is the whole reservation before it. An unexpected report shows its before terms again as after terms and releases nothing. A group result carries no single-order terms, and ``grp_res`` releases every leg's remainder when the group closes.
+
 Market data
 -----------
 
