@@ -401,7 +401,8 @@ module mrg_top
       .order_wr_t (leg_order_wr_t),
       .rpt_req_t  (leg_rpt_req_t),
       .rpt_rsp_t  (leg_rpt_rsp_t),
-      .report_wr_t(leg_report_wr_t)
+      .report_wr_t(leg_report_wr_t),
+      .pos_t      (pos_lane_t)
   ) u_leg (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -421,7 +422,9 @@ module mrg_top
       .rpt_req_i      (leg_req),
       .rpt_rsp_o      (leg_rsp),
       .report_wr_i    (leg_wr),
-      .free_count_o   (leg_free)
+      .free_count_o   (leg_free),
+      .iss_pos_valid_i(iss_pos_valid),
+      .iss_pos_i      (iss_pos)
   );
 
   // Open-order table
@@ -447,7 +450,8 @@ module mrg_top
       .rec_req_t  (leg_rpt_req_t),
       .rec_rsp_t  (leg_rpt_rsp_t),
       .rec_wr_t   (leg_report_wr_t),
-      .grp_res_t  (grp_rpt_res_t)
+      .grp_res_t  (grp_rpt_res_t),
+      .pos_t      (pos_lane_t)
   ) u_oid (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -473,7 +477,9 @@ module mrg_top
       .leg_req_o       (leg_req),
       .leg_rsp_i       (leg_rsp),
       .leg_wr_o        (leg_wr),
-      .grp_res_o       (grp_rpt_res)
+      .grp_res_o       (grp_rpt_res),
+      .iss_pos_valid_i (iss_pos_valid),
+      .iss_pos_i       (iss_pos)
   );
 
   // Execution reports
