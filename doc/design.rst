@@ -127,7 +127,7 @@ Every unit takes the configuration record ``CFG`` and its request and response s
    * - ``rpt_res``
      - ``mrg_oid`` to ``mrg_exec``
      - ``R + 10``
-     - Outcome, account, side, recorded tick, entry terms before and after the commit in ``R + 9``
+     - Outcome, account, side, recorded tick and security, entry terms before and after the commit in ``R + 9``
    * - ``amt``
      - ``mrg_exec`` to ``mrg_expo``
      - ``R + 14``
@@ -327,7 +327,7 @@ The commit stage evaluates the report in ``R + 8`` for both outcomes of that cyc
 Shared part of mrg_leg
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The leg table is split by writer. The order half (``leg_order_t``, 392 bits) is written only at a group commit and read only by the report stream, so it needs one copy. The report half (``leg_report_t``, 133 bits) is written only at a report commit. Both use the RAM wrapper, with 1,024 entries in the small build and 8,192 in the large. A new occupant carries the other generation, so the report half of the previous group is ignored until the first report of the new one.
+The leg table is split by writer. The order half (``leg_order_t``, 456 bits, stored in 428 bits small and 440 large) is written only at a group commit and read only by the report stream, so it needs one copy. The report half (``leg_report_t``, 133 bits) is written only at a report commit. Both use the RAM wrapper, with 1,024 entries in the small build and 8,192 in the large. A new occupant carries the other generation, so the report half of the previous group is ignored until the first report of the new one.
 
 At a group commit the order half is written from the lane's bank (legs 0 to ``n - 2``) and from the last leg's side and quantity (from ``iss``) and tick size and unit notional (from ``iss_lane``), piped to ``C``. The bank is requested in ``C - 1`` with the issuing lane and the bank carried by ``grp_iss``, which the serializer takes from the lane part's ``unit``, and the lane part returns its legs from a register in ``C``. The bank is complete by ``A + 7`` and not rewritten before the commit, so the request can be made at any time in between.
 
