@@ -93,7 +93,7 @@ bind mrg_top mrg_sva_expo #(
     .released_wr_data     (u_expo.u_rpt.u_own.wr_data),
     .leg_order_wr_en      (u_leg.u_order.wr_en),
     .leg_order_wr_addr    (u_leg.u_order.wr_addr),
-    .leg_order_wr_data    (u_leg.u_order.wr_data),
+    .leg_order_wr_data    (u_leg.group_order),
     .leg_report_wr_en     (u_leg.init_done_o && u_leg.u_report.wr_en),
     .leg_report_wr_addr   (u_leg.u_report.wr_addr),
     .leg_report_wr_data   (u_leg.u_report.wr_data)
