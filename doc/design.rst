@@ -444,6 +444,59 @@ Placement of the share tables
 
 ``mrg_pos`` reads its order copies in ``I + 2`` with the securities of ``iss_pos``. A read in ``I + 2`` sees the writes of cycles up to ``I + 1``, so the report-side writes are placed at the end of ``R + 17`` to meet ``I >= R + 16``, and the order commits of ``I + 2`` to ``I + 8`` are forwarded. The share read uses the leg-3 copies in the first cycle ``X`` from ``T + 2`` on in which the unit at the read stage has no leg 3, which comes within four cycles, and so sees the order commits up to ``X - 1 = W - 4`` and the reports with ``R + 17 <= X - 1``.
 
+Share tables (mrg_pos)
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every table has one writer and is held in the RAM wrapper, with one entry per security (512 in the small build, 4,096 in the large), and the initialization sweep clears all of them in ``S`` cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Writer
+     - Copies
+   * - Reserved buy and reserved sell of leg table ``j``, 64 bits each
+     - Leg ``j`` of an accepted order commit, on the leg's side
+     - Four, copy ``k`` read at the security of leg ``k`` (``mrg_pos_ord``)
+   * - Released buy and sell of leg table ``j``, one 128-bit row
+     - Leg ``j`` of a report
+     - Four order copies and the report copy (``mrg_pos_rpt``)
+   * - Position, 64 bits signed
+     - The report's position change
+     - Four order copies and the report copy
+
+That is 32 reserved, 20 released and 5 position RAMs. Reserved and released totals count modulo ``2^64``, so the open buy of a security is ``sum_j reserved_buy_j - sum_j released_buy_j`` modulo ``2^64``, and it is exact because it stays below ``2^62``, which the unit asserts at every read. Only the sums are used, so one table may run ahead of another modulo ``2^64``.
+
+A leg checks only its own side, so the side is chosen at the read and the commit holds four compares, one per leg. The commit of each cycle is matched against every leg of every younger unit from the read stage to ``I + 8``, by security and side, on every leg of the commit that reserves. The sum of the matching amounts (up to four quantities) is registered without the accept, and one hit flag per leg takes the accept at one AND gate, as in ``mrg_expo``. The hits of ``I + 3`` to ``I + 7`` are added into a window per leg, the hit of ``I + 8`` is folded with the window into the headroom, and the hit of ``C`` stays in the loop. The reserved write of leg ``j`` needs its own table's total at its security and side: the leg's own copy of that table gives it in ``I + 3``, and a second window gathers the commits whose leg ``j`` wrote the same row. The late accept only enables the writes and takes the forwarded sums into the hit flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``mrg_pos`` order stream
+   * - ``I``
+     - Kind and group flag
+   * - ``I + 2``
+     - ``iss_pos``: each present leg reads copy ``k`` of every table at its security, the reserved tables on its side only
+   * - ``I + 3``
+     - Sums of the four reserved and the four released totals of the leg's side, the own table's total kept
+   * - ``I + 4``
+     - Headroom ``max_long - position - open_buy`` or ``max_short + position - open_sell``, 66 bits signed. ``look`` registered
+   * - ``I + 5``
+     - Increase ``Qp - Ql`` of a replace and whether there is one
+   * - ``I + 6``
+     - Share amount ``d``, the amount to reserve and the check and write flags of each leg
+   * - ``I + 3`` to ``I + 7``
+     - Forwarded commits of ``I + 2`` to ``I + 6`` added into the windows
+   * - ``I + 8``
+     - Window and the commit of ``I + 7`` taken off the headroom and added to the own total
+   * - ``C = I + 9``
+     - Per leg, headroom minus ``d`` minus the commit of ``I + 8``: one carry-save level and one carry chain. ``POSITION_LONG`` before ``POSITION_SHORT``. On accept each leg ``j`` writes its total plus its amount to every copy of reserved table ``j``
+
+The report stream registers ``pos_amt`` from ``R + 14``, reads the report copy of each released table and of the position in ``R + 15``, adds the release on its side, or the signed position change with saturation, in ``R + 16``, and writes all five copies of each table at the end of ``R + 17``. Each table has its own read-modify-write with the two write registers of ``mrg_expo``: the read misses the reports of ``R - 1`` and ``R - 2`` on its row, which are taken from the registers of the row being written and the row written in the cycle before, matched one cycle early.
+
+The share read registers its request in ``T + 1`` and takes copy 3 of every table in the first cycle ``X`` from ``T + 2`` in which no leg 3 reads at ``I + 2``. It sums both sides of the four reserved and the four released tables in ``X + 1``, forms the open totals in ``X + 2`` and presents ``snap_rsp`` from registers in ``X + 3``. The widths of the quantities, totals and position changes follow the fields of the type parameters, so a testbench can widen them to wrap the totals and saturate positions.
+
 Market data
 -----------
 

@@ -7,6 +7,13 @@ tb_mrg_expo_LISTS := dv/unit/tb_mrg_expo.f
 tb_mrg_expo_SEED := 1
 tb_mrg_expo_OPTIONS := +SEED=$(tb_mrg_expo_SEED)
 
+TESTS += tb_mrg_pos
+
+tb_mrg_pos_TOP := tb_mrg_pos
+tb_mrg_pos_LISTS := dv/unit/tb_mrg_pos.f
+tb_mrg_pos_SEED := 1
+tb_mrg_pos_OPTIONS := +SEED=$(tb_mrg_pos_SEED)
+
 TESTS += tb_mrg_thr
 
 tb_mrg_thr_TOP := tb_mrg_thr
