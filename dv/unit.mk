@@ -34,6 +34,13 @@ tb_mrg_cfg_LISTS := dv/unit/tb_mrg_cfg.f
 tb_mrg_cfg_SEED := 1
 tb_mrg_cfg_OPTIONS := +SEED=$(tb_mrg_cfg_SEED)
 
+TESTS += tb_mrg_pos
+
+tb_mrg_pos_TOP := tb_mrg_pos
+tb_mrg_pos_LISTS := dv/unit/tb_mrg_pos.f
+tb_mrg_pos_SEED := 1
+tb_mrg_pos_OPTIONS := +SEED=$(tb_mrg_pos_SEED)
+
 TESTS += tb_mrg_thr
 
 tb_mrg_thr_TOP := tb_mrg_thr
