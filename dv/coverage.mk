@@ -7,7 +7,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 
 # Units by file name, rtl/mrg_UNIT.sv and rtl/mrg_UNIT_*.sv; the library is
 # rtl/lib/, and the package, top and build tops make up the top
-COVERAGE_UNITS := ord_rx ref collar vol band oid exec expo thr dec cfg leg
+COVERAGE_UNITS := ord_rx ref collar vol band oid exec expo thr dec cfg leg pos
 
 # Every model is compiled at one optimization level. Verilator registers the
 # coverage points in one function, some 38,000 lines for the top-level

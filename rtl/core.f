@@ -31,6 +31,9 @@ rtl/mrg_expo_mul.sv
 rtl/mrg_expo_ord.sv
 rtl/mrg_expo_rpt.sv
 rtl/mrg_expo.sv
+rtl/mrg_pos_ord.sv
+rtl/mrg_pos_rpt.sv
+rtl/mrg_pos.sv
 rtl/mrg_thr_bucket.sv
 rtl/mrg_thr.sv
 rtl/mrg_dec_egress.sv

@@ -88,10 +88,11 @@ module mrg_top
   logic thr_init_done;
   logic vol_init_done;
   logic leg_init_done;
+  logic pos_init_done;
   logic init_done;
 
   assign init_done = ref_init_done & oid_init_done & expo_init_done & thr_init_done &
-      vol_init_done & leg_init_done;
+      vol_init_done & leg_init_done & pos_init_done;
 
   // Configuration commits
   logic                              ins_wr_valid;
@@ -112,6 +113,21 @@ module mrg_top
   logic                              group_open;
   logic        [LegRecordWidthMax:0] leg_free;
   logic        [LegTimeoutWidth-1:0] leg_timeout;
+
+  // Share tables, outside fills and security commits
+  logic                         sec_wr_valid;
+  sec_wr_t                      sec_wr;
+  logic                         rpt_ins_rd_valid;
+  logic        [InstrWidth-1:0] rpt_ins_rd_instrument;
+  ins_rpt_t                     rpt_ins;
+
+  logic                         pos_amt_valid;
+  pos_amt_t                     pos_amt;
+  logic                         snap_req_valid;
+  pos_snap_req_t                snap_req;
+  logic                         snap_rsp_valid;
+  pos_snap_rsp_t                snap_rsp;
+
 
   // Delay the kill bit so it takes effect three cycles after its write
   always_ff @(posedge clk or negedge rst_sync_n) begin
@@ -292,24 +308,6 @@ module mrg_top
       .rpt_ins_rd_instrument_i(rpt_ins_rd_instrument),
       .rpt_ins_o          (rpt_ins)
   );
-
-  // Share tables, outside fills and security commits
-  logic                         sec_wr_valid;
-  sec_wr_t                      sec_wr;
-  logic                         rpt_ins_rd_valid;
-  logic        [InstrWidth-1:0] rpt_ins_rd_instrument;
-  ins_rpt_t                     rpt_ins;
-
-  logic                         pos_amt_valid;
-  pos_amt_t                     pos_amt;
-  logic                         snap_req_valid;
-  pos_snap_req_t                snap_req;
-  logic                         snap_rsp_valid;
-  pos_snap_rsp_t                snap_rsp;
-
-  assign pos_reason = RSN_NONE;
-  assign snap_rsp_valid = 1'b0;
-  assign snap_rsp = '0;
 
   // Decision, serializer and egress
   logic                        iss_valid;
@@ -586,6 +584,38 @@ module mrg_top
       .amt_i           (amt),
       .grp_amt_valid_i (grp_amt_valid),
       .grp_amt_i       (grp_amt)
+  );
+
+  // Share tables
+  mrg_pos #(
+      .CFG       (CFG),
+      .iss_t     (ord_iss_t),
+      .grp_iss_t (grp_iss_t),
+      .pos_lane_t(pos_lane_t),
+      .look_t    (oid_look_t),
+      .amt_t     (pos_amt_t),
+      .snap_req_t(pos_snap_req_t),
+      .snap_rsp_t(pos_snap_rsp_t)
+  ) u_pos (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .init_done_o   (pos_init_done),
+      .iss_valid_i   (iss_valid),
+      .iss_i         (iss),
+      .grp_iss_i     (grp_iss),
+      .pos_valid_i   (iss_pos_valid),
+      .pos_i         (iss_pos),
+      .look_valid_i  (look_valid),
+      .look_i        (look),
+      .reason_o      (pos_reason),
+      .commit_valid_i(commit_valid),
+      .commit_accept_i(commit_accept),
+      .amt_valid_i   (pos_amt_valid),
+      .amt_i         (pos_amt),
+      .snap_valid_i  (snap_req_valid),
+      .snap_i        (snap_req),
+      .snap_valid_o  (snap_rsp_valid),
+      .snap_o        (snap_rsp)
   );
 
   // Volatility and band
