@@ -416,11 +416,15 @@ module mrg_sva_expo
       if (reserved_sell_wr_en && 32'(reserved_sell_wr_addr) < Accounts) begin
         reserved_q[reserved_sell_wr_addr][1] = reserved_sell_wr_data;
       end
-      // The released total write adds the oldest release in flight, and only it
+      // The released total write adds the oldest release in flight, and only it. An outside
+      // fill writes no table entry, and its write moves only the position.
       release_ok = 1'b1;
-      if (table_init_done && released_wr_en) begin
-        release_ok = release_q[ReleaseStages-1].valid &&
-            32'(released_wr_addr) == release_account_q[ReleaseStages-1];
+      if (table_init_done && released_wr_en && !release_q[ReleaseStages-1].valid) begin
+        release_ok = 32'(released_wr_addr) < Accounts &&
+            released_wr_data[3*TotalWidth-1-:TotalWidth] == released_q[released_wr_addr][0] &&
+            released_wr_data[2*TotalWidth-1-:TotalWidth] == released_q[released_wr_addr][1];
+      end else if (table_init_done && released_wr_en) begin
+        release_ok = 32'(released_wr_addr) == release_account_q[ReleaseStages-1];
         if (release_ok) begin
           released_before[0] = released_q[released_wr_addr][0];
           released_before[1] = released_q[released_wr_addr][1];
