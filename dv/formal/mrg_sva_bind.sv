@@ -96,5 +96,11 @@ bind mrg_top mrg_sva_expo #(
     .leg_order_wr_data    (u_leg.group_order),
     .leg_report_wr_en     (u_leg.init_done_o && u_leg.u_report.wr_en),
     .leg_report_wr_addr   (u_leg.u_report.wr_addr),
-    .leg_report_wr_data   (u_leg.u_report.wr_data)
+    .leg_report_wr_data   (u_leg.u_report.wr_data),
+    .share_res_wr_en      (u_pos.res_wr_en),
+    .share_res_wr_addr    (u_pos.res_wr_addr),
+    .share_res_wr_data    (u_pos.res_wr_data),
+    .share_rel_wr_en      (u_pos.rel_wr_en),
+    .share_rel_wr_addr    (u_pos.rel_wr_addr),
+    .share_rel_wr_data    (u_pos.rel_wr_data)
 );

@@ -10,7 +10,9 @@ module mrg_sva_expo
     localparam int unsigned AccountAddrWidth = (Accounts > 1) ? $clog2(Accounts) : 1,
     localparam int unsigned SetWidth = $clog2(Sets),
     localparam int unsigned Records = CFG.leg_records,
-    localparam int unsigned RecordWidth = $clog2(Records)
+    localparam int unsigned RecordWidth = $clog2(Records),
+    localparam int unsigned Securities = CFG.securities,
+    localparam int unsigned SecurityWidth = (Securities > 1) ? $clog2(Securities) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,7 +54,15 @@ module mrg_sva_expo
     input leg_order_t             leg_order_wr_data,
     input logic                   leg_report_wr_en,
     input logic [RecordWidth-1:0] leg_report_wr_addr,
-    input leg_report_t            leg_report_wr_data
+    input leg_report_t            leg_report_wr_data,
+
+    // Share table writes: reserved per leg table and side, released rows per leg table
+    input logic [LegMax-1:0][          1:0]                 share_res_wr_en,
+    input logic [LegMax-1:0][SecurityWidth-1:0]             share_res_wr_addr,
+    input logic [LegMax-1:0][   ShareWidth-1:0]             share_res_wr_data,
+    input logic [LegMax-1:0]                                share_rel_wr_en,
+    input logic [LegMax-1:0][SecurityWidth-1:0]             share_rel_wr_addr,
+    input logic [LegMax-1:0][          1:0][ShareWidth-1:0] share_rel_wr_data
 );
 
   // Cycles from issue to the commit write, and from merge to the released total write
@@ -61,6 +71,13 @@ module mrg_sva_expo
   localparam int unsigned ReleaseStages = RptVisible - RptCommitOffset;
   localparam logic [SetWidth-1:0] SetMask = '1;
   localparam logic [AmountWidth-1:0] AmountMax = '1;
+
+  // Cycles from a report's table write to its released share write, and from merge to the
+  // cycle after that write. The share amounts come in R + 14, and the report copy is read,
+  // added to and written in the three cycles after.
+  localparam int unsigned ShareStages = PosAmountOffset + 3 - RptCommitOffset;
+  localparam int unsigned ShareSettle = PosAmountOffset + 4;
+  localparam int unsigned TouchMax = 64;
 
   typedef logic [TotalWidth-1:0] total_t;
 
@@ -132,6 +149,97 @@ module mrg_sva_expo
     return reserve;
   endfunction
 
+  // Share reservation of one leg: security, side and quantity
+  typedef struct packed {
+    logic                     valid;
+    logic [SecurityWidth-1:0] security;
+    logic                     sell;
+    logic [QtyWidth-1:0]      qty;
+  } share_leg_t;
+
+  typedef share_leg_t [LegMax-1:0] share_t;
+
+  // Share reservation of a slot as the specification defines it, none when the slot is free
+  function automatic share_t slot_shares(input oid_order_t order, input oid_request_t request,
+                                         input oid_report_t report);
+    share_t share;
+    leg_ref_t record;
+    leg_order_t legs;
+    leg_report_t fills;
+    logic claimed;
+    oid_entry_t entry;
+    share = '0;
+    if (report.generation == order.generation && report.closed) return share;
+    if (oid_is_group(order)) begin
+      record = oid_group_ref(order);
+      if (int'(record.index) >= Records) return share;
+      legs = leg_order_q[record.index];
+      fills = leg_report_q[record.index];
+      claimed = fills.generation == legs.generation;
+      for (int leg = 0; leg < LegMax; leg++) begin
+        if (leg < int'(legs.count) && !(claimed && fills.legs[leg].done)) begin
+          share[leg].valid = 1'b1;
+          share[leg].security = legs.securities[leg][SecurityWidth-1:0];
+          share[leg].sell = legs.legs[leg].sell;
+          share[leg].qty = claimed ? fills.legs[leg].remaining : legs.legs[leg].qty;
+        end
+      end
+      return share;
+    end
+    entry = oid_entry(order, request, report);
+    share[0].valid = 1'b1;
+    share[0].security = request.security[SecurityWidth-1:0];
+    share[0].sell = order.sell;
+    share[0].qty = entry.live.qty;
+    if (entry.replace_pending && entry.pend.qty > entry.live.qty) share[0].qty = entry.pend.qty;
+    return share;
+  endfunction
+
+  // Shadow of the share tables, and per security and side the tables' reserved less
+  // released, the sum of the open reservations and the releases in flight
+  total_t share_res_q[LegMax][2][Securities];
+  total_t share_rel_q[LegMax][2][Securities];
+  total_t share_table_q[Securities][2];
+  total_t share_open_q[Securities][2];
+  total_t share_flight_q[Securities][2];
+  logic share_release_q[ShareStages];
+  share_t share_prior_q[ShareStages];
+  share_t share_later_q[ShareStages];
+  logic [ShareSettle-1:0] share_rpt_hist_q;
+  logic share_dirty_q;
+
+  // Security and side pairs changed in the cycle, all of them once the list is full
+  int unsigned touch_q[TouchMax];
+  int unsigned touch_count;
+  logic touch_all;
+
+  task automatic share_touch(input int unsigned security, input logic sell);
+    if (touch_count < TouchMax) begin
+      touch_q[touch_count] = 2 * security + int'(sell);
+      touch_count++;
+    end else begin
+      touch_all = 1'b1;
+    end
+  endtask
+
+  // Add or remove a set of reservations from the open sums or from the releases in flight
+  task automatic share_move(input share_t share, input logic add, input logic flight);
+    for (int leg = 0; leg < LegMax; leg++) begin
+      if (share[leg].valid && int'(share[leg].security) < Securities) begin
+        if (flight && add) begin
+          share_flight_q[share[leg].security][share[leg].sell] += total_t'(share[leg].qty);
+        end else if (flight) begin
+          share_flight_q[share[leg].security][share[leg].sell] -= total_t'(share[leg].qty);
+        end else if (add) begin
+          share_open_q[share[leg].security][share[leg].sell] += total_t'(share[leg].qty);
+        end else begin
+          share_open_q[share[leg].security][share[leg].sell] -= total_t'(share[leg].qty);
+        end
+        share_touch(share[leg].security, share[leg].sell);
+      end
+    end
+  endtask
+
   // Shadow of the table, the totals and the sum of R per account and side
   oid_order_t order_q[Sets][OidSlots];
   oid_request_t request_q[Sets][OidSlots];
@@ -153,9 +261,17 @@ module mrg_sva_expo
   logic unique_ok;
   logic release_ok;
   logic reserve_ok;
+  logic share_quiet;
+  logic share_total_ok;
+  logic share_flight_ok;
+  logic share_write_ok;
   int unsigned bad_account;
+  int unsigned bad_security;
+  int unsigned bad_side;
   int unsigned checked;
   int unsigned checked_flight;
+  int unsigned checked_share;
+  int unsigned checked_share_flight;
 
   // Table words as read by each stream, expected from the shadow at the read
   logic ord_read_q;
@@ -167,10 +283,12 @@ module mrg_sva_expo
   oid_request_t [OidSlots-1:0] rpt_expected_request_q;
   oid_report_t [OidSlots-1:0] rpt_expected_report_q;
 
-  // Add or remove a slot's R from its account
+  // Add or remove a slot's R from its account and its shares from their securities
   task automatic account_slot(input int unsigned set, input int unsigned slot, input bit add);
     pair_t reserve;
     int unsigned account;
+    share_move(slot_shares(order_q[set][slot], request_q[set][slot], report_q[set][slot]), add,
+               1'b0);
     reserve = slot_reserve(order_q[set][slot], request_q[set][slot], report_q[set][slot]);
     account = order_q[set][slot].account;
     if (account >= Accounts) return;
@@ -197,6 +315,8 @@ module mrg_sva_expo
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
+    touch_count = 0;
+    touch_all = 1'b0;
     if (!rst_n) begin
       for (int set = 0; set < Sets; set++) begin
         for (int slot = 0; slot < OidSlots; slot++) begin
@@ -233,6 +353,27 @@ module mrg_sva_expo
       unique_ok = 1'b1;
       release_ok = 1'b1;
       reserve_ok = 1'b1;
+      for (int security = 0; security < Securities; security++) begin
+        for (int side = 0; side < 2; side++) begin
+          for (int table_j = 0; table_j < LegMax; table_j++) begin
+            share_res_q[table_j][side][security] = '0;
+            share_rel_q[table_j][side][security] = '0;
+          end
+          share_table_q[security][side] = '0;
+          share_open_q[security][side] = '0;
+          share_flight_q[security][side] = '0;
+        end
+      end
+      for (int stage = 0; stage < ShareStages; stage++) begin
+        share_release_q[stage] = 1'b0;
+        share_prior_q[stage] = '0;
+        share_later_q[stage] = '0;
+      end
+      share_rpt_hist_q = '0;
+      share_dirty_q = 1'b0;
+      share_write_ok = 1'b1;
+      checked_share = 0;
+      checked_share_flight = 0;
     end else begin
       int unsigned order_set;
       int unsigned report_set;
@@ -248,6 +389,9 @@ module mrg_sva_expo
       bit leg_touch;
       int unsigned leg_set;
       int unsigned leg_slot;
+      logic share_release;
+      share_t share_prior;
+      share_t share_later;
 
       // Note the words each stream reads in this cycle, before this cycle's writes
       ord_read_q = ord_rd_en;
@@ -289,6 +433,9 @@ module mrg_sva_expo
 
       release_now = '0;
       release_account = 0;
+      share_release = 1'b0;
+      share_prior = '0;
+      share_later = '0;
       if (table_init_done && report_wr.valid) begin
         pair_t prior;
         pair_t later;
@@ -297,9 +444,15 @@ module mrg_sva_expo
         prior = slot_reserve(order_q[report_set][report_wr.slot],
                               request_q[report_set][report_wr.slot],
                               report_q[report_set][report_wr.slot]);
+        share_release = 1'b1;
+        share_prior = slot_shares(order_q[report_set][report_wr.slot],
+                                  request_q[report_set][report_wr.slot],
+                                  report_q[report_set][report_wr.slot]);
         if (leg_report_wr_en) leg_report_q[leg_report_wr_addr] = leg_report_wr_data;
         later = slot_reserve(order_q[report_set][report_wr.slot],
                              request_q[report_set][report_wr.slot], report_wr.report);
+        share_later = slot_shares(order_q[report_set][report_wr.slot],
+                                  request_q[report_set][report_wr.slot], report_wr.report);
         for (int side = 0; side < 2; side++) begin
           release_now.amount[side] = prior[side] - later[side];
         end
@@ -447,8 +600,56 @@ module mrg_sva_expo
       release_q[0] = release_now;
       release_account_q[0] = release_account;
 
+      // Follow the share table writes. A reserved write comes only with an order write,
+      // and a released write only with the oldest release in flight.
+      share_write_ok = 1'b1;
+      for (int table_j = 0; table_j < LegMax; table_j++) begin
+        int unsigned security;
+        for (int side = 0; side < 2; side++) begin
+          security = int'(share_res_wr_addr[table_j]);
+          if (share_res_wr_en[table_j][side] && security < Securities) begin
+            if (table_init_done && !order_touch) share_write_ok = 1'b0;
+            share_table_q[security][side] += share_res_wr_data[table_j] -
+                share_res_q[table_j][side][security];
+            share_res_q[table_j][side][security] = share_res_wr_data[table_j];
+            share_touch(security, 1'(side));
+          end
+        end
+        security = int'(share_rel_wr_addr[table_j]);
+        if (share_rel_wr_en[table_j] && security < Securities) begin
+          if (table_init_done && !share_release_q[ShareStages-1]) share_write_ok = 1'b0;
+          for (int side = 0; side < 2; side++) begin
+            share_table_q[security][side] -= share_rel_wr_data[table_j][side] -
+                share_rel_q[table_j][side][security];
+            share_rel_q[table_j][side][security] = share_rel_wr_data[table_j][side];
+            share_touch(security, 1'(side));
+          end
+        end
+      end
+
+      // The oldest release leaves the flight as its released write lands, and the release
+      // of this cycle's report write enters it
+      if (share_release_q[ShareStages-1]) begin
+        share_move(share_prior_q[ShareStages-1], 1'b0, 1'b1);
+        share_move(share_later_q[ShareStages-1], 1'b1, 1'b1);
+      end
+      for (int stage = ShareStages - 1; stage > 0; stage--) begin
+        share_release_q[stage] = share_release_q[stage-1];
+        share_prior_q[stage] = share_prior_q[stage-1];
+        share_later_q[stage] = share_later_q[stage-1];
+      end
+      share_release_q[0] = share_release;
+      share_prior_q[0] = share_prior;
+      share_later_q[0] = share_later;
+      if (share_release) begin
+        share_move(share_prior, 1'b1, 1'b1);
+        share_move(share_later, 1'b0, 1'b1);
+      end
+      if (touch_count != 0 || touch_all) share_dirty_q = 1'b1;
+
       iss_hist_q = {iss_hist_q[OrderSettle-2:0], iss_valid};
       rpt_hist_q = {rpt_hist_q[ReportSettle-2:0], rpt_valid};
+      share_rpt_hist_q = {share_rpt_hist_q[ShareSettle-2:0], rpt_valid};
     end
 
     // In every cycle, reserved less released less the releases in flight equals the sum
@@ -473,6 +674,43 @@ module mrg_sva_expo
       end
     end
 
+    // Per security and side, reserved less released less the releases in flight equals the
+    // sum of the open reservations. Only the pairs changed in this cycle can break it.
+    share_flight_ok = 1'b1;
+    if (rst_n && init_done && (touch_count != 0 || touch_all)) begin
+      checked_share_flight++;
+      for (int key = 0; key < (touch_all ? 2 * Securities : touch_count); key++) begin
+        int unsigned security;
+        int unsigned side;
+        security = touch_all ? key / 2 : touch_q[key] / 2;
+        side = touch_all ? key % 2 : touch_q[key] % 2;
+        if (share_table_q[security][side] - share_flight_q[security][side] !=
+            share_open_q[security][side]) begin
+          share_flight_ok = 1'b0;
+          bad_security = security;
+          bad_side = side;
+        end
+      end
+    end
+
+    // At the first quiescent cycle after a change, with nothing in flight, every pair
+    share_quiet = init_done && iss_hist_q == '0 && share_rpt_hist_q == '0;
+    share_total_ok = 1'b1;
+    if (rst_n && share_quiet && share_dirty_q) begin
+      checked_share++;
+      share_dirty_q = 1'b0;
+      for (int security = Securities - 1; security >= 0; security--) begin
+        for (int side = 0; side < 2; side++) begin
+          if (share_table_q[security][side] != share_open_q[security][side] ||
+              share_flight_q[security][side] != '0) begin
+            share_total_ok = 1'b0;
+            bad_security = security;
+            bad_side = side;
+          end
+        end
+      end
+    end
+
     // Every accepted order and applied report has reached both the table and the totals
     quiet = init_done && iss_hist_q == '0 && rpt_hist_q == '0;
     totals_ok = 1'b1;
@@ -489,11 +727,16 @@ module mrg_sva_expo
     end
   end
 
-  final
+  final begin
     $display(
         "mrg_sva_expo: open totals checked at %0d quiescent cycles and, with releases in flight, at %0d cycles",
         checked, checked_flight
     );
+    $display(
+        "mrg_sva_expo: share totals of every security checked at %0d quiescent cycles and, with releases in flight, at the %0d cycles that changed them",
+        checked_share, checked_share_flight
+    );
+  end
 
   // Reserved less released equals the sum of R over each account's open orders
   a_open_total :
@@ -510,6 +753,28 @@ module mrg_sva_expo
         "mrg_sva_expo: account %0d open total less releases in flight differs from the sum",
         bad_account
     );
+
+  // Per security and side, reserved less released over the leg tables equals the sum of
+  // the share reservations of the open orders, less the releases in flight
+  a_share_total :
+  assert property (@(posedge clk) disable iff (!rst_n) share_quiet |-> share_total_ok)
+  else
+    $error(
+        "mrg_sva_expo: security %0d side %0d share total differs from the sum of its open orders",
+        bad_security, bad_side
+    );
+
+  a_share_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |-> share_flight_ok)
+  else
+    $error(
+        "mrg_sva_expo: security %0d side %0d share total less releases in flight differs from the sum",
+        bad_security, bad_side
+    );
+
+  a_share_write :
+  assert property (@(posedge clk) disable iff (!rst_n) share_write_ok)
+  else $error("mrg_sva_expo: share table written without an order write or a release due");
 
   a_reserve :
   assert property (@(posedge clk) disable iff (!rst_n) reserve_ok)
