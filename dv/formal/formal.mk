@@ -13,12 +13,14 @@ FORMAL_RUNS := \
 	dec.push \
 	expo.groups_invariants \
 	expo.groups_cover \
+	share.bmc \
 	expo.lifecycle_cover \
 	expo.invariants \
 	band.prove \
 	dec.cover \
 	dec.group_cover \
 	expo.cover \
+	share.cover \
 	egress.prove \
 	dec.cover4 \
 	band.cover \
@@ -26,7 +28,8 @@ FORMAL_RUNS := \
 
 # Runs kept out of make formal because they do not pass or take too long, see
 # dv/formal/README.rst
-FORMAL_TRIALS := expo.prove oid.prove expo.lifecycle dec.group_prove
+FORMAL_TRIALS := expo.prove oid.prove expo.lifecycle dec.group_prove share.deep share.groups \
+	share.groups_cover
 
 # Runs of dv/formal/mrg_fv_check.sby, each of which must fail with the given result
 FORMAL_CHECKS := \

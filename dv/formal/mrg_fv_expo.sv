@@ -211,7 +211,13 @@ module mrg_fv_expo
       .reserve_account_o(reserve_account),
       .reserve_data_o  (reserve_data),
       .reserve_amount_o(reserve_amount),
-      .oid_state_o     (oid_state)
+      .oid_state_o     (oid_state),
+      .iss_pos_valid_i (1'b0),
+      .iss_pos_i       ('0),
+      .pos_init_done_o (),
+      .pos_reason_o    (),
+      .share_reserved_o(),
+      .share_released_o()
   );
 
   // Traffic waits for the table clear. A message with a receive reason has no kind.

@@ -9,7 +9,8 @@ module mrg_fv_expo_dut
     localparam mrg_cfg_t CFG = FvExpoCfg,
     localparam int unsigned Accounts = CFG.accounts,
     localparam int unsigned Sets = CFG.oid_sets,
-    localparam int unsigned Records = FvExpoLegRecords
+    localparam int unsigned Records = FvExpoLegRecords,
+    localparam int unsigned Securities = CFG.securities
 ) (
     input logic clk,
     input logic rst_n,
@@ -80,7 +81,15 @@ module mrg_fv_expo_dut
     output logic [1:0][AmountWidth-1:0] reserve_amount_o,
 
     // Lookup pipelines and commit stage of the table
-    output fv_oid_state_t oid_state_o
+    output fv_oid_state_t oid_state_o,
+
+    // Share terms of the issued unit in I + 2, and the share unit with its tables
+    input  logic                        iss_pos_valid_i,
+    input  pos_lane_t                   iss_pos_i,
+    output logic                        pos_init_done_o,
+    output logic      [ReasonWidth-1:0] pos_reason_o,
+    output logic      [LegMax-1:0][1:0][Securities-1:0][ShareWidth-1:0] share_reserved_o,
+    output logic      [LegMax-1:0][Securities-1:0][1:0][ShareWidth-1:0] share_released_o
 );
 
   logic         look_valid;
@@ -89,6 +98,8 @@ module mrg_fv_expo_dut
   oid_rpt_res_t rpt_res;
   logic         amt_valid;
   rpt_amt_t     amt;
+  logic         pos_amt_valid;
+  pos_amt_t     pos_amt;
   logic         grp_amt_valid;
   grp_amt_t     grp_amt;
   grp_rpt_res_t grp_res;
@@ -129,8 +140,8 @@ module mrg_fv_expo_dut
       .iss_i          (iss_i),
       .grp_iss_i      (grp_iss_i),
       .iss_lane_i     (iss_lane_i),
-      .iss_pos_valid_i(1'b0),
-      .iss_pos_i      ('0),
+      .iss_pos_valid_i(iss_pos_valid_i),
+      .iss_pos_i      (iss_pos_i),
       .bank_req_o     (bank_req),
       .bank_rsp_i     (bank_rsp_i),
       .alloc_o        (leg_alloc),
@@ -194,8 +205,8 @@ module mrg_fv_expo_dut
       .iss_i           (iss_i),
       .iss_lane_valid_i(iss_lane_valid_i),
       .iss_lane_i      (iss_lane_i),
-      .iss_pos_valid_i (1'b0),
-      .iss_pos_i       ('0),
+      .iss_pos_valid_i (iss_pos_valid_i),
+      .iss_pos_i       (iss_pos_i),
       .look_valid_o    (look_valid),
       .look_o          (look),
       .reason_o        (oid_reason_o),
@@ -233,9 +244,86 @@ module mrg_fv_expo_dut
       .amt_o          (amt),
       .grp_amt_valid_o(grp_amt_valid),
       .grp_amt_o      (grp_amt),
-      .pos_amt_valid_o(),
-      .pos_amt_o      ()
+      .pos_amt_valid_o(pos_amt_valid),
+      .pos_amt_o      (pos_amt)
   );
+
+`ifdef MRG_FV_EXPO_SHARES
+  // Share unit, with the exposure unit left out and its outcome given by the wrapper
+  // verilator lint_off UNUSEDSIGNAL
+  logic          snap_valid;
+  pos_snap_rsp_t snap;
+  logic          expo_unused;
+  // verilator lint_on UNUSEDSIGNAL
+
+  mrg_pos #(
+      .CFG       (CFG),
+      .iss_t     (ord_iss_t),
+      .grp_iss_t (grp_iss_t),
+      .pos_lane_t(pos_lane_t),
+      .look_t    (oid_look_t),
+      .amt_t     (pos_amt_t),
+      .snap_req_t(pos_snap_req_t),
+      .snap_rsp_t(pos_snap_rsp_t)
+  ) u_pos (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_done_o    (pos_init_done_o),
+      .iss_valid_i    (iss_valid_i),
+      .iss_i          (iss_i),
+      .grp_iss_i      (grp_iss_i),
+      .pos_valid_i    (iss_pos_valid_i),
+      .pos_i          (iss_pos_i),
+      .look_valid_i   (look_valid),
+      .look_i         (look),
+      .reason_o       (pos_reason_o),
+      .commit_valid_i (commit_valid_i),
+      .commit_accept_i(commit_accept_i),
+      .amt_valid_i    (pos_amt_valid),
+      .amt_i          (pos_amt),
+      .snap_valid_i   (1'b0),
+      .snap_i         ('0),
+      .snap_valid_o   (snap_valid),
+      .snap_o         (snap)
+  );
+
+  // Bring out copy 0 of each reserved table and the report copy of each released table
+  for (genvar table_j = 0; table_j < LegMax; table_j++) begin : g_share_table
+    for (genvar security = 0; security < Securities; security++) begin : g_security
+      for (genvar side = 0; side < 2; side++) begin : g_side
+        assign share_reserved_o[table_j][side][security] =
+            u_pos.g_res_side[side].g_res_table[table_j].g_res_copy[0].u_ram.g_flops.words[security];
+      end
+      assign share_released_o[table_j][security] =
+          u_pos.g_rpt_copy[LegMax].g_rel_table[table_j].u_ram.g_flops.words[security];
+    end
+  end
+
+  assign expo_unused = acct_wr_valid_i ^ (|acct_wr_i) ^ (|grp_lane_i) ^ amt_valid ^ (|amt) ^
+      grp_amt_valid ^ (|grp_amt);
+  assign expo_init_done_o = 1'b1;
+  assign expo_reason_o = RSN_NONE;
+  assign reserved_buy_o = '0;
+  assign reserved_sell_o = '0;
+  assign released_o = '0;
+  assign released_own_o = '0;
+  assign expo_init_busy_o = 1'b0;
+  assign expo_init_account_o = 1'b0;
+  assign release_valid_o = '0;
+  assign reserve_account_o = 1'b0;
+  assign reserve_side_o = '0;
+  assign reserve_data_o = '0;
+  assign reserve_amount_o = '0;
+`else
+  // verilator lint_off UNUSEDSIGNAL
+  logic pos_unused;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign pos_unused = pos_amt_valid ^ (|pos_amt);
+  assign pos_init_done_o = 1'b1;
+  assign pos_reason_o = RSN_NONE;
+  assign share_reserved_o = '0;
+  assign share_released_o = '0;
 
   mrg_expo #(
       .CFG      (CFG),
@@ -267,8 +355,6 @@ module mrg_fv_expo_dut
       .grp_amt_i       (grp_amt)
   );
 
-  assign rpt_applied_o = rpt_res_valid && rpt_res.outcome == RPT_OUT_APPLIED;
-
   // Bring out the totals
   for (genvar account = 0; account < Accounts; account++) begin : g_account
     assign reserved_buy_o[account] = u_expo.u_ord.u_reserved_buy.g_flops.words[account];
@@ -276,6 +362,21 @@ module mrg_fv_expo_dut
     assign released_o[account] = u_expo.u_rpt.u_ord.g_flops.words[account];
     assign released_own_o[account] = u_expo.u_rpt.u_own.g_flops.words[account];
   end
+
+  // Bring out the clear of the totals, the release stages and the reserved total writes
+  assign expo_init_busy_o = u_expo.init_busy_q;
+  assign expo_init_account_o = u_expo.init_addr_q;
+  assign release_valid_o = {u_expo.u_rpt.wr_valid_q, u_expo.u_rpt.valid_q, u_amt.valid_q};
+  assign reserve_account_o = u_expo.u_ord.acct_q[CommitOffset];
+
+  for (genvar side = 0; side < 2; side++) begin : g_reserve
+    assign reserve_side_o[side] = u_expo.u_ord.commit_side[side];
+    assign reserve_data_o[side] = u_expo.u_ord.reserved_wr_data[side];
+    assign reserve_amount_o[side] = u_expo.u_ord.amount[side];
+  end
+`endif
+
+  assign rpt_applied_o = rpt_res_valid && rpt_res.outcome == RPT_OUT_APPLIED;
 
   // Bring out the table
   for (genvar slot = 0; slot < OidSlots; slot++) begin : g_slot
@@ -299,21 +400,11 @@ module mrg_fv_expo_dut
     end
   end
 
-  // Bring out the clear and the release stages
+  // Bring out the clear of the table and the report result
   assign oid_init_set_o = u_oid.u_table.init_set_q;
-  assign expo_init_busy_o = u_expo.init_busy_q;
-  assign expo_init_account_o = u_expo.init_addr_q;
   assign rpt_res_valid_o = rpt_res_valid;
   assign rpt_res_o = rpt_res;
   assign grp_res_o = grp_res;
-  assign release_valid_o = {u_expo.u_rpt.wr_valid_q, u_expo.u_rpt.valid_q, u_amt.valid_q};
-  assign reserve_account_o = u_expo.u_ord.acct_q[CommitOffset];
-
-  for (genvar side = 0; side < 2; side++) begin : g_reserve
-    assign reserve_side_o[side] = u_expo.u_ord.commit_side[side];
-    assign reserve_data_o[side] = u_expo.u_ord.reserved_wr_data[side];
-    assign reserve_amount_o[side] = u_expo.u_ord.amount[side];
-  end
 
 `include "mrg_fv_oid_probe.svh"
 
