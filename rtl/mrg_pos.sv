@@ -48,41 +48,41 @@ module mrg_pos
 
   // Order copies 0 to 3 and the report copy
   localparam int unsigned Copies = LegMax + 1;
-  localparam int unsigned OwnCopy = LegMax;
+  localparam int unsigned ReportCopy = LegMax;
   localparam int unsigned SnapCopy = LegMax - 1;
 
   logic init_busy_q;
   logic [AddrWidth-1:0] init_addr_q;
 
-  // Order copies as the order stream drives them, and with the share read on copy 3
-  logic [LegMax-1:0] ord_rd_en;
-  logic [LegMax-1:0][Sides-1:0] ord_res_rd_en;
-  logic [LegMax-1:0][AddrWidth-1:0] ord_rd_addr;
+  // Order copies, with the share read on copy 3
+  logic [LegMax-1:0] order_rd_en;
+  logic [LegMax-1:0][Sides-1:0] order_reserved_rd_en;
+  logic [LegMax-1:0][AddrWidth-1:0] order_rd_addr;
   logic [LegMax-1:0] rd_en;
-  logic [LegMax-1:0][Sides-1:0] res_rd_en;
+  logic [LegMax-1:0][Sides-1:0] reserved_rd_en;
   logic [LegMax-1:0][AddrWidth-1:0] rd_addr;
-  logic [LegMax-1:0][LegMax-1:0][Sides-1:0][ShareWidth-1:0] res_rd;
-  logic [LegMax-1:0][LegMax-1:0][Sides-1:0][ShareWidth-1:0] rel_rd;
-  logic [LegMax-1:0][ShareWidth-1:0] pos_rd;
+  logic [LegMax-1:0][LegMax-1:0][Sides-1:0][ShareWidth-1:0] reserved_rd;
+  logic [LegMax-1:0][LegMax-1:0][Sides-1:0][ShareWidth-1:0] released_rd;
+  logic [LegMax-1:0][ShareWidth-1:0] position_rd;
 
   // Reserved writes, one per leg table
-  logic [LegMax-1:0][Sides-1:0] res_wr_en;
-  logic [LegMax-1:0][AddrWidth-1:0] res_wr_addr;
-  logic [LegMax-1:0][ShareWidth-1:0] res_wr_data;
+  logic [LegMax-1:0][Sides-1:0] reserved_wr_en;
+  logic [LegMax-1:0][AddrWidth-1:0] reserved_wr_addr;
+  logic [LegMax-1:0][ShareWidth-1:0] reserved_wr_data;
 
-  // Report copies and the report-side writes
-  logic [LegMax-1:0] own_rel_rd_en;
-  logic [LegMax-1:0][AddrWidth-1:0] own_rel_rd_addr;
-  logic [LegMax-1:0][Sides-1:0][ShareWidth-1:0] own_rel_rd;
-  logic own_pos_rd_en;
-  logic [AddrWidth-1:0] own_pos_rd_addr;
-  logic [ShareWidth-1:0] own_pos_rd;
-  logic [LegMax-1:0] rel_wr_en;
-  logic [LegMax-1:0][AddrWidth-1:0] rel_wr_addr;
-  logic [LegMax-1:0][Sides-1:0][ShareWidth-1:0] rel_wr_data;
-  logic pos_wr_en;
-  logic [AddrWidth-1:0] pos_wr_addr;
-  logic [ShareWidth-1:0] pos_wr_data;
+  // Report copy and the report writes
+  logic [LegMax-1:0] report_released_rd_en;
+  logic [LegMax-1:0][AddrWidth-1:0] report_released_rd_addr;
+  logic [LegMax-1:0][Sides-1:0][ShareWidth-1:0] report_released_rd;
+  logic report_position_rd_en;
+  logic [AddrWidth-1:0] report_position_rd_addr;
+  logic [ShareWidth-1:0] report_position_rd;
+  logic [LegMax-1:0] released_wr_en;
+  logic [LegMax-1:0][AddrWidth-1:0] released_wr_addr;
+  logic [LegMax-1:0][Sides-1:0][ShareWidth-1:0] released_wr_data;
+  logic position_wr_en;
+  logic [AddrWidth-1:0] position_wr_addr;
+  logic [ShareWidth-1:0] position_wr_data;
 
   // Share read
   logic snap_rd;
@@ -111,29 +111,29 @@ module mrg_pos
       .pos_lane_t(pos_lane_t),
       .look_t    (look_t)
   ) u_ord (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_valid_i   (init_busy_q),
-      .init_addr_i    (init_addr_q),
-      .iss_valid_i    (iss_valid_i),
-      .iss_i          (iss_i),
-      .grp_iss_i      (grp_iss_i),
-      .pos_valid_i    (pos_valid_i),
-      .pos_i          (pos_i),
-      .look_valid_i   (look_valid_i),
-      .look_i         (look_i),
-      .reason_o       (reason_o),
-      .commit_valid_i (commit_valid_i),
-      .commit_accept_i(commit_accept_i),
-      .rd_en_o        (ord_rd_en),
-      .res_rd_en_o    (ord_res_rd_en),
-      .rd_addr_o      (ord_rd_addr),
-      .res_rd_i       (res_rd),
-      .rel_rd_i       (rel_rd),
-      .pos_rd_i       (pos_rd),
-      .res_wr_en_o    (res_wr_en),
-      .res_wr_addr_o  (res_wr_addr),
-      .res_wr_data_o  (res_wr_data)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_valid_i      (init_busy_q),
+      .init_addr_i       (init_addr_q),
+      .iss_valid_i       (iss_valid_i),
+      .pos_valid_i       (pos_valid_i),
+      .look_valid_i      (look_valid_i),
+      .iss_i             (iss_i),
+      .grp_iss_i         (grp_iss_i),
+      .pos_i             (pos_i),
+      .look_i            (look_i),
+      .reason_o          (reason_o),
+      .commit_valid_i    (commit_valid_i),
+      .commit_accept_i   (commit_accept_i),
+      .rd_en_o           (order_rd_en),
+      .reserved_rd_en_o  (order_reserved_rd_en),
+      .rd_addr_o         (order_rd_addr),
+      .reserved_rd_i     (reserved_rd),
+      .released_rd_i     (released_rd),
+      .position_rd_i     (position_rd),
+      .reserved_wr_en_o  (reserved_wr_en),
+      .reserved_wr_addr_o(reserved_wr_addr),
+      .reserved_wr_data_o(reserved_wr_data)
   );
 
   // Report stream and share read
@@ -143,66 +143,66 @@ module mrg_pos
       .snap_req_t(snap_req_t),
       .snap_rsp_t(snap_rsp_t)
   ) u_rpt (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .init_valid_i  (init_busy_q),
-      .init_addr_i   (init_addr_q),
-      .amt_valid_i   (amt_valid_i),
-      .amt_i         (amt_i),
-      .rel_rd_en_o   (own_rel_rd_en),
-      .rel_rd_addr_o (own_rel_rd_addr),
-      .rel_rd_i      (own_rel_rd),
-      .pos_rd_en_o   (own_pos_rd_en),
-      .pos_rd_addr_o (own_pos_rd_addr),
-      .pos_rd_i      (own_pos_rd),
-      .rel_wr_en_o   (rel_wr_en),
-      .rel_wr_addr_o (rel_wr_addr),
-      .rel_wr_data_o (rel_wr_data),
-      .pos_wr_en_o   (pos_wr_en),
-      .pos_wr_addr_o (pos_wr_addr),
-      .pos_wr_data_o (pos_wr_data),
-      .snap_valid_i  (snap_valid_i),
-      .snap_i        (snap_i),
-      .snap_busy_i   (ord_rd_en[SnapCopy]),
-      .snap_rd_o     (snap_rd),
-      .snap_rd_addr_o(snap_rd_addr),
-      .snap_res_rd_i (res_rd[SnapCopy]),
-      .snap_rel_rd_i (rel_rd[SnapCopy]),
-      .snap_pos_rd_i (pos_rd[SnapCopy]),
-      .snap_valid_o  (snap_valid_o),
-      .snap_o        (snap_o)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_valid_i      (init_busy_q),
+      .init_addr_i       (init_addr_q),
+      .amt_valid_i       (amt_valid_i),
+      .amt_i             (amt_i),
+      .released_rd_en_o  (report_released_rd_en),
+      .released_rd_addr_o(report_released_rd_addr),
+      .released_rd_i     (report_released_rd),
+      .position_rd_en_o  (report_position_rd_en),
+      .position_rd_addr_o(report_position_rd_addr),
+      .position_rd_i     (report_position_rd),
+      .released_wr_en_o  (released_wr_en),
+      .released_wr_addr_o(released_wr_addr),
+      .released_wr_data_o(released_wr_data),
+      .position_wr_en_o  (position_wr_en),
+      .position_wr_addr_o(position_wr_addr),
+      .position_wr_data_o(position_wr_data),
+      .snap_valid_i      (snap_valid_i),
+      .snap_i            (snap_i),
+      .snap_busy_i       (order_rd_en[SnapCopy]),
+      .snap_rd_o         (snap_rd),
+      .snap_rd_addr_o    (snap_rd_addr),
+      .snap_reserved_rd_i(reserved_rd[SnapCopy]),
+      .snap_released_rd_i(released_rd[SnapCopy]),
+      .snap_position_rd_i(position_rd[SnapCopy]),
+      .snap_valid_o      (snap_valid_o),
+      .snap_o            (snap_o)
   );
 
-  // The share read takes copy 3 in a cycle in which leg 3 does not read it
+  // Give copy 3 to the share read in a cycle in which leg 3 does not read it
   for (genvar copy = 0; copy < LegMax; copy++) begin : g_copy
     if (copy == SnapCopy) begin : g_snap
-      assign rd_en[copy] = ord_rd_en[copy] || snap_rd;
-      assign res_rd_en[copy] = ord_res_rd_en[copy] | {Sides{snap_rd}};
-      assign rd_addr[copy] = snap_rd ? snap_rd_addr : ord_rd_addr[copy];
+      assign rd_en[copy] = order_rd_en[copy] || snap_rd;
+      assign reserved_rd_en[copy] = order_reserved_rd_en[copy] | {Sides{snap_rd}};
+      assign rd_addr[copy] = snap_rd ? snap_rd_addr : order_rd_addr[copy];
     end else begin : g_leg
-      assign rd_en[copy] = ord_rd_en[copy];
-      assign res_rd_en[copy] = ord_res_rd_en[copy];
-      assign rd_addr[copy] = ord_rd_addr[copy];
+      assign rd_en[copy] = order_rd_en[copy];
+      assign reserved_rd_en[copy] = order_reserved_rd_en[copy];
+      assign rd_addr[copy] = order_rd_addr[copy];
     end
   end
 
   // Reserved totals per side and leg table, written only by that leg of an
   // order commit, with copy k read at the security of leg k
-  for (genvar side = 0; side < Sides; side++) begin : g_res_side
-    for (genvar table_j = 0; table_j < LegMax; table_j++) begin : g_res_table
-      for (genvar copy = 0; copy < LegMax; copy++) begin : g_res_copy
+  for (genvar side = 0; side < Sides; side++) begin : g_reserved_side
+    for (genvar leg_table = 0; leg_table < LegMax; leg_table++) begin : g_reserved_table
+      for (genvar copy = 0; copy < LegMax; copy++) begin : g_reserved_copy
         mrg_ram_1r1w #(
             .DEPTH(CFG.securities),
             .WIDTH(ShareWidth)
         ) u_ram (
             .clk    (clk),
             .rst_n  (rst_n),
-            .rd_en  (res_rd_en[copy][side]),
+            .rd_en  (reserved_rd_en[copy][side]),
             .rd_addr(rd_addr[copy]),
-            .rd_data(res_rd[copy][table_j][side]),
-            .wr_en  (init_busy_q || res_wr_en[table_j][side]),
-            .wr_addr(init_busy_q ? init_addr_q : res_wr_addr[table_j]),
-            .wr_data(init_busy_q ? '0 : res_wr_data[table_j])
+            .rd_data(reserved_rd[copy][leg_table][side]),
+            .wr_en  (init_busy_q || reserved_wr_en[leg_table][side]),
+            .wr_addr(init_busy_q ? init_addr_q : reserved_wr_addr[leg_table]),
+            .wr_data(init_busy_q ? '0 : reserved_wr_data[leg_table])
         );
       end
     end
@@ -210,62 +210,62 @@ module mrg_pos
 
   // Released totals of both sides per leg table, written only by that leg of
   // a report, and the position, with four order copies and the report copy
-  for (genvar copy = 0; copy < Copies; copy++) begin : g_rpt_copy
-    logic [LegMax-1:0] rel_copy_rd_en;
-    logic [LegMax-1:0][AddrWidth-1:0] rel_copy_rd_addr;
-    logic [LegMax-1:0][Sides-1:0][ShareWidth-1:0] rel_copy_rd;
-    logic pos_copy_rd_en;
-    logic [AddrWidth-1:0] pos_copy_rd_addr;
-    logic [ShareWidth-1:0] pos_copy_rd;
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_report_copy
+    logic [LegMax-1:0] released_copy_rd_en;
+    logic [LegMax-1:0][AddrWidth-1:0] released_copy_rd_addr;
+    logic [LegMax-1:0][Sides-1:0][ShareWidth-1:0] released_copy_rd;
+    logic position_copy_rd_en;
+    logic [AddrWidth-1:0] position_copy_rd_addr;
+    logic [ShareWidth-1:0] position_copy_rd;
 
-    if (copy == OwnCopy) begin : g_own
-      assign rel_copy_rd_en = own_rel_rd_en;
-      assign rel_copy_rd_addr = own_rel_rd_addr;
-      assign own_rel_rd = rel_copy_rd;
-      assign pos_copy_rd_en = own_pos_rd_en;
-      assign pos_copy_rd_addr = own_pos_rd_addr;
-      assign own_pos_rd = pos_copy_rd;
-    end else begin : g_ord
-      assign rel_copy_rd_en = {LegMax{rd_en[copy]}};
-      assign rel_copy_rd_addr = {LegMax{rd_addr[copy]}};
-      assign rel_rd[copy] = rel_copy_rd;
-      assign pos_copy_rd_en = rd_en[copy];
-      assign pos_copy_rd_addr = rd_addr[copy];
-      assign pos_rd[copy] = pos_copy_rd;
+    if (copy == ReportCopy) begin : g_report
+      assign released_copy_rd_en = report_released_rd_en;
+      assign released_copy_rd_addr = report_released_rd_addr;
+      assign report_released_rd = released_copy_rd;
+      assign position_copy_rd_en = report_position_rd_en;
+      assign position_copy_rd_addr = report_position_rd_addr;
+      assign report_position_rd = position_copy_rd;
+    end else begin : g_order
+      assign released_copy_rd_en = {LegMax{rd_en[copy]}};
+      assign released_copy_rd_addr = {LegMax{rd_addr[copy]}};
+      assign released_rd[copy] = released_copy_rd;
+      assign position_copy_rd_en = rd_en[copy];
+      assign position_copy_rd_addr = rd_addr[copy];
+      assign position_rd[copy] = position_copy_rd;
     end
 
-    for (genvar table_j = 0; table_j < LegMax; table_j++) begin : g_rel_table
+    for (genvar leg_table = 0; leg_table < LegMax; leg_table++) begin : g_released_table
       mrg_ram_1r1w #(
           .DEPTH(CFG.securities),
           .WIDTH(Sides * ShareWidth)
       ) u_ram (
           .clk    (clk),
           .rst_n  (rst_n),
-          .rd_en  (rel_copy_rd_en[table_j]),
-          .rd_addr(rel_copy_rd_addr[table_j]),
-          .rd_data(rel_copy_rd[table_j]),
-          .wr_en  (init_busy_q || rel_wr_en[table_j]),
-          .wr_addr(init_busy_q ? init_addr_q : rel_wr_addr[table_j]),
-          .wr_data(init_busy_q ? '0 : rel_wr_data[table_j])
+          .rd_en  (released_copy_rd_en[leg_table]),
+          .rd_addr(released_copy_rd_addr[leg_table]),
+          .rd_data(released_copy_rd[leg_table]),
+          .wr_en  (init_busy_q || released_wr_en[leg_table]),
+          .wr_addr(init_busy_q ? init_addr_q : released_wr_addr[leg_table]),
+          .wr_data(init_busy_q ? '0 : released_wr_data[leg_table])
       );
     end
 
     mrg_ram_1r1w #(
         .DEPTH(CFG.securities),
         .WIDTH(ShareWidth)
-    ) u_pos (
+    ) u_position (
         .clk    (clk),
         .rst_n  (rst_n),
-        .rd_en  (pos_copy_rd_en),
-        .rd_addr(pos_copy_rd_addr),
-        .rd_data(pos_copy_rd),
-        .wr_en  (init_busy_q || pos_wr_en),
-        .wr_addr(init_busy_q ? init_addr_q : pos_wr_addr),
-        .wr_data(init_busy_q ? '0 : pos_wr_data)
+        .rd_en  (position_copy_rd_en),
+        .rd_addr(position_copy_rd_addr),
+        .rd_data(position_copy_rd),
+        .wr_en  (init_busy_q || position_wr_en),
+        .wr_addr(init_busy_q ? init_addr_q : position_wr_addr),
+        .wr_data(init_busy_q ? '0 : position_wr_data)
     );
   end
 
-  // Parameters in range: the clear must end within the instrument sweep's bound
+  // The clear must end within the bound of the instrument sweep
   if (CFG.securities > CFG.instruments || CFG.securities < 2) begin : g_cfg_check
     $error("mrg_pos: securities must lie between 2 and the instrument count");
   end
@@ -285,15 +285,15 @@ module mrg_pos
 
   // The share read never meets a leg-3 read, and every table write is the
   // clear, an accepted commit or a report
-  assert property (@(posedge clk) disable iff (!rst_n) !(snap_rd && ord_rd_en[SnapCopy]))
+  assert property (@(posedge clk) disable iff (!rst_n) !(snap_rd && order_rd_en[SnapCopy]))
   else $error("mrg_pos: share read on the copy that leg 3 reads");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_wr_en != '0 |-> !init_busy_q && commit_valid_i && commit_accept_i)
+      reserved_wr_en != '0 |-> !init_busy_q && commit_valid_i && commit_accept_i)
   else $error("mrg_pos: reserved total written without an accepted commit");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rel_wr_en != '0 || pos_wr_en |-> !init_busy_q)
+      released_wr_en != '0 || position_wr_en |-> !init_busy_q)
   else $error("mrg_pos: report write during the clear");
 `endif
 

@@ -17,7 +17,7 @@ module mrg_pos_ord
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    // Table clear, for the shadow tables and the checks
+    // Table clear, read only by the checks
     // verilator lint_off UNUSEDSIGNAL
     input logic                 init_valid_i,
     input logic [AddrWidth-1:0] init_addr_i,
@@ -25,14 +25,15 @@ module mrg_pos_ord
 
     // Order stream
     input  logic                        iss_valid_i,
+    input  logic                        pos_valid_i,
+    input  logic                        look_valid_i,
     // verilator lint_off UNUSEDSIGNAL
     // Only the kind of the issue, the group flag, the low bits of each
-    // security and the fields of the share terms are used here.
+    // security, the fields of the share terms and the target's hit and live
+    // quantity are used here.
     input  iss_t                        iss_i,
     input  grp_iss_t                    grp_iss_i,
-    input  logic                        pos_valid_i,
     input  pos_lane_t                   pos_i,
-    input  logic                        look_valid_i,
     input  look_t                       look_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic      [ReasonWidth-1:0] reason_o,
@@ -42,41 +43,41 @@ module mrg_pos_ord
     // Order copies. Copy k of every table is read at the security of leg k,
     // the reserved copies on the leg's side only.
     output logic [LegMax-1:0]                                            rd_en_o,
-    output logic [LegMax-1:0][     Sides-1:0]                            res_rd_en_o,
+    output logic [LegMax-1:0][     Sides-1:0]                            reserved_rd_en_o,
     output logic [LegMax-1:0][ AddrWidth-1:0]                            rd_addr_o,
-    input  logic [LegMax-1:0][    LegMax-1:0][Sides-1:0][ShareWidth-1:0] res_rd_i,
-    input  logic [LegMax-1:0][    LegMax-1:0][Sides-1:0][ShareWidth-1:0] rel_rd_i,
-    input  logic [LegMax-1:0][ShareWidth-1:0]                            pos_rd_i,
+    input  logic [LegMax-1:0][    LegMax-1:0][Sides-1:0][ShareWidth-1:0] reserved_rd_i,
+    input  logic [LegMax-1:0][    LegMax-1:0][Sides-1:0][ShareWidth-1:0] released_rd_i,
+    input  logic [LegMax-1:0][ShareWidth-1:0]                            position_rd_i,
 
     // Reserved write of leg table j, to every copy of the side's table
-    output logic [LegMax-1:0][     Sides-1:0] res_wr_en_o,
-    output logic [LegMax-1:0][ AddrWidth-1:0] res_wr_addr_o,
-    output logic [LegMax-1:0][ShareWidth-1:0] res_wr_data_o
+    output logic [LegMax-1:0][     Sides-1:0] reserved_wr_en_o,
+    output logic [LegMax-1:0][ AddrWidth-1:0] reserved_wr_addr_o,
+    output logic [LegMax-1:0][ShareWidth-1:0] reserved_wr_data_o
 );
 
   // Stages, in cycles after issue
   localparam int unsigned StageRead = PosIssueOffset;
   localparam int unsigned StageData = StageRead + 1;
   localparam int unsigned StageSum = StageData + 1;
-  localparam int unsigned StageHead = StageSum + 1;
+  localparam int unsigned StageOpen = StageSum + 1;
+  localparam int unsigned StageHead = StageOpen + 1;
   localparam int unsigned StageLook = OidLookupOffset;
   localparam int unsigned StageDiff = StageLook + 1;
   localparam int unsigned StageTerms = StageDiff + 1;
   localparam int unsigned StageMerge = CommitOffset - 1;
   localparam int unsigned StageCommit = CommitOffset;
 
-  // Widths from the share terms. A leg reserves at most one quantity, a commit
-  // forwards at most four to one leg, and the window holds the commits of
-  // StageData to StageMerge - 1, at most 24 quantities.
+  // Widths from the share terms. A commit forwards up to one quantity per
+  // leg, and a window gathers the commits of StageData to StageMerge - 1.
   localparam int unsigned QtyBits = $bits(pos_i.legs[0].qty);
   localparam int unsigned TotalBits = $bits(pos_i.legs[0].total);
   localparam int unsigned LimitBits = $bits(pos_i.legs[0].limit);
   localparam int unsigned LiveBits = $bits(look_i.live_qty);
-  localparam int unsigned AmtWidth = QtyBits;
   localparam int unsigned DiffWidth = ((QtyBits > LiveBits) ? QtyBits : LiveBits) + 1;
   localparam int unsigned DWidth = (TotalBits > QtyBits) ? TotalBits : QtyBits;
-  localparam int unsigned SumWidth = QtyBits + 2;
-  localparam int unsigned WindowWidth = QtyBits + 5;
+  localparam int unsigned WindowAmounts = LegMax * (StageMerge - StageData);
+  localparam int unsigned SumWidth = QtyBits + $clog2(LegMax);
+  localparam int unsigned WindowWidth = QtyBits + $clog2(WindowAmounts);
 
   // Headroom is kept signed and two bits wider than the widest of its terms.
   // With open totals below 2^62 and positions within 2^63, every difference
@@ -85,6 +86,15 @@ module mrg_pos_ord
   localparam int unsigned HeadWidth = ((DWidth > HeadBase) ? DWidth : HeadBase) + 2;
 
   typedef logic signed [HeadWidth-1:0] head_t;
+  typedef logic [ShareWidth-1:0] share_t;
+
+  typedef struct packed {
+    share_t sum;
+    share_t carry;
+  } carry_save_t;
+
+  // Negation of the two inverted released words
+  localparam share_t OpenCorrection = ShareWidth'(2);
 
   // Pipeline control
   logic [StageCommit:1] valid_q;
@@ -96,36 +106,33 @@ module mrg_pos_ord
   logic unit_replace;
   logic [LegMax-1:0] on_rd;
   logic [LegMax-1:0] sell_rd;
-  logic [AddrWidth-1:0] sec_rd[LegMax];
+  logic [AddrWidth-1:0] security_rd[LegMax];
 
   // Legs along the pipeline
   logic [LegMax-1:0] on_q[StageData:StageCommit];
   logic [LegMax-1:0] sell_q[StageData:StageCommit];
-  logic [AddrWidth-1:0] sec_q[StageData:StageCommit][LegMax];
+  logic [AddrWidth-1:0] security_q[StageData:StageCommit][LegMax];
   logic [LegMax-1:0] check_q[StageData:StageDiff];
   logic [QtyBits-1:0] qty_q[StageData:StageDiff][LegMax];
   logic [TotalBits-1:0] total_q[StageData:StageDiff][LegMax];
-  logic [LimitBits-1:0] limit_q[StageData:StageSum][LegMax];
+  logic [LimitBits-1:0] limit_q[StageData:StageOpen][LegMax];
 
-  // Keys of every stage that a commit can meet, the read stage from the inputs
-  logic [LegMax-1:0] key_on[StageRead:StageMerge];
-  logic [LegMax-1:0] key_sell[StageRead:StageMerge];
-  logic [AddrWidth-1:0] key_sec[StageRead:StageMerge][LegMax];
+  // Table reads on each leg's side, reduced to carry-save form
+  logic [LegMax-1:0][ShareWidth-1:0] reserved_side[LegMax];
+  logic [LegMax-1:0][ShareWidth-1:0] released_side[LegMax];
+  carry_save_t open_words[LegMax];
+  carry_save_t open_words_q[LegMax];
+  share_t position_q[LegMax];
 
-  // Table reads on each leg's side
-  logic [ShareWidth-1:0] res_side[LegMax][LegMax];
-  logic [ShareWidth-1:0] rel_side[LegMax][LegMax];
-  logic [ShareWidth-1:0] res_sum[LegMax];
-  logic [ShareWidth-1:0] rel_sum[LegMax];
-  logic [ShareWidth-1:0] res_sum_q[LegMax];
-  logic [ShareWidth-1:0] rel_sum_q[LegMax];
-  logic [ShareWidth-1:0] position_q[LegMax];
-  logic [ShareWidth-1:0] open[LegMax];
+  // Open totals and headroom
+  share_t open[LegMax];
+  share_t open_q[LegMax];
+  head_t position_term_q[LegMax];
   head_t head[LegMax];
   head_t head_q[LegMax][StageHead:StageMerge];
 
   // Own reserved total of each leg in its own table, for the write
-  logic [ShareWidth-1:0] own_q[LegMax][StageSum:StageMerge];
+  share_t own_q[LegMax][StageSum:StageMerge];
 
   // Replace terms
   logic look_hit_q;
@@ -137,27 +144,32 @@ module mrg_pos_ord
   // Amounts and flags from StageTerms
   logic [LegMax-1:0] write_q[StageTerms:StageCommit];
   logic [LegMax-1:0] check_on_q[StageTerms:StageCommit];
-  logic [AmtWidth-1:0] amt_q[StageTerms:StageCommit][LegMax];
+  logic [QtyBits-1:0] amount_q[StageTerms:StageCommit][LegMax];
   logic [DWidth-1:0] d_q[StageTerms:StageCommit][LegMax];
 
-  // Commits of the previous cycle, matched a cycle early against every stage.
-  // The sums need no accept, and only the hit flags take it.
-  logic [LegMax-1:0] match[StageRead:StageMerge][LegMax];
-  logic [SumWidth-1:0] match_sum[StageRead:StageMerge][LegMax];
-  logic [LegMax-1:0] fwd_hit_q[StageData:StageCommit];
-  logic [LegMax-1:0] fwd_own_q[StageData:StageCommit];
-  logic [SumWidth-1:0] fwd_sum_q[StageData:StageCommit][LegMax];
-  logic [AmtWidth-1:0] last_amt_q[LegMax];
-  logic [SumWidth-1:0] fwd[StageData:StageCommit][LegMax];
-  logic [AmtWidth-1:0] fwd_own[StageData:StageCommit][LegMax];
+  // Commit of the cycle before, as written
+  logic [LegMax-1:0] last_commit_q;
+  logic [LegMax-1:0] last_sell_q;
+  logic [AddrWidth-1:0] last_security_q[LegMax];
+  logic [QtyBits-1:0] last_amount_q[LegMax];
+
+  // Forwarded commits
+  logic [LegMax-1:0] data_match[LegMax];
+  logic [LegMax-1:0] match[StageData:StageMerge][LegMax];
+  logic [SumWidth-1:0] match_sum[StageData:StageMerge][LegMax];
+  logic [LegMax-1:0] forward_hit_q[StageSum:StageCommit];
+  logic [LegMax-1:0] forward_own_q[StageSum:StageCommit];
+  logic [SumWidth-1:0] forward_sum_q[StageSum:StageCommit][LegMax];
+  logic [SumWidth-1:0] forward[StageData:StageCommit][LegMax];
+  logic [QtyBits-1:0] forward_own[StageData:StageCommit][LegMax];
 
   // Windows of forwarded commits, for the check and for the own table
   logic [WindowWidth-1:0] window_q[LegMax][StageSum:StageMerge];
   logic [WindowWidth-1:0] own_window_q[LegMax][StageSum:StageMerge];
 
   // Commit stage
-  head_t head_c_q[LegMax];
-  logic [ShareWidth-1:0] own_c_q[LegMax];
+  head_t head_commit_q[LegMax];
+  share_t own_commit_q[LegMax];
   logic [LegMax-1:0] fail;
   logic long_fail;
   logic short_fail;
@@ -184,6 +196,37 @@ module mrg_pos_ord
     return diff_out[HeadWidth-1];
   endfunction
 
+  // Fold one row into sum and carry words, dropping the carry out of the top
+  // bit because the totals wrap
+  function automatic carry_save_t fold(input carry_save_t words, input share_t row);
+    carry_save_t folded;
+    folded.sum   = words.sum ^ words.carry ^ row;
+    folded.carry = ((words.sum & words.carry) | (words.sum & row) | (words.carry & row)) << 1;
+    return folded;
+  endfunction
+
+  // Reduce rows to sum and carry words
+  function automatic carry_save_t reduce(input logic [LegMax-1:0][ShareWidth-1:0] rows);
+    carry_save_t words;
+    words.sum   = rows[0];
+    words.carry = rows[1];
+    for (int index = 2; index < LegMax; index++) begin
+      words = fold(words, rows[index]);
+    end
+    return words;
+  endfunction
+
+  // Reserved less released totals in carry-save form. The released words are
+  // inverted, and OpenCorrection completes their negation.
+  function automatic carry_save_t reduce_open(input logic [LegMax-1:0][ShareWidth-1:0] reserved,
+                                              input logic [LegMax-1:0][ShareWidth-1:0] released);
+    carry_save_t reserved_words;
+    carry_save_t released_words;
+    reserved_words = reduce(reserved);
+    released_words = reduce(released);
+    return fold(fold(reserved_words, ~released_words.sum), ~released_words.carry);
+  endfunction
+
   // Shift control along the pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -204,7 +247,7 @@ module mrg_pos_ord
     end
   end
 
-  // Legs that the unit at the read stage carries. A new order or replace is
+  // Pick the legs of the unit at the read stage. A new order or replace is
   // leg 0, and only a group has the others.
   assign unit_new = valid_q[StageRead] && kind_q[StageRead] == KIND_NEW;
   assign unit_replace = valid_q[StageRead] && kind_q[StageRead] == KIND_REPLACE &&
@@ -217,16 +260,16 @@ module mrg_pos_ord
       assign on_rd[leg] = pos_valid_i && pos_i.valid[leg] && unit_new && group_q[StageRead];
     end
     assign sell_rd[leg] = pos_i.legs[leg].sell;
-    assign sec_rd[leg] = AddrWidth'(pos_i.legs[leg].security);
+    assign security_rd[leg] = AddrWidth'(pos_i.legs[leg].security);
     assign rd_en_o[leg] = on_rd[leg];
-    assign rd_addr_o[leg] = sec_rd[leg];
+    assign rd_addr_o[leg] = security_rd[leg];
     for (genvar side = 0; side < Sides; side++) begin : g_side
-      assign res_rd_en_o[leg][side] = on_rd[leg] && sell_rd[leg] == 1'(side);
+      assign reserved_rd_en_o[leg][side] = on_rd[leg] && sell_rd[leg] == 1'(side);
     end
   end
 
-  // Carry the legs along. The flags of present legs are cleared by reset with
-  // the stage valid bits, so that no reason follows a reset.
+  // Carry the legs along. The flags of present legs are reset with the stage
+  // valid bits, so that no reason follows a reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int stage = StageData; stage <= StageCommit; stage++) begin
@@ -243,16 +286,16 @@ module mrg_pos_ord
   always_ff @(posedge clk) begin
     sell_q[StageData] <= sell_rd;
     for (int leg = 0; leg < LegMax; leg++) begin
-      sec_q[StageData][leg]   <= sec_rd[leg];
+      security_q[StageData][leg] <= security_rd[leg];
       check_q[StageData][leg] <= pos_i.legs[leg].check;
-      qty_q[StageData][leg]   <= pos_i.legs[leg].qty;
+      qty_q[StageData][leg] <= pos_i.legs[leg].qty;
       total_q[StageData][leg] <= pos_i.legs[leg].total;
       limit_q[StageData][leg] <= pos_i.legs[leg].limit;
     end
     for (int stage = StageData; stage < StageCommit; stage++) begin
       sell_q[stage+1] <= sell_q[stage];
       for (int leg = 0; leg < LegMax; leg++) begin
-        sec_q[stage+1][leg] <= sec_q[stage][leg];
+        security_q[stage+1][leg] <= security_q[stage][leg];
       end
     end
     for (int stage = StageData; stage < StageDiff; stage++) begin
@@ -262,49 +305,56 @@ module mrg_pos_ord
         total_q[stage+1][leg] <= total_q[stage][leg];
       end
     end
-    for (int stage = StageData; stage < StageSum; stage++) begin
+    for (int stage = StageData; stage < StageOpen; stage++) begin
       for (int leg = 0; leg < LegMax; leg++) begin
         limit_q[stage+1][leg] <= limit_q[stage][leg];
       end
     end
   end
 
-  // Sum the four reserved and the four released totals on the leg's side
+  // Reduce the eight totals on the leg's side right after the read. Only a
+  // few carry-save levels follow the register file, and the carry chains
+  // come in the next two stages.
   always_comb begin
     for (int leg = 0; leg < LegMax; leg++) begin
-      res_sum[leg] = '0;
-      rel_sum[leg] = '0;
-      for (int table_j = 0; table_j < LegMax; table_j++) begin
-        res_side[leg][table_j] = res_rd_i[leg][table_j][sell_q[StageData][leg]];
-        rel_side[leg][table_j] = rel_rd_i[leg][table_j][sell_q[StageData][leg]];
-        res_sum[leg] = res_sum[leg] + res_side[leg][table_j];
-        rel_sum[leg] = rel_sum[leg] + rel_side[leg][table_j];
+      for (int leg_table = 0; leg_table < LegMax; leg_table++) begin
+        reserved_side[leg][leg_table] = reserved_rd_i[leg][leg_table][sell_q[StageData][leg]];
+        released_side[leg][leg_table] = released_rd_i[leg][leg_table][sell_q[StageData][leg]];
       end
+      open_words[leg] = reduce_open(reserved_side[leg], released_side[leg]);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int leg = 0; leg < LegMax; leg++) begin
-      res_sum_q[leg] <= res_sum[leg];
-      rel_sum_q[leg] <= rel_sum[leg];
-      position_q[leg] <= pos_rd_i[leg];
-      own_q[leg][StageSum] <= res_side[leg][leg];
+      open_words_q[leg] <= open_words[leg];
+      position_q[leg] <= position_rd_i[leg];
+      own_q[leg][StageSum] <= reserved_side[leg][leg];
       for (int stage = StageSum; stage < StageMerge; stage++) begin
         own_q[leg][stage+1] <= own_q[leg][stage];
       end
     end
   end
 
-  // Exact headroom: the maximum long less position and open buy, or the
-  // maximum short plus position less open sell. The open total is exact
-  // modulo 2^64 and below 2^62, so it is taken unsigned.
-  for (genvar leg = 0; leg < LegMax; leg++) begin : g_head
-    head_t position_wide;
+  // Open total and the signed position term of the leg's side. The open
+  // total is exact modulo 2^64 and below 2^62, so it is taken unsigned.
+  for (genvar leg = 0; leg < LegMax; leg++) begin : g_open
+    assign open[leg] = open_words_q[leg].sum + open_words_q[leg].carry + OpenCorrection;
+  end
 
-    assign open[leg] = res_sum_q[leg] - rel_sum_q[leg];
-    assign position_wide = head_t'(signed'(position_q[leg]));
-    assign head[leg] = head_t'(limit_q[StageSum][leg]) - head_t'(open[leg]) +
-        (sell_q[StageSum][leg] ? position_wide : -position_wide);
+  always_ff @(posedge clk) begin
+    for (int leg = 0; leg < LegMax; leg++) begin
+      open_q[leg] <= open[leg];
+      position_term_q[leg] <= sell_q[StageSum][leg] ? head_t'(signed'(position_q[leg])) :
+          -head_t'(signed'(position_q[leg]));
+    end
+  end
+
+  // Exact headroom: the maximum long less position and open buy, or the
+  // maximum short plus position less open sell
+  for (genvar leg = 0; leg < LegMax; leg++) begin : g_head
+    assign head[leg] = head_t'(limit_q[StageOpen][leg]) - head_t'(open_q[leg]) +
+        position_term_q[leg];
   end
 
   always_ff @(posedge clk) begin
@@ -349,47 +399,13 @@ module mrg_pos_ord
 
   always_ff @(posedge clk) begin
     for (int leg = 0; leg < LegMax; leg++) begin
-      amt_q[StageTerms][leg] <= replace ? AmtWidth'(diff) : qty_q[StageDiff][leg];
-      d_q[StageTerms][leg]   <= replace ? DWidth'(diff) : DWidth'(total_q[StageDiff][leg]);
+      amount_q[StageTerms][leg] <= replace ? QtyBits'(diff) : qty_q[StageDiff][leg];
+      d_q[StageTerms][leg] <= replace ? DWidth'(diff) : DWidth'(total_q[StageDiff][leg]);
     end
     for (int stage = StageTerms; stage < StageCommit; stage++) begin
       for (int leg = 0; leg < LegMax; leg++) begin
-        amt_q[stage+1][leg] <= amt_q[stage][leg];
-        d_q[stage+1][leg]   <= d_q[stage][leg];
-      end
-    end
-  end
-
-  // Keys of each stage, the read stage from the share terms
-  always_comb begin
-    key_on[StageRead]   = on_rd;
-    key_sell[StageRead] = sell_rd;
-    for (int leg = 0; leg < LegMax; leg++) begin
-      key_sec[StageRead][leg] = sec_rd[leg];
-    end
-    for (int stage = StageData; stage <= StageMerge; stage++) begin
-      key_on[stage]   = on_q[stage];
-      key_sell[stage] = sell_q[stage];
-      for (int leg = 0; leg < LegMax; leg++) begin
-        key_sec[stage][leg] = sec_q[stage][leg];
-      end
-    end
-  end
-
-  // Match the commit of this cycle against every leg of every younger unit:
-  // each of its legs that writes the security and side of the leg adds its
-  // amount, whatever table it writes
-  always_comb begin
-    for (int stage = StageRead; stage <= StageMerge; stage++) begin
-      for (int leg = 0; leg < LegMax; leg++) begin
-        match_sum[stage][leg] = '0;
-        for (int source = 0; source < LegMax; source++) begin
-          match[stage][leg][source] = key_on[stage][leg] && write_q[StageCommit][source] &&
-              key_sell[stage][leg] == sell_q[StageCommit][source] &&
-              key_sec[stage][leg] == sec_q[StageCommit][source];
-          match_sum[stage][leg] = match_sum[stage][leg] +
-              (match[stage][leg][source] ? SumWidth'(amt_q[StageCommit][source]) : '0);
-        end
+        amount_q[stage+1][leg] <= amount_q[stage][leg];
+        d_q[stage+1][leg] <= d_q[stage][leg];
       end
     end
   end
@@ -399,47 +415,97 @@ module mrg_pos_ord
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int stage = StageData; stage <= StageCommit; stage++) begin
-        fwd_hit_q[stage] <= '0;
-        fwd_own_q[stage] <= '0;
+      last_commit_q <= '0;
+    end else begin
+      last_commit_q <= commit_leg;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_sell_q <= sell_q[StageCommit];
+    for (int leg = 0; leg < LegMax; leg++) begin
+      last_security_q[leg] <= security_q[StageCommit][leg];
+      last_amount_q[leg]   <= amount_q[StageCommit][leg];
+    end
+  end
+
+  // Match the commit of the cycle before against the legs at StageData. The
+  // read stage has its keys only at the input ports, so this match waits for
+  // the registered keys of both sides.
+  always_comb begin
+    for (int leg = 0; leg < LegMax; leg++) begin
+      forward[StageData][leg] = '0;
+      for (int source = 0; source < LegMax; source++) begin
+        data_match[leg][source] = on_q[StageData][leg] && last_commit_q[source] &&
+            last_sell_q[source] == sell_q[StageData][leg] &&
+            last_security_q[source] == security_q[StageData][leg];
+        forward[StageData][leg] = forward[StageData][leg] +
+            (data_match[leg][source] ? SumWidth'(last_amount_q[source]) : '0);
+      end
+      forward_own[StageData][leg] = data_match[leg][leg] ? last_amount_q[leg] : '0;
+    end
+  end
+
+  // Match the commit of this cycle against every leg of every younger unit
+  // from StageData on. Each of its legs that writes the security and side of
+  // the leg adds its amount, whatever table it writes. The sums are
+  // registered without the accept, which only the hit flags take.
+  always_comb begin
+    for (int stage = StageData; stage <= StageMerge; stage++) begin
+      for (int leg = 0; leg < LegMax; leg++) begin
+        match_sum[stage][leg] = '0;
+        for (int source = 0; source < LegMax; source++) begin
+          match[stage][leg][source] = on_q[stage][leg] && write_q[StageCommit][source] &&
+              sell_q[stage][leg] == sell_q[StageCommit][source] &&
+              security_q[stage][leg] == security_q[StageCommit][source];
+          match_sum[stage][leg] = match_sum[stage][leg] +
+              (match[stage][leg][source] ? SumWidth'(amount_q[StageCommit][source]) : '0);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = StageSum; stage <= StageCommit; stage++) begin
+        forward_hit_q[stage] <= '0;
+        forward_own_q[stage] <= '0;
       end
     end else begin
-      for (int stage = StageData; stage <= StageCommit; stage++) begin
+      for (int stage = StageSum; stage <= StageCommit; stage++) begin
         for (int leg = 0; leg < LegMax; leg++) begin
-          fwd_hit_q[stage][leg] <= commit && (match[stage-1][leg] != '0);
-          fwd_own_q[stage][leg] <= commit && match[stage-1][leg][leg];
+          forward_hit_q[stage][leg] <= commit && (match[stage-1][leg] != '0);
+          forward_own_q[stage][leg] <= commit && match[stage-1][leg][leg];
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int stage = StageData; stage <= StageCommit; stage++) begin
+    for (int stage = StageSum; stage <= StageCommit; stage++) begin
       for (int leg = 0; leg < LegMax; leg++) begin
-        fwd_sum_q[stage][leg] <= match_sum[stage-1][leg];
+        forward_sum_q[stage][leg] <= match_sum[stage-1][leg];
       end
-    end
-    for (int leg = 0; leg < LegMax; leg++) begin
-      last_amt_q[leg] <= amt_q[StageCommit][leg];
     end
   end
 
-  // Forwarded amounts of the previous commit, to the check and to the own table
-  for (genvar stage = StageData; stage <= StageCommit; stage++) begin : g_forward
+  // Forwarded amounts of the commit of the cycle before
+  for (genvar stage = StageSum; stage <= StageCommit; stage++) begin : g_forward
     for (genvar leg = 0; leg < LegMax; leg++) begin : g_leg
-      assign fwd[stage][leg] = fwd_hit_q[stage][leg] ? fwd_sum_q[stage][leg] : '0;
-      assign fwd_own[stage][leg] = fwd_own_q[stage][leg] ? last_amt_q[leg] : '0;
+      assign forward[stage][leg] = forward_hit_q[stage][leg] ? forward_sum_q[stage][leg] : '0;
+      assign forward_own[stage][leg] = forward_own_q[stage][leg] ? last_amount_q[leg] : '0;
     end
   end
 
   // Gather the commits of StageData to StageMerge - 1 into the windows
   always_ff @(posedge clk) begin
     for (int leg = 0; leg < LegMax; leg++) begin
-      window_q[leg][StageSum] <= WindowWidth'(fwd[StageData][leg]);
-      own_window_q[leg][StageSum] <= WindowWidth'(fwd_own[StageData][leg]);
+      window_q[leg][StageSum] <= WindowWidth'(forward[StageData][leg]);
+      own_window_q[leg][StageSum] <= WindowWidth'(forward_own[StageData][leg]);
       for (int stage = StageSum; stage < StageMerge; stage++) begin
-        window_q[leg][stage+1] <= window_q[leg][stage] + WindowWidth'(fwd[stage][leg]);
-        own_window_q[leg][stage+1] <= own_window_q[leg][stage] + WindowWidth'(fwd_own[stage][leg]);
+        window_q[leg][stage+1] <= window_q[leg][stage] + WindowWidth'(forward[stage][leg]);
+        own_window_q[leg][stage+1] <= own_window_q[leg][stage] +
+            WindowWidth'(forward_own[stage][leg]);
       end
     end
   end
@@ -447,19 +513,19 @@ module mrg_pos_ord
   // Fold the window and the commit of StageMerge - 1 into the commit operands
   always_ff @(posedge clk) begin
     for (int leg = 0; leg < LegMax; leg++) begin
-      head_c_q[leg] <= head_q[leg][StageMerge] - head_t'(window_q[leg][StageMerge]) -
-          head_t'(fwd[StageMerge][leg]);
-      own_c_q[leg] <= own_q[leg][StageMerge] + ShareWidth'(own_window_q[leg][StageMerge]) +
-          ShareWidth'(fwd_own[StageMerge][leg]);
+      head_commit_q[leg] <= head_q[leg][StageMerge] - head_t'(window_q[leg][StageMerge]) -
+          head_t'(forward[StageMerge][leg]);
+      own_commit_q[leg] <= own_q[leg][StageMerge] + ShareWidth'(own_window_q[leg][StageMerge]) +
+          ShareWidth'(forward_own[StageMerge][leg]);
     end
   end
 
-  // Up to eight compares in parallel, one per leg on its side, against
-  // headroom less the commit of the cycle before. A leg that is absent,
-  // unchecked or reserves nothing is masked by a registered flag.
+  // Compare each leg on its side against headroom less the commit of the
+  // cycle before. A leg that is absent, unchecked or reserves nothing is
+  // masked by a registered flag.
   for (genvar leg = 0; leg < LegMax; leg++) begin : g_check
     assign fail[leg] = check_on_q[StageCommit][leg] && below_zero(
-        head_c_q[leg], d_q[StageCommit][leg], fwd[StageCommit][leg]
+        head_commit_q[leg], d_q[StageCommit][leg], forward[StageCommit][leg]
     );
   end
 
@@ -478,83 +544,96 @@ module mrg_pos_ord
   // Reserve on accept, each leg in its own table
   for (genvar leg = 0; leg < LegMax; leg++) begin : g_reserve
     assign commit_leg[leg] = commit && write_q[StageCommit][leg];
-    assign res_wr_addr_o[leg] = sec_q[StageCommit][leg];
-    assign res_wr_data_o[leg] = own_c_q[leg] + ShareWidth'(amt_q[StageCommit][leg]) +
-        ShareWidth'(fwd_own[StageCommit][leg]);
+    assign reserved_wr_addr_o[leg] = security_q[StageCommit][leg];
+    assign reserved_wr_data_o[leg] = own_commit_q[leg] + ShareWidth'(amount_q[StageCommit][leg]) +
+        ShareWidth'(forward_own[StageCommit][leg]);
     for (genvar side = 0; side < Sides; side++) begin : g_side
-      assign res_wr_en_o[leg][side] = commit_leg[leg] && sell_q[StageCommit][leg] == 1'(side);
+      assign reserved_wr_en_o[leg][side] = commit_leg[leg] && sell_q[StageCommit][leg] == 1'(side);
     end
   end
 
   // Stage order
-  localparam bit StagesInOrder = StageLook >= StageSum && StageTerms <= StageMerge &&
-      StageHead <= StageMerge;
+  localparam bit StagesInOrder = StageDiff >= StageData && StageHead <= StageMerge &&
+      StageTerms <= StageMerge;
 
   if (!StagesInOrder) begin : g_stage_check
     $error("mrg_pos_ord: stages out of order");
   end
 
 `ifndef SYNTHESIS
-  localparam logic [ShareWidth-1:0] OpenBound = ShareWidth'(1) << 62;
+  localparam int unsigned OpenBits = 62;
+  localparam share_t OpenBound = ShareWidth'(1) << OpenBits;
+  localparam int unsigned TotalCheckWidth = TotalBits + $clog2(LegMax);
 
-  logic [ShareWidth-1:0] shadow_q[Sides][LegMax][CFG.securities];
-  logic [ShareWidth-1:0] res_sum_dbg_q[LegMax][StageSum:StageCommit];
-  logic [ShareWidth-1:0] window_c_q[LegMax];
+  share_t reserved_sum[LegMax];
+  share_t released_sum[LegMax];
+  share_t shadow_q[Sides][LegMax][CFG.securities];
+  share_t reserved_sum_q[LegMax][StageSum:StageCommit];
+  share_t released_sum_q[LegMax][StageSum:StageOpen];
+  share_t window_commit_q[LegMax];
   head_t head_merge_q[LegMax];
-  logic [LegMax-1:0] last_commit_q;
-  logic [LegMax-1:0] last_sell_q;
-  logic [AddrWidth-1:0] last_sec_q[LegMax];
-  logic [ShareWidth-1:0] last_amt_dbg_q[LegMax];
 
-  // Track the latest reserved totals, the sum each leg read and the last commit
+  // Plain sums of the totals read
+  always_comb begin
+    for (int leg = 0; leg < LegMax; leg++) begin
+      reserved_sum[leg] = '0;
+      released_sum[leg] = '0;
+      for (int leg_table = 0; leg_table < LegMax; leg_table++) begin
+        reserved_sum[leg] = reserved_sum[leg] + reserved_side[leg][leg_table];
+        released_sum[leg] = released_sum[leg] + released_side[leg][leg_table];
+      end
+    end
+  end
+
+  // Track the sums each leg read, the window it checks and the latest totals
   always_ff @(posedge clk) begin
     for (int leg = 0; leg < LegMax; leg++) begin
-      res_sum_dbg_q[leg][StageSum] <= res_sum[leg];
+      reserved_sum_q[leg][StageSum] <= reserved_sum[leg];
+      released_sum_q[leg][StageSum] <= released_sum[leg];
       for (int stage = StageSum; stage < StageCommit; stage++) begin
-        res_sum_dbg_q[leg][stage+1] <= res_sum_dbg_q[leg][stage];
+        reserved_sum_q[leg][stage+1] <= reserved_sum_q[leg][stage];
       end
-      window_c_q[leg] <= ShareWidth'(window_q[leg][StageMerge]) + ShareWidth'(fwd[StageMerge][leg]);
+      for (int stage = StageSum; stage < StageOpen; stage++) begin
+        released_sum_q[leg][stage+1] <= released_sum_q[leg][stage];
+      end
+      window_commit_q[leg] <= ShareWidth'(window_q[leg][StageMerge]) +
+          ShareWidth'(forward[StageMerge][leg]);
       head_merge_q[leg] <= head_q[leg][StageMerge];
-      last_commit_q[leg] <= commit_leg[leg];
-      last_sell_q[leg] <= sell_q[StageCommit][leg];
-      last_sec_q[leg] <= sec_q[StageCommit][leg];
-      last_amt_dbg_q[leg] <= ShareWidth'(amt_q[StageCommit][leg]);
       for (int side = 0; side < Sides; side++) begin
         if (init_valid_i) begin
           shadow_q[side][leg][init_addr_i] <= '0;
-        end else if (res_wr_en_o[leg][side]) begin
-          shadow_q[side][leg][res_wr_addr_o[leg]] <= res_wr_data_o[leg];
+        end else if (reserved_wr_en_o[leg][side]) begin
+          shadow_q[side][leg][reserved_wr_addr_o[leg]] <= reserved_wr_data_o[leg];
         end
       end
     end
   end
 
   for (genvar leg = 0; leg < LegMax; leg++) begin : g_leg_check
-    logic read_q;
-    logic [ShareWidth-1:0] shadow_sum;
-    logic [ShareWidth-1:0] seen_sum;
-    logic [ShareWidth-1:0] shadow_own;
-
-    // Keep the read flag in a register of this iteration. Verilator shares one
-    // $past register across the iterations of a generate loop.
-    always_ff @(posedge clk) begin
-      read_q <= on_q[StageData][leg];
-    end
+    share_t shadow_sum;
+    share_t seen_sum;
+    share_t shadow_own;
 
     always_comb begin
       shadow_sum = '0;
-      for (int table_j = 0; table_j < LegMax; table_j++) begin
+      for (int leg_table = 0; leg_table < LegMax; leg_table++) begin
         shadow_sum = shadow_sum +
-            shadow_q[sell_q[StageCommit][leg]][table_j][sec_q[StageCommit][leg]];
+            shadow_q[sell_q[StageCommit][leg]][leg_table][security_q[StageCommit][leg]];
       end
     end
 
-    assign seen_sum = res_sum_dbg_q[leg][StageCommit] + window_c_q[leg] +
-        ShareWidth'(fwd[StageCommit][leg]);
-    assign shadow_own = shadow_q[sell_q[StageCommit][leg]][leg][sec_q[StageCommit][leg]];
+    assign seen_sum = reserved_sum_q[leg][StageCommit] + window_commit_q[leg] +
+        ShareWidth'(forward[StageCommit][leg]);
+    assign shadow_own = shadow_q[sell_q[StageCommit][leg]][leg][security_q[StageCommit][leg]];
 
-    // Open totals stay below 2^62 when read
-    assert property (@(posedge clk) disable iff (!rst_n) read_q |-> open[leg] < OpenBound)
+    // Open totals are the plain difference of the sums read, and below 2^62
+    assert property (@(posedge clk) disable iff (!rst_n)
+        on_q[StageOpen][leg] |->
+        open_q[leg] == reserved_sum_q[leg][StageOpen] - released_sum_q[leg][StageOpen])
+    else $error("mrg_pos_ord: open total differs from the sums read");
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        on_q[StageOpen][leg] |-> open_q[leg] < OpenBound)
     else $error("mrg_pos_ord: open total read at or above 2^62");
 
     // Forwarding yields the youngest reserved totals, summed over the tables
@@ -566,15 +645,15 @@ module mrg_pos_ord
     // The headroom compared has the same window taken off
     assert property (@(posedge clk) disable iff (!rst_n)
         valid_q[StageCommit] && on_q[StageCommit][leg] |->
-        head_c_q[leg] == head_merge_q[leg] - head_t'(window_c_q[leg]))
+        head_commit_q[leg] == head_merge_q[leg] - head_t'(window_commit_q[leg]))
     else $error("mrg_pos_ord: headroom compared is not less the window checked");
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        commit_leg[leg] |-> res_wr_data_o[leg] ==
-        shadow_own + ShareWidth'(amt_q[StageCommit][leg]))
+        commit_leg[leg] |-> reserved_wr_data_o[leg] ==
+        shadow_own + ShareWidth'(amount_q[StageCommit][leg]))
     else $error("mrg_pos_ord: reserved total written is not the youngest plus the amount");
 
-    for (genvar stage = StageData; stage <= StageCommit; stage++) begin : g_forward_check
+    for (genvar stage = StageSum; stage <= StageCommit; stage++) begin : g_forward_check
       logic [  LegMax-1:0] same_key;
       logic [SumWidth-1:0] same_sum;
 
@@ -582,19 +661,21 @@ module mrg_pos_ord
         same_sum = '0;
         for (int source = 0; source < LegMax; source++) begin
           same_key[source] = last_commit_q[source] && last_sell_q[source] ==
-              sell_q[stage][leg] && last_sec_q[source] == sec_q[stage][leg];
-          if (same_key[source]) same_sum = same_sum + SumWidth'(last_amt_dbg_q[source]);
+              sell_q[stage][leg] && last_security_q[source] == security_q[stage][leg];
+          if (same_key[source]) begin
+            same_sum = same_sum + SumWidth'(last_amount_q[source]);
+          end
         end
       end
 
       assert property (@(posedge clk) disable iff (!rst_n)
-          fwd_hit_q[stage][leg] |-> on_q[stage][leg] && same_key != '0)
+          forward_hit_q[stage][leg] |-> on_q[stage][leg] && same_key != '0)
       else $error("mrg_pos_ord: forward from a commit of another key");
 
       assert property (@(posedge clk) disable iff (!rst_n)
           valid_q[stage] && on_q[stage][leg] && same_key != '0 |->
-          fwd_hit_q[stage][leg] && fwd_sum_q[stage][leg] == same_sum &&
-          fwd_own_q[stage][leg] == same_key[leg])
+          forward_hit_q[stage][leg] && forward_sum_q[stage][leg] == same_sum &&
+          forward_own_q[stage][leg] == same_key[leg])
       else $error("mrg_pos_ord: commit of the same key not forwarded in full");
     end
   end
@@ -605,7 +686,7 @@ module mrg_pos_ord
   else $error("mrg_pos_ord: accept against a share reject");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_wr_en_o != '0 |-> commit_valid_i && commit_accept_i && !init_valid_i)
+      reserved_wr_en_o != '0 |-> commit_valid_i && commit_accept_i && !init_valid_i)
   else $error("mrg_pos_ord: reserved total written without accept");
 
   // Legs only for new orders, replaces and groups, and the totals of a unit
@@ -619,19 +700,20 @@ module mrg_pos_ord
   else $error("mrg_pos_ord: share terms of a unit that carries no such legs");
 
   for (genvar leg = 0; leg < LegMax; leg++) begin : g_total_check
-    logic [TotalBits+1:0] expected_total;
+    logic [TotalCheckWidth-1:0] expected_total;
 
     always_comb begin
       expected_total = '0;
       for (int other = 0; other < LegMax; other++) begin
-        if (on_rd[other] && sell_rd[other] == sell_rd[leg] && sec_rd[other] == sec_rd[leg]) begin
-          expected_total = expected_total + (TotalBits + 2)'(pos_i.legs[other].qty);
+        if (on_rd[other] && sell_rd[other] == sell_rd[leg] &&
+            security_rd[other] == security_rd[leg]) begin
+          expected_total = expected_total + TotalCheckWidth'(pos_i.legs[other].qty);
         end
       end
     end
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        on_rd[leg] && unit_new |-> expected_total == (TotalBits + 2)'(pos_i.legs[leg].total))
+        on_rd[leg] && unit_new |-> expected_total == TotalCheckWidth'(pos_i.legs[leg].total))
     else $error("mrg_pos_ord: leg total is not the unit's quantity on its security and side");
   end
 
