@@ -779,7 +779,7 @@ module tb_mrg_pos_env
           big_t'(snap_rsp.open_sell) != (e.open_sell & (Mod64 - 1))) begin
         errors++;
         $error(
-            "%s: cycle %0d: read of %0d asked in %0d: valid %0b position %0d buys %0d sells %0d, expected %0d %0d %0d",
+            "%s: cycle %0d: read of %0d from %0d: valid %0b, got %0d %0d %0d, expected %0d %0d %0d",
             NAME, cycle, e.sec, e.request, snap_rsp_valid, $signed(snap_rsp.position),
             snap_rsp.open_buy, snap_rsp.open_sell, e.position, e.open_buy, e.open_sell);
       end
