@@ -594,7 +594,7 @@ Every table has one writer and is held in the RAM wrapper, with one entry per se
 
 That is 32 reserved, 20 released and 5 position RAMs. Reserved and released totals count modulo ``2^64``, so the open buy of a security is ``sum_j reserved_buy_j - sum_j released_buy_j`` modulo ``2^64``, and it is exact because it stays below ``2^62``, which the unit asserts at every read. Only the sums are used, so one table may run ahead of another modulo ``2^64``.
 
-A leg checks only its own side, so the side is chosen at the read and the commit holds four compares, one per leg. The commit of each cycle is matched against every leg of every younger unit from the read stage to ``I + 8``, by security and side, on every leg of the commit that reserves. The sum of the matching amounts (up to four quantities) is registered without the accept, and one hit flag per leg takes the accept at one AND gate, as in ``mrg_expo``. The hits of ``I + 3`` to ``I + 7`` are added into a window per leg, the hit of ``I + 8`` is folded with the window into the headroom, and the hit of ``C`` stays in the loop. The reserved write of leg ``j`` needs its own table's total at its security and side: the leg's own copy of that table gives it in ``I + 3``, and a second window gathers the commits whose leg ``j`` wrote the same row. The late accept only enables the writes and takes the forwarded sums into the hit flags.
+A leg checks only its own side, so the side is chosen at the read and the commit holds four compares, one per leg. The commit of each cycle is matched against every leg of every younger unit from ``I + 3`` to ``I + 8``, by security and side, on every leg of the commit that reserves. The sum of the matching amounts (up to four quantities) is registered without the accept, and one hit flag per leg takes the accept at one AND gate, as in ``mrg_expo``. A unit in ``I + 2`` has its keys only at the input ports, so the commit of that cycle is kept in registers with its accept and matched in ``I + 3`` against the registered keys instead. The hits of ``I + 3`` to ``I + 7`` are added into a window per leg, the hit of ``I + 8`` is folded with the window into the headroom, and the hit of ``C`` stays in the loop. The reserved write of leg ``j`` needs its own table's total at its security and side: the leg's own copy of that table gives it in ``I + 3``, and a second window gathers the commits whose leg ``j`` wrote the same row. The late accept only enables the writes and takes the forwarded sums into the hit flags.
 
 .. list-table::
    :header-rows: 1
@@ -606,11 +606,11 @@ A leg checks only its own side, so the side is chosen at the read and the commit
    * - ``I + 2``
      - ``iss_pos``: each present leg reads copy ``k`` of every table at its security, the reserved tables on its side only
    * - ``I + 3``
-     - Sums of the four reserved and the four released totals of the leg's side, the own table's total kept
+     - Four reserved totals less four released totals of the leg's side reduced to a sum and a carry word, the own table's total kept. Commit of ``I + 2`` matched
    * - ``I + 4``
-     - Headroom ``max_long - position - open_buy`` or ``max_short + position - open_sell``, 66 bits signed. ``look`` registered
+     - Open total, the sum of the two words. Position term signed by the side. ``look`` registered
    * - ``I + 5``
-     - Increase ``Qp - Ql`` of a replace and whether there is one
+     - Headroom ``max_long - position - open_buy`` or ``max_short + position - open_sell``, 66 bits signed. Increase ``Qp - Ql`` of a replace and whether there is one
    * - ``I + 6``
      - Share amount ``d``, the amount to reserve and the check and write flags of each leg
    * - ``I + 3`` to ``I + 7``
@@ -622,7 +622,9 @@ A leg checks only its own side, so the side is chosen at the read and the commit
 
 The report stream registers ``pos_amt`` from ``R + 14``, reads the report copy of each released table and of the position in ``R + 15``, adds the release on its side, or the signed position change with saturation, in ``R + 16``, and writes all five copies of each table at the end of ``R + 17``. Each table has its own read-modify-write with the two write registers of ``mrg_expo``: the read misses the reports of ``R - 1`` and ``R - 2`` on its row, which are taken from the registers of the row being written and the row written in the cycle before, matched one cycle early.
 
-The share read registers its request in ``T + 1`` and takes copy 3 of every table in the first cycle ``X`` from ``T + 2`` in which no leg 3 reads at ``I + 2``. It sums both sides of the four reserved and the four released tables in ``X + 1``, forms the open totals in ``X + 2`` and presents ``snap_rsp`` from registers in ``X + 3``. The widths of the quantities, totals and position changes follow the fields of the type parameters, so a testbench can widen them to wrap the totals and saturate positions.
+The share read registers its request in ``T + 1`` and takes copy 3 of every table in the first cycle ``X`` from ``T + 2`` in which no leg 3 reads at ``I + 2``. It reduces the four reserved less the four released totals of each side to a sum and a carry word in ``X + 1``, adds the two words in ``X + 2`` and presents ``snap_rsp`` from registers in ``X + 3``. The widths of the quantities, totals and position changes follow the fields of the type parameters, so a testbench can widen them to wrap the totals and saturate positions.
+
+Every stage holds at most one carry chain, because a 64-bit carry chain takes about 1.2 ns at the slow corner and a register-file read adds about 0.2 ns clock-to-output and a row select. Only the side select and four carry-save levels follow a read of the tables (about 0.7 ns in ``I + 3`` and ``X + 1``). The open total and the headroom take one carry chain each in ``I + 4`` and ``I + 5`` (about 1.4 ns), and a match stage is a key compare, four masked amounts and one 34-bit carry chain from registers (about 1.5 ns). The in-loop compare in ``C`` is one carry-save level and a 66-bit sign from registers (about 1.3 ns), which leaves the rest of the cycle to the commit decision and the write enables, as in ``mrg_expo``. The report read-modify-writes add one 64-bit sum, or a 66-bit sum with saturation, after the read in ``R + 16`` (about 1.7 ns). These figures are estimates from the stage contents. A synthesis of the small build's unit alone, for speed and before placement, gave about 1.1 ns for its longest path between registers, and the unit has not been placed on its own.
 
 Market data
 -----------
