@@ -12,6 +12,7 @@ package mrg_tb_env_pkg;
     int unsigned tick;
     int unsigned max_qty;
     longint unsigned max_notional;
+    int security;
   endclass
 
   class mrg_tb_setup;
@@ -331,7 +332,9 @@ package mrg_tb_env_pkg;
     EvRejectReplace,
     EvUnknown,
     EvUnexpected,
-    EvMalformed
+    EvMalformed,
+    EvOutside,
+    EvRaceFill
   } exchange_event_e;
 
   class mrg_tb_exchange_event;
@@ -364,6 +367,13 @@ package mrg_tb_env_pkg;
     int pct_overfill = 10;
     int pct_short_full = 10;
     int pct_done_leg = 3;
+
+    // Outside fills on the listed instruments and accounts, and fills sent in the cycle of a
+    // replaced report, so that the two race on the report lanes
+    int per_mille_outside = 0;
+    int outside_instruments[$];
+    int outside_accounts[$];
+    int pct_race = 0;
     mrg_tb_exchange_order forming[longint unsigned];
     bit held[longint unsigned];
     bit enabled = 1;
@@ -455,11 +465,13 @@ package mrg_tb_env_pkg;
           if (held.exists(id)) begin
             schedule(later(cycle), EvRejectReplace, id);
           end else begin
+            longint at = later(cycle);
             if (book.exists(id)) begin
               book[id].new_price = msg_price(m);
               book[id].new_qty   = msg_qty(m);
+              if (chance(pct_race)) schedule(at, EvRaceFill, id);
             end
-            schedule(later(cycle), chance(pct_reject_replace) ? EvRejectReplace : EvReplaced, id);
+            schedule(at, chance(pct_reject_replace) ? EvRejectReplace : EvReplaced, id);
           end
         end
         default: ;
@@ -529,6 +541,19 @@ package mrg_tb_env_pkg;
           m = report_msg(RptRejected, 8'd1, rnd64(), rnd64(), event_.id);
           if (rec != null) book.delete(rec.id);
         end
+        EvRaceFill: begin
+          int unsigned qty;
+          if (rec == null || rec.legs != 0 || rec.open == 0) return 0;
+          qty = 1 + rnd(rec.open);
+          rec.open -= qty;
+          rec.new_qty = rec.new_qty > qty ? rec.new_qty - qty : 0;
+          m = report_msg(RptPartial, 8'(rnd(256)), rec.price, qty, rec.id);
+        end
+        EvOutside: begin
+          int instrument = outside_instruments[rnd(outside_instruments.size())];
+          int account = outside_accounts.size() ? outside_accounts[rnd(outside_accounts.size())] : 0;
+          m = outside_fill_msg(rnd(2), account, instrument, 1 + rnd(20000), 1 + rnd(600));
+        end
         EvRejectCancel:  m = report_msg(RptRejected, 8'd2, rnd64(), rnd64(), event_.id);
         EvRejectReplace: m = report_msg(RptRejected, 8'd3, rnd64(), rnd64(), event_.id);
         EvUnknown: begin
@@ -548,7 +573,7 @@ package mrg_tb_env_pkg;
             0: nbeats = 1 + rnd(3);
             1: nbeats = 5 + rnd(3);
             2: bad_keep = rnd(4);
-            3: m[7:0] = chance(50) ? 8'h1F : 8'(8'h26 + rnd(8));
+            3: m[7:0] = chance(50) ? 8'h1F : 8'(8'h27 + rnd(8));
             4: begin
               m[7:0]  = RptRejected;
               m[15:8] = chance(50) ? 8'd0 : 8'(4 + rnd(200));
@@ -629,6 +654,11 @@ package mrg_tb_env_pkg;
       else if (chance_per_mille(per_mille_unexpected)) extra.kind = EvUnexpected;
       else if (!chance_per_mille(per_mille_malformed)) extra = null;
       if (extra != null) send(extra, cycle);
+      if (outside_instruments.size() != 0 && chance_per_mille(per_mille_outside)) begin
+        mrg_tb_exchange_event outside = new();
+        outside.kind = EvOutside;
+        send(outside, cycle);
+      end
 
       // Keep the lanes busy when asked to
       if (pct_filler != 0) begin

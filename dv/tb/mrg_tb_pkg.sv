@@ -98,6 +98,7 @@ package mrg_tb_pkg;
   localparam bit [7:0] RptCancelled = 8'h23;
   localparam bit [7:0] RptReplaced = 8'h24;
   localparam bit [7:0] RptRejected = 8'h25;
+  localparam bit [7:0] RptOutside = 8'h26;
   localparam bit [7:0] MdTrade = 8'h30;
   localparam bit [7:0] MdQuote = 8'h31;
 
@@ -132,7 +133,9 @@ package mrg_tb_pkg;
   localparam int ReasonLegSequence = 21;
   localparam int ReasonGroupFull = 22;
   localparam int ReasonGroupReplace = 23;
-  localparam int Reasons = 23;
+  localparam int ReasonPositionLong = 24;
+  localparam int ReasonPositionShort = 25;
+  localparam int Reasons = 25;
 
   // Counters
   localparam int CntOrdAccepted = 0;
@@ -147,7 +150,9 @@ package mrg_tb_pkg;
   localparam int CntGrpRejected = 9;
   localparam int CntGrpBroken = 10;
   localparam int CntGrpTimeout = 11;
-  localparam int Counters = 12;
+  localparam int CntOutApplied = 12;
+  localparam int CntOutDropped = 13;
+  localparam int Counters = 14;
   localparam int CntRejectBase = 32;
 
   // Registers
@@ -158,6 +163,7 @@ package mrg_tb_pkg;
   localparam int RegAccounts = 'h0010;
   localparam int RegSessions = 'h0014;
   localparam int RegLegRecords = 'h0018;
+  localparam int RegSecurities = 'h001C;
   localparam int RegCtrl = 'h0020;
   localparam int RegStatus = 'h0024;
   localparam int RegLegTimeout = 'h0028;
@@ -169,6 +175,7 @@ package mrg_tb_pkg;
   localparam int RegInsMaxNotionalLo = 'h0110;
   localparam int RegInsMaxNotionalHi = 'h0114;
   localparam int RegInsCommit = 'h0118;
+  localparam int RegInsSecurity = 'h011C;
   localparam int RegAccIndex = 'h0200;
   localparam int RegAccMaxOpenBuyLo = 'h0208;
   localparam int RegAccMaxOpenBuyHi = 'h020C;
@@ -191,6 +198,20 @@ package mrg_tb_pkg;
   localparam int RegSesThrInterval = 'h0404;
   localparam int RegSesThrBurst = 'h0408;
   localparam int RegSesCommit = 'h040C;
+  localparam int RegSecIndex = 'h0500;
+  localparam int RegSecFlags = 'h0504;
+  localparam int RegSecMaxLongLo = 'h0508;
+  localparam int RegSecMaxLongHi = 'h050C;
+  localparam int RegSecMaxShortLo = 'h0510;
+  localparam int RegSecMaxShortHi = 'h0514;
+  localparam int RegSecCommit = 'h0518;
+  localparam int RegSecRead = 'h051C;
+  localparam int RegSecPositionLo = 'h0520;
+  localparam int RegSecPositionHi = 'h0524;
+  localparam int RegSecOpenBuyLo = 'h0528;
+  localparam int RegSecOpenBuyHi = 'h052C;
+  localparam int RegSecOpenSellLo = 'h0530;
+  localparam int RegSecOpenSellHi = 'h0534;
   localparam int RegCounterBase = 'h1000;
   localparam int RegCounterEnd = 'h13FC;
 
@@ -198,10 +219,14 @@ package mrg_tb_pkg;
   localparam int RespSlvErr = 2;
 
   localparam int IdValue = 'h4D524750;
-  localparam int VersionValue = 'h00010100;
+  localparam int VersionValue = 'h00010200;
   localparam int LegTimeoutReset = 'h400;
 
   localparam longint unsigned Max63 = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  // Cycles from the acceptance T of a SEC_READ write to its cycle W
+  localparam int SnapFrom = 5;
+  localparam int SnapTo = 10;
 
   // Register map: 0 unmapped, 1 read-only, 2 read-write, 3 write-only
   localparam int AccessNone = 0;
@@ -214,7 +239,9 @@ package mrg_tb_pkg;
     if (addr >= RegCounterBase && addr <= RegCounterEnd) return AccessRo;
     case (addr)
       RegId, RegVersion, RegBuild, RegInstruments, RegAccounts, RegSessions, RegLegRecords,
-      RegStatus, RegLegFree:
+      RegSecurities, RegStatus, RegLegFree,
+      RegSecPositionLo, RegSecPositionHi, RegSecOpenBuyLo, RegSecOpenBuyHi, RegSecOpenSellLo,
+      RegSecOpenSellHi:
       return AccessRo;
       RegCtrl, RegLegTimeout,
       RegInsIndex, RegInsFlags, RegInsTick, RegInsMaxQty, RegInsMaxNotionalLo, RegInsMaxNotionalHi,
@@ -222,9 +249,12 @@ package mrg_tb_pkg;
       RegAccMaxLongLo, RegAccMaxLongHi, RegAccMaxShortLo, RegAccMaxShortHi, RegAccThrInterval,
       RegAccThrBurst,
       RegClsIndex, RegClsK, RegClsFactor, RegClsMinWidth, RegClsMaxWidth,
-      RegSesIndex, RegSesThrInterval, RegSesThrBurst:
+      RegSesIndex, RegSesThrInterval, RegSesThrBurst,
+      RegInsSecurity, RegSecIndex, RegSecFlags, RegSecMaxLongLo, RegSecMaxLongHi, RegSecMaxShortLo,
+      RegSecMaxShortHi:
       return AccessRw;
-      RegInsCommit, RegAccCommit, RegClsCommit, RegSesCommit: return AccessWo;
+      RegInsCommit, RegAccCommit, RegClsCommit, RegSesCommit, RegSecCommit, RegSecRead:
+      return AccessWo;
       default: return AccessNone;
     endcase
   endfunction
@@ -233,10 +263,12 @@ package mrg_tb_pkg;
   function automatic int unsigned reg_mask(int addr);
     case (addr)
       RegCtrl: return 32'h1;
-      RegInsIndex, RegAccIndex, RegInsTick, RegLegTimeout: return 32'hFFFF;
+      RegInsIndex, RegAccIndex, RegInsTick, RegLegTimeout, RegInsSecurity, RegSecIndex:
+      return 32'hFFFF;
+      RegSecFlags: return 32'h1;
       RegInsFlags: return 32'hF3;
       RegInsMaxNotionalHi, RegAccMaxOpenBuyHi, RegAccMaxOpenSellHi, RegAccMaxLongHi,
-      RegAccMaxShortHi:
+      RegAccMaxShortHi, RegSecMaxLongHi, RegSecMaxShortHi:
       return 32'h7FFF_FFFF;
       RegClsIndex, RegClsK: return 32'hF;
       RegClsFactor: return 32'hFFF;
@@ -248,7 +280,12 @@ package mrg_tb_pkg;
 
   function automatic bit reg_is_commit(int addr);
     return addr == RegInsCommit || addr == RegAccCommit || addr == RegClsCommit ||
-        addr == RegSesCommit;
+        addr == RegSesCommit || addr == RegSecCommit;
+  endfunction
+
+  // Writes whose response waits for the end of the initialization
+  function automatic bit reg_waits_init(int addr);
+    return reg_is_commit(addr) || addr == RegSecRead;
   endfunction
 
   function automatic string reason_name(int code);
@@ -277,6 +314,8 @@ package mrg_tb_pkg;
       ReasonLegSequence: return "LEG_SEQUENCE";
       ReasonGroupFull: return "GROUP_FULL";
       ReasonGroupReplace: return "GROUP_REPLACE";
+      ReasonPositionLong: return "POSITION_LONG";
+      ReasonPositionShort: return "POSITION_SHORT";
       default: return $sformatf("reason %0d", code);
     endcase
   endfunction
@@ -295,6 +334,8 @@ package mrg_tb_pkg;
       CntGrpRejected: return "GRP_REJECTED";
       CntGrpBroken: return "GRP_BROKEN";
       CntGrpTimeout: return "GRP_TIMEOUT";
+      CntOutApplied: return "OUT_APPLIED";
+      CntOutDropped: return "OUT_DROPPED";
       default: return $sformatf("REJECT_%s", reason_name(index - CntRejectBase));
     endcase
   endfunction
@@ -405,6 +446,23 @@ package mrg_tb_pkg;
                                         longint unsigned id);
     msg_t m = report_msg(full ? RptFull : RptPartial, 8'(rnd(256)), price, qty, id);
     m[23:16] = leg[7:0];
+    return m;
+  endfunction
+
+  // Outside fill: beat 0 and beat 1 as for an order, the rest ignored
+  function automatic msg_t outside_fill_msg(bit sell, int account, int instrument,
+                                            int unsigned price, int unsigned qty);
+    msg_t m = '0;
+    longint unsigned noise = rnd64();
+    m[7:0] = RptOutside;
+    m[8] = sell;
+    m[31:9] = noise[22:0];
+    m[47:32] = account[15:0];
+    m[63:48] = instrument[15:0];
+    m[95:64] = price;
+    m[127:96] = qty;
+    m[191:128] = rnd64();
+    m[255:192] = rnd64();
     return m;
   endfunction
 

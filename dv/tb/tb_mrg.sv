@@ -13,6 +13,7 @@ module tb_mrg;
   localparam int Instruments = 16384;
   localparam int Accounts = 1024;
   localparam int Sessions = 64;
+  localparam int Securities = 4096;
 `else
   `define MRG_TB_TOP mrg_small
   localparam int Build = 0;
@@ -22,6 +23,7 @@ module tb_mrg;
   localparam int Instruments = 2048;
   localparam int Accounts = 64;
   localparam int Sessions = 16;
+  localparam int Securities = 512;
 `endif
   localparam int Streams = 2 * Lanes;
   localparam int InitBound = Instruments + 64;
@@ -637,13 +639,21 @@ module tb_mrg;
           mrg_model_write(cycle - 1, int'(op.addr), int'(op.data));
           if (trace)
             $display("trace %0d: write W=%0d 0x%04h = 0x%08h", cycle, cycle - 1, op.addr, op.data);
-          // A commit accepted during initialization waits for its end
-          if (cycle != op.accept_cycle + 1 && !(reg_is_commit(
-                  int'(op.addr)
-              ) && (!init_done || op.accept_cycle <= init_done_cycle + 1)))
-            fail("axil", $sformatf(
-                 "write to 0x%04h accepted in %0d answered in %0d", op.addr, op.accept_cycle, cycle
-                 ));
+          // A commit or share read accepted during initialization waits for its end, and a share
+          // read answers once its snapshot is loaded
+          begin
+            bit waited = reg_waits_init(int'(op.addr)) &&
+                (!init_done || op.accept_cycle <= init_done_cycle + 1);
+            if (int'(op.addr) == RegSecRead && !waited) begin
+              if (op.w_cycle < op.accept_cycle + SnapFrom || op.w_cycle > op.accept_cycle + SnapTo)
+                fail("axil", $sformatf(
+                     "SEC_READ accepted in %0d has W = %0d, outside T + %0d to T + %0d",
+                     op.accept_cycle, op.w_cycle, SnapFrom, SnapTo));
+            end else if (cycle != op.accept_cycle + 1 && !waited)
+              fail("axil", $sformatf(
+                   "write to 0x%04h accepted in %0d answered in %0d", op.addr, op.accept_cycle,
+                   cycle));
+          end
         end
         if (s_axil_bready) begin
           int expected = (reg_access(

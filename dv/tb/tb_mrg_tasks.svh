@@ -138,9 +138,13 @@
     wait_axil_idle();
   endtask
 
+  // INS_SECURITY keeps its value after a commit, so it is written only when the record's
+  // security differs from the staged one
   task automatic config_instrument(int index, bit valid, bit restricted, int cls, int unsigned tick,
-                                   int unsigned max_qty, longint unsigned max_notional);
+                                   int unsigned max_qty, longint unsigned max_notional,
+                                   int security = 0);
     mrg_tb_instrument rec = new();
+    int unsigned staged = reg_shadow.exists(RegInsSecurity) ? reg_shadow[RegInsSecurity] : 0;
     rec.index = index;
     rec.valid = valid;
     rec.restricted = restricted;
@@ -148,14 +152,94 @@
     rec.tick = tick;
     rec.max_qty = max_qty;
     rec.max_notional = max_notional;
+    rec.security = security;
     if (index < Instruments) setup.instrument_records[index] = rec;
     void'(reg_write_nb(RegInsIndex, index));
+    if (staged != uint_t'(security)) void'(reg_write_nb(RegInsSecurity, security));
     void'(reg_write_nb(RegInsFlags, {24'd0, 4'(cls), 2'd0, restricted, valid}));
     void'(reg_write_nb(RegInsTick, tick));
     void'(reg_write_nb(RegInsMaxQty, max_qty));
     write64(RegInsMaxNotionalLo, max_notional);
     void'(reg_write_nb(RegInsCommit, 1));
     wait_axil_idle();
+  endtask
+
+  // Securities: an instrument's security as the tests committed it, a move to another security,
+  // and a security's limits record
+  function automatic int security_of(int instrument);
+    if (setup.instrument_records.exists(instrument))
+      return setup.instrument_records[instrument].security;
+    return 0;
+  endfunction
+
+  task automatic config_security(int instrument, int security);
+    mrg_tb_instrument rec = setup.instrument_records[instrument];
+    $display("cycle %0d: instrument %0d moves from security %0d to %0d", cycle, instrument,
+             rec.security, security);
+    config_instrument(instrument, rec.valid, rec.restricted, rec.cls, rec.tick, rec.max_qty,
+                      rec.max_notional, security);
+  endtask
+
+  task automatic config_sec_limits(int security, bit enable, longint unsigned max_long,
+                                   longint unsigned max_short);
+    void'(reg_write_nb(RegSecIndex, security));
+    void'(reg_write_nb(RegSecFlags, enable));
+    write64(RegSecMaxLongLo, max_long);
+    write64(RegSecMaxShortLo, max_short);
+    void'(reg_write_nb(RegSecCommit, 1));
+    wait_axil_idle();
+  endtask
+
+  // Share read of a security. The six snapshot registers are read right after the write
+  // response, scored against the model's snapshot at W, and left in snap_seen with the write's
+  // cycles T and W. snap_spread counts the reads by W - T.
+  longint unsigned snap_seen[3];
+  longint snap_accept;
+  longint snap_w;
+  longint snap_spread[int];
+  longint snap_reads;
+
+  task automatic sec_snapshot(int security, string what, longint start = 0);
+    string names[3] = '{"position", "open buy", "open sell"};
+    mrg_tb_axil_op trigger;
+    mrg_tb_axil_op reads[6];
+    longint expected[3];
+    void'(reg_write_nb(RegSecIndex, security));
+    trigger = reg_write_nb(RegSecRead, 1, start);
+    wait_op(trigger);
+    for (int f = 0; f < 3; f++) expected[f] = mrg_model_sec_snapshot(f);
+    foreach (reads[i]) reads[i] = reg_read_nb(RegSecPositionLo + 4 * i);
+    foreach (reads[i]) wait_op(reads[i]);
+    snap_accept = trigger.accept_cycle;
+    snap_w = trigger.w_cycle;
+    snap_reads++;
+    if (snap_spread.exists(int'(snap_w - snap_accept))) snap_spread[int'(snap_w - snap_accept)]++;
+    else snap_spread[int'(snap_w - snap_accept)] = 1;
+    for (int f = 0; f < 3; f++) begin
+      snap_seen[f] = {reads[2*f+1].rdata, reads[2*f].rdata};
+      if (snap_seen[f] != ulong_t'(expected[f]))
+        fail("share read", $sformatf("%s: security %0d %s read %0d (T=%0d, W=%0d), model %0d",
+                                     what, security, names[f], longint'(snap_seen[f]),
+                                     snap_accept, snap_w, expected[f]));
+    end
+    $display("cycle %0d: %s: security %0d position %0d, open buy %0d, open sell %0d (T=%0d, W=%0d)",
+             cycle, what, security, longint'(snap_seen[0]), longint'(snap_seen[1]),
+             longint'(snap_seen[2]), snap_accept, snap_w);
+  endtask
+
+  // Position, open buy and open sell of a security in the model against the specification's
+  // arithmetic, then the share read of the design against the model
+  task automatic share_check(int security, longint position, longint open_buy, longint open_sell,
+                             string what);
+    wait_cycles(30);
+    if (mrg_model_sec_position(security) != position ||
+        mrg_model_sec_open_buy(security) != open_buy ||
+        mrg_model_sec_open_sell(security) != open_sell)
+      fail("intent", $sformatf(
+           "%s: model gives security %0d position %0d, open buy %0d, open sell %0d; the case needs %0d, %0d, %0d",
+           what, security, mrg_model_sec_position(security), mrg_model_sec_open_buy(security),
+           mrg_model_sec_open_sell(security), position, open_buy, open_sell));
+    sec_snapshot(security, what);
   endtask
 
   task automatic config_account(int index, longint unsigned max_open_buy,
@@ -394,6 +478,12 @@
     md_src[lane].push(make_frame(m, nbeats, bad_keep, start));
   endfunction
 
+  function automatic void send_outside_fill(bit sell, int account, int instrument,
+                                           int unsigned price, int unsigned qty,
+                                           longint start = 0, int lane = 0);
+    send_report(outside_fill_msg(sell, account, instrument, price, qty), start, lane);
+  endfunction
+
   // Report for an order the test placed
   function automatic msg_t report_of(bit [7:0] kind, longint unsigned id, int unsigned price = 0,
                                      int unsigned qty = 0, bit [7:0] request = 0);
@@ -489,8 +579,8 @@
     end
   endtask
 
-  // Every counter read over AXI4-Lite against the model. The group tests set group_counters to
-  // read REJECT_21 to REJECT_23 too, which a single-order build does not map.
+  // Every counter read over AXI4-Lite against the model. The group and share tests set
+  // group_counters to read REJECT_21 to REJECT_25 too.
   bit group_counters;
 
   task automatic check_counters();
@@ -570,6 +660,11 @@
       );
     $display("Outputs of one lane that left ahead of an earlier arrival on the other output: %0d",
              cross_stream_inversions);
+    if (snap_reads != 0) begin
+      line = "";
+      foreach (snap_spread[d]) line = {line, $sformatf(" %0d:%0d", d, snap_spread[d])};
+      $display("Share reads by W - T (cycles:reads):%s", line);
+    end
     $display(
         "ord_in_tready predicted in %0d cycles on %0d lanes, low in %0d lane cycles: %0d for egress room, %0d for a held tlast, %0d in reset or initialization",
         ready_cycles, Lanes, ready_low_total, ready_low_credit, ready_low_pacing, ready_low_init);
