@@ -202,25 +202,44 @@
         RegClsMaxWidth,
         RegSesIndex,
         RegSesThrInterval,
-        RegSesThrBurst
+        RegSesThrBurst,
+        RegInsSecurity,
+        RegSecIndex,
+        RegSecFlags,
+        RegSecMaxLongLo,
+        RegSecMaxLongHi,
+        RegSecMaxShortLo,
+        RegSecMaxShortHi
     };
     int unmapped[] = '{
-        'h001C,
         'h0030,
         'h0034,
+        'h0038,
         'h0102,
-        'h011C,
+        'h0120,
         'h0204,
         'h0234,
         'h0318,
         'h0410,
+        'h0538,
+        'h0600,
         'h0800,
         'h1400,
         'h2000,
         'hFFFC
     };
-    int read_only[] = '{RegId, RegVersion, RegBuild, RegStatus, RegCounterBase, RegCounterBase + 4};
-    int commits[] = '{RegInsCommit, RegAccCommit, RegClsCommit, RegSesCommit};
+    int read_only[] = '{
+        RegId,
+        RegVersion,
+        RegBuild,
+        RegSecurities,
+        RegStatus,
+        RegSecPositionLo,
+        RegSecOpenSellHi,
+        RegCounterBase,
+        RegCounterBase + 4
+    };
+    int commits[] = '{RegInsCommit, RegAccCommit, RegClsCommit, RegSesCommit, RegSecCommit, RegSecRead};
     mrg_tb_axil_op same_write;
     mrg_tb_axil_op same_read;
     longint start;
@@ -239,6 +258,7 @@
     reg_expect(RegInstruments, Instruments, "INSTRUMENTS");
     reg_expect(RegAccounts, Accounts, "ACCOUNTS");
     reg_expect(RegSessions, Sessions, "SESSIONS");
+    reg_expect(RegSecurities, Securities, "SECURITIES");
     reg_expect(RegStatus, 1, "STATUS after initialization");
     reg_expect(RegCtrl, 0, "CTRL after reset");
     foreach (rw[i]) reg_expect(rw[i], 0, "reset value");
