@@ -7,7 +7,8 @@ module mrg_tb_cover
     parameter int ReportLanes = 1,
     parameter int MdLanes = 1,
     parameter int Instruments = 2048,
-    parameter int Accounts = 64
+    parameter int Accounts = 64,
+    parameter int Securities = 512
 ) (
     input logic clk,
     input logic rst_n,
@@ -80,6 +81,8 @@ module mrg_tb_cover
     CpRejectLegSequence,
     CpRejectGroupFull,
     CpRejectGroupReplace,
+    CpRejectPositionLong,
+    CpRejectPositionShort,
     // Accepted messages on ord_out
     CpAcceptNew,
     CpAcceptCancel,
@@ -176,6 +179,17 @@ module mrg_tb_cover
     CpLegsFreeList,
     // Multi-leg cases across lanes
     CpLegsLanesAccount,
+    // Positions across venues
+    CpOutsideApplied,
+    CpOutsideDropped,
+    CpOutsideOrderSameCycle,
+    CpPosGroupOneSecurity,
+    CpPosGroupBothSides,
+    CpPosLanesSecurity,
+    CpPosLimitLowered,
+    CpSecReadGroups,
+    CpSecReadAfterResponse,
+    CpReplaceSecurityMismatch,
     PointCount
   } point_e;
 
@@ -203,6 +217,8 @@ module mrg_tb_cover
       "cp_reject_leg_sequence",
       "cp_reject_group_full",
       "cp_reject_group_replace",
+      "cp_reject_position_long",
+      "cp_reject_position_short",
       "cp_accept_new",
       "cp_accept_cancel",
       "cp_accept_replace",
@@ -285,12 +301,27 @@ module mrg_tb_cover
       "cp_legs_timeout_backpressure",
       "cp_legs_throttle",
       "cp_legs_free_list",
-      "cp_legs_lanes_account"
+      "cp_legs_lanes_account",
+      "cp_outside_applied",
+      "cp_outside_dropped",
+      "cp_outside_order_same_cycle",
+      "cp_pos_group_one_security",
+      "cp_pos_group_both_sides",
+      "cp_pos_lanes_security",
+      "cp_pos_limit_lowered",
+      "cp_sec_read_groups",
+      "cp_sec_read_after_response",
+      "cp_replace_security_mismatch"
   };
 
   // Cycles between a commit and an order still counted as close, and between two commits in a row
   localparam int CommitWindow = 8;
   localparam int CommitGap = 3;
+
+  // Cycles after the last leg of a four-leg group in which a share read counts as beside it, and
+  // from a share read's response to a snapshot read that follows it
+  localparam int GroupWindow = 16;
+  localparam int ResponseWindow = 2;
 
   // Arrival of an order message, kept for the pass latency
   typedef struct {
@@ -308,6 +339,7 @@ module mrg_tb_cover
     bit one_account;
     bit one_bucket;
     bit group_account;
+    bit one_security;
     bit kill;
   } waiting_t;
 
@@ -351,6 +383,13 @@ module mrg_tb_cover
   int unsigned leg_remaining[bit [63:0]][4];
   bit leg_done[bit [63:0]][4];
 
+  // Security and side of each leg of the group open on a lane
+  int group_security[Lanes][4];
+  bit group_sell[Lanes][4];
+
+  // Side, account and instrument of each accepted new order, by ID, until a report closes it
+  bit [32:0] order_terms[bit [63:0]];
+
   // Egress beat counts and the beats that have left
   int ord_out_beat[Lanes];
   int rej_out_beat[Lanes];
@@ -388,6 +427,17 @@ module mrg_tb_cover
   int class_k[16];
   int class_of[int];
   bit lowered[int];
+  bit ins_valid;
+  bit [15:0] ins_security;
+  bit valid_of[int];
+  int security_of[int];
+  bit [15:0] sec_index;
+  bit sec_enable;
+  bit [63:0] sec_limit[2];
+  bit sec_lowered[int];
+  bit sec_read_waiting;
+  int since_sec_response;
+  int since_four_legs;
 
   // Timing of commits and orders
   int since_order;
@@ -421,6 +471,10 @@ module mrg_tb_cover
     return kind == TypeCancel || kind == TypeReplace;
   endfunction
 
+  function automatic int security_of_instrument(bit [15:0] instrument);
+    return security_of.exists(int'(instrument)) ? security_of[int'(instrument)] : 0;
+  endfunction
+
   // Oldest waiting message of a lane that an outcome repeats, -1 if none. A reject changes the
   // type and reason bytes of beat 0.
   function automatic int waiting_index(int lane, bit [255:0] outcome, bit reject);
@@ -436,7 +490,8 @@ module mrg_tb_cover
   // Cover points that need more lanes than the build has
   function automatic bit applies(int point);
     case (point)
-      CpLanesExhaustAccount, CpSameIdTwoLanes, CpThrottleLanes, CpLegsLanesAccount:
+      CpLanesExhaustAccount, CpSameIdTwoLanes, CpThrottleLanes, CpLegsLanesAccount,
+      CpPosLanesSecurity:
       return Lanes > 1;
       CpLegsFreeList: return Lanes == 4;
       CpTargetRace: return Lanes > 2;
@@ -450,6 +505,7 @@ module mrg_tb_cover
   function automatic void clear_state();
     leg_remaining.delete();
     leg_done.delete();
+    order_terms.delete();
     foreach (ord_beat[l]) begin
       group_count[l] = 0;
       group_taken[l] = 0;
@@ -495,6 +551,17 @@ module mrg_tb_cover
     foreach (class_k[c]) class_k[c] = 4;
     class_of.delete();
     lowered.delete();
+    ins_valid = 0;
+    ins_security = '0;
+    valid_of.delete();
+    security_of.delete();
+    sec_index = '0;
+    sec_enable = 0;
+    foreach (sec_limit[i]) sec_limit[i] = '0;
+    sec_lowered.delete();
+    sec_read_waiting = 0;
+    since_sec_response = 1000;
+    since_four_legs = 1000;
     since_order = 1000;
     foreach (since_commit[k]) since_commit[k] = 1000;
     since_last_commit = 1000;
@@ -540,6 +607,7 @@ module mrg_tb_cover
       bit one_account;
       bit one_bucket;
       bit group_account;
+      bit one_security;
       bit b_first;
       int commit_kind;
       arrival_cycle_t now;
@@ -571,6 +639,9 @@ module mrg_tb_cover
             (kind != RptRejected || (rpt_beat0[p][15:8] >= 1 && rpt_beat0[p][15:8] <= 3)) &&
             ((kind != RptPartial && kind != RptFull) ||
              (rpt_beat1[p][31:0] != 0 && rpt_beat1[p][63:32] != 0));
+        if (kind == RptOutside)
+          rpt_good[p] = rpt_whole[p] && rpt_beat1[p][31:0] != 0 && rpt_beat1[p][63:32] != 0 &&
+              int'(rpt_beat0[p][47:32]) < Accounts && int'(rpt_beat0[p][63:48]) < Instruments;
       end
       for (int m = 0; m < MdLanes; m++) begin
         bit [7:0] kind;
@@ -594,7 +665,30 @@ module mrg_tb_cover
         case (int'(write_addr))
           RegCtrl: ctrl_stage = write_data[0];
           RegInsIndex: ins_index = write_data[15:0];
-          RegInsFlags: ins_class = write_data[7:4];
+          RegInsFlags: begin
+            ins_class = write_data[7:4];
+            ins_valid = write_data[0];
+          end
+          RegInsSecurity: ins_security = write_data[15:0];
+          RegSecIndex: sec_index = write_data[15:0];
+          RegSecFlags: sec_enable = write_data[0];
+          RegSecMaxLongLo: sec_limit[0][31:0] = write_data;
+          RegSecMaxLongHi: sec_limit[0][63:32] = {1'b0, write_data[30:0]};
+          RegSecMaxShortLo: sec_limit[1][31:0] = write_data;
+          RegSecMaxShortHi: sec_limit[1][63:32] = {1'b0, write_data[30:0]};
+          RegSecCommit:
+          if (int'(sec_index) < Securities) begin
+            logic signed [65:0] open_buy;
+            logic signed [65:0] open_sell;
+            logic signed [65:0] position;
+            open_buy = 66'(mrg_model_sec_open_buy(int'(sec_index)));
+            open_sell = 66'(mrg_model_sec_open_sell(int'(sec_index)));
+            position = 66'(mrg_model_sec_position(int'(sec_index)));
+            if (sec_enable && (position + open_buy > 66'(sec_limit[0]) ||
+                               open_sell - position > 66'(sec_limit[1])))
+              sec_lowered[int'(sec_index)] = 1;
+            else if (sec_lowered.exists(int'(sec_index))) sec_lowered.delete(int'(sec_index));
+          end
           RegAccIndex: acc_index = write_data[15:0];
           RegAccMaxOpenBuyLo: acc_limit[0][31:0] = write_data;
           RegAccMaxOpenBuyHi: acc_limit[0][63:32] = {1'b0, write_data[30:0]};
@@ -609,6 +703,8 @@ module mrg_tb_cover
           RegInsCommit:
           if (int'(ins_index) < Instruments) begin
             class_of[int'(ins_index)] = int'(ins_class);
+            valid_of[int'(ins_index)] = ins_valid;
+            security_of[int'(ins_index)] = int'(ins_security) % Securities;
             commit_kind = 0;
           end
           RegAccCommit:
@@ -652,6 +748,16 @@ module mrg_tb_cover
             read_addr[2] && s_axil_rdata != 0)
           hit[CpCounterHighNonzero] = 1;
       end
+
+      // Snapshot reads that follow a share read's response
+      if (s_axil_bvalid && s_axil_bready && sec_read_waiting) begin
+        sec_read_waiting = 0;
+        since_sec_response = 0;
+      end
+      if (s_axil_arvalid && s_axil_arready && int'(s_axil_araddr) >= RegSecPositionLo &&
+          int'(s_axil_araddr) <= RegSecOpenSellHi && since_sec_response <= ResponseWindow)
+        hit[CpSecReadAfterResponse] = 1;
+      if (since_sec_response < 1000) since_sec_response++;
 
       // First cycle after the initialization
       first_ready = rpt_in_tready[0] && !ready_seen;
@@ -717,14 +823,25 @@ module mrg_tb_cover
           automatic int count = int'(head[13:11]);
           if (!ord_done[l]) continue;
           if (group_count[l] != 0 && leg && index == group_taken[l] && count == group_count[l]) begin
+            group_security[l][index] = security_of_instrument(head[63:48]);
+            group_sell[l][index] = head[8];
             group_taken[l]++;
             if (group_taken[l] == group_count[l]) begin
+              for (int j = 0; j < count; j++)
+                for (int k = j + 1; k < count; k++)
+                  if (group_security[l][j] == group_security[l][k]) begin
+                    hit[CpPosGroupOneSecurity] = 1;
+                    if (group_sell[l][j] != group_sell[l][k]) hit[CpPosGroupBothSides] = 1;
+                  end
+              if (count == 4) since_four_legs = 0;
               group_count[l] = 0;
               completed++;
             end
           end else if (leg && index == 0 && count >= 2 && count <= 4) begin
             group_count[l] = count;
             group_taken[l] = 1;
+            group_security[l][0] = security_of_instrument(head[63:48]);
+            group_sell[l][0] = head[8];
           end else begin
             group_count[l] = 0;
           end
@@ -750,6 +867,7 @@ module mrg_tb_cover
       one_account = Lanes > 1;
       one_bucket = Lanes > 1;
       group_account = Lanes > 1;
+      one_security = Lanes > 1;
       begin
         automatic bit any_leg = 0;
         for (int l = 0; l < Lanes; l++) begin
@@ -763,6 +881,8 @@ module mrg_tb_cover
       for (int l = 0; l < Lanes; l++) begin
         automatic bit order = ord_whole[l] && is_order_kind(ord_beat0[l][7:0]);
         one_account &= order && ord_beat0[l][47:32] == ord_beat0[0][47:32];
+        one_security &= order && security_of_instrument(ord_beat0[l][63:48]) ==
+            security_of_instrument(ord_beat0[0][63:48]);
         one_bucket &= order && ord_beat0[l][23:16] == ord_beat0[0][23:16];
         for (int other = l + 1; other < Lanes; other++)
           if (ord_whole[l] && ord_whole[other] && ord_beat2[l] == ord_beat2[other])
@@ -785,6 +905,7 @@ module mrg_tb_cover
             one_account: one_account,
             one_bucket: one_bucket,
             group_account: group_account,
+            one_security: one_security,
             kill: kill_now
         });
       end
@@ -794,12 +915,22 @@ module mrg_tb_cover
         if (rej_out_tvalid[l] && rej_out_tready[l] && rej_out_beat[l] == 3) begin
           automatic bit [255:0] outcome = {rej_out_tdata[l], rej_out_msg[l][191:0]};
           automatic int i = waiting_index(l, outcome, 1);
+
+          // A replace with the target's side, account and instrument fails MISMATCH only on the
+          // security that the target recorded
+          if (outcome[31:24] == 8'(ReasonMismatch) && outcome[7:0] == (8'h80 | TypeReplace) &&
+              order_terms.exists(outcome[191:128]) &&
+              order_terms[outcome[191:128]] == {outcome[8], outcome[63:32]})
+            hit[CpReplaceSecurityMismatch] = 1;
           if (i >= 0) begin
             automatic int reason = int'(outcome[31:24]);
             if (waiting[l][i].one_account && reason >= ReasonOpenBuy && reason <= ReasonShort)
               hit[CpLanesExhaustAccount] = 1;
             if (waiting[l][i].group_account && reason >= ReasonOpenBuy && reason <= ReasonShort)
               hit[CpLegsLanesAccount] = 1;
+            if (waiting[l][i].one_security &&
+                (reason == ReasonPositionLong || reason == ReasonPositionShort))
+              hit[CpPosLanesSecurity] = 1;
             if (waiting[l][i].one_bucket &&
                 (reason == ReasonThrSession || reason == ReasonThrAccount))
               hit[CpThrottleLanes] = 1;
@@ -809,6 +940,7 @@ module mrg_tb_cover
         if (ord_out_tvalid[l] && ord_out_tready[l] && ord_out_beat[l] == 3) begin
           automatic bit [255:0] outcome = {ord_out_tdata[l], ord_out_msg[l][191:0]};
           automatic int i = waiting_index(l, outcome, 0);
+          if (outcome[7:0] == TypeNew) order_terms[outcome[191:128]] = {outcome[8], outcome[63:32]};
           if (outcome[7:0] == TypeLeg) begin
             leg_remaining[outcome[191:128]][outcome[10:9]] = outcome[127:96];
             leg_done[outcome[191:128]][outcome[10:9]] = 0;
@@ -824,8 +956,11 @@ module mrg_tb_cover
       for (int l = 0; l < Lanes; l++) begin
         if (rej_out_tvalid[l] && rej_out_tready[l] && rej_out_beat[l] == 0) begin
           automatic int reason = int'(rej_out_tdata[l][31:24]);
-          if (reason >= ReasonMalformed && reason <= ReasonGroupReplace)
+          if (reason >= ReasonMalformed && reason <= ReasonPositionShort)
             hit[CpRejectMalformed+reason-ReasonMalformed] = 1;
+          if ((reason == ReasonPositionLong || reason == ReasonPositionShort) &&
+              sec_lowered.exists(security_of_instrument(rej_out_tdata[l][63:48])))
+            hit[CpPosLimitLowered] = 1;
           if (rej_out_tdata[l][7:0] == (8'h80 | TypeLeg) &&
               (reason == ReasonThrSession || reason == ReasonThrAccount))
             hit[CpLegsThrottle] = 1;
@@ -851,6 +986,22 @@ module mrg_tb_cover
         if (rpt_in_tvalid[p] && rpt_in_tready[p] && rpt_in_tlast[p] && !rpt_good[p])
           hit[CpReportMalformed] = 1;
         if (!rpt_good[p]) continue;
+
+        // Outside fills name no order, so they are applied or dropped by their instrument alone
+        if (kind == RptOutside) begin
+          automatic int instrument = int'(rpt_beat0[p][63:48]);
+          automatic int security = security_of_instrument(rpt_beat0[p][63:48]);
+          if (valid_of.exists(instrument) && valid_of[instrument]) hit[CpOutsideApplied] = 1;
+          else hit[CpOutsideDropped] = 1;
+          for (int l = 0; l < Lanes; l++)
+            if (ord_whole[l] && (is_order_kind(ord_beat0[l][7:0]) || ord_beat0[l][7:0] == TypeLeg) &&
+                security_of_instrument(ord_beat0[l][63:48]) == security)
+              hit[CpOutsideOrderSameCycle] = 1;
+          continue;
+        end
+        if (kind == RptFull || kind == RptCancelled ||
+            (kind == RptRejected && rpt_beat0[p][15:8] == 8'd1))
+          order_terms.delete(rpt_beat2[p]);
         case (kind)
           RptAck: hit[CpReportAck] = 1;
           RptPartial: hit[CpReportPartial] = 1;
@@ -948,6 +1099,7 @@ module mrg_tb_cover
         since_commit[k] = commit_kind == k ? 0 :
             (since_commit[k] < 1000 ? since_commit[k] + 1 : 1000);
       since_order = any_order ? 0 : (since_order < 1000 ? since_order + 1 : 1000);
+      if (since_four_legs < 1000) since_four_legs++;
       if (since_last_commit < 1000) since_last_commit++;
 
       // Move the arrivals along
@@ -1025,6 +1177,10 @@ module mrg_tb_cover
         write_data = s_axil_wdata;
       end
       if (aw_done && w_done) begin
+        if (int'(write_addr) == RegSecRead) begin
+          sec_read_waiting = 1;
+          if (since_four_legs <= GroupWindow) hit[CpSecReadGroups] = 1;
+        end
         aw_done = 0;
         w_done = 0;
         write_pending = 1;
@@ -1084,6 +1240,8 @@ module mrg_tb_cover
   cp_reject_leg_sequence: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectLegSequence]);
   cp_reject_group_full: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectGroupFull]);
   cp_reject_group_replace: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectGroupReplace]);
+  cp_reject_position_long: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectPositionLong]);
+  cp_reject_position_short: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectPositionShort]);
 
   // Accepted messages on ord_out
   cp_accept_new: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpAcceptNew]);
@@ -1193,4 +1351,16 @@ module mrg_tb_cover
 
   // Multi-leg cases across lanes
   cp_legs_lanes_account: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpLegsLanesAccount]);
+
+  // Positions across venues
+  cp_outside_applied: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOutsideApplied]);
+  cp_outside_dropped: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOutsideDropped]);
+  cp_outside_order_same_cycle: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOutsideOrderSameCycle]);
+  cp_pos_group_one_security: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpPosGroupOneSecurity]);
+  cp_pos_group_both_sides: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpPosGroupBothSides]);
+  cp_pos_lanes_security: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpPosLanesSecurity]);
+  cp_pos_limit_lowered: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpPosLimitLowered]);
+  cp_sec_read_groups: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpSecReadGroups]);
+  cp_sec_read_after_response: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpSecReadAfterResponse]);
+  cp_replace_security_mismatch: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpReplaceSecurityMismatch]);
 endmodule

@@ -153,7 +153,8 @@ module tb_mrg;
       .ReportLanes(ReportLanes),
       .MdLanes(MdLanes),
       .Instruments(Instruments),
-      .Accounts(Accounts)
+      .Accounts(Accounts),
+      .Securities(Securities)
   ) u_cover (.*);
 
   // Test control
