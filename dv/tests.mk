@@ -122,7 +122,23 @@ TB_TESTS := \
 	legs_init.1 \
 	legs_init_large.1 \
 	legs_stray.1 \
-	legs_stray_large.1
+	legs_stray_large.1 \
+	pos_venues.1 \
+	pos_venues_large.1 \
+	pos_groups.1 \
+	pos_groups_large.1 \
+	pos_lanes_large.1 \
+	pos_race.1 \
+	pos_race_large.1 \
+	pos_limit_lowered.1 \
+	pos_review.1 \
+	pos_review_large.1 \
+	pos_saturation.1 \
+	pos_reset.1 \
+	pos_random.1 \
+	pos_random.2 \
+	pos_random_large.1 \
+	pos_throughput_large.1
 
 # Extra plusargs of a test, by name; NAME_large takes those of NAME unless it has its own
 TB_ARGS_backpressure := +ORDERS=10000
@@ -133,6 +149,8 @@ TB_ARGS_throughput_large := +ORDERS=200000
 TB_ARGS_legs_random := +ORDERS=10000
 TB_ARGS_legs_throughput_large := +ORDERS=40000
 TB_ARGS_legs_rate := +ORDERS=20000
+TB_ARGS_pos_random := +ORDERS=20000
+TB_ARGS_pos_throughput_large := +ORDERS=200000
 
 TB_TOP := tb_mrg
 TB_MODEL := dv/model/mrg_model.c

@@ -1264,6 +1264,7 @@ module tb_mrg;
   `include "tb_mrg_tests.svh"
   `include "tb_mrg_tests_lanes.svh"
   `include "tb_mrg_tests_legs.svh"
+  `include "tb_mrg_tests_pos.svh"
 
   initial begin : main
     for (int l = 0; l < Lanes; l++) begin

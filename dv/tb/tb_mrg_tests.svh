@@ -2405,6 +2405,7 @@
     string base = base_name(name);
     if (known_lanes_test(name)) return 1;
     if (known_legs_test(name)) return 1;
+    if (known_pos_test(name)) return 1;
     if (base != name && !Build) return 0;
     foreach (names[i]) if (names[i] == base) return 1;
     return 0;
