@@ -262,7 +262,7 @@
     int security = 12;
     int left = scaled(310);
     int right = scaled(311);
-    mrg_tb_group g[Lanes];
+    mrg_tb_group g[4];
     longint start;
 
     need_large();
@@ -1027,7 +1027,7 @@
     /*verilator no_inline_task*/
     longint orders = plus_orders(5000);
     int moves = 0;
-    int near = 0;
+    int tightened = 0;
     cycle_limit = 100 * orders + 100000;
     strict_latency = 0;
     expect_credit_lows = 1;
@@ -1059,7 +1059,7 @@
       case (rnd(9))
         0, 1: begin
           limits_near(chance(50) ? 1 : (chance(50) ? 2 : 5));
-          near++;
+          tightened++;
         end
         2: begin
           config_security(setup.traded[rnd(setup.traded.size())], 1 + rnd(5));
@@ -1081,7 +1081,7 @@
     settle();
     for (int s = 0; s <= 5; s++) sec_snapshot(s, "share read after the traffic");
     $display("cycle %0d: %0d instrument moves, %0d limits set near the totals, %0d outside fills applied, %0d dropped",
-             cycle, moves, near, mrg_model_counter(CntOutApplied), mrg_model_counter(CntOutDropped));
+             cycle, moves, tightened, mrg_model_counter(CntOutApplied), mrg_model_counter(CntOutDropped));
     if (mrg_model_counter(CntOutApplied) == 0 || mrg_model_counter(CntOutDropped) == 0 ||
         mrg_model_counter(CntRejectBase + ReasonPositionLong) == 0 ||
         mrg_model_counter(CntRejectBase + ReasonPositionShort) == 0 ||
