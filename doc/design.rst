@@ -127,7 +127,7 @@ Every unit takes the configuration record ``CFG`` and its request and response s
    * - ``rpt_res``
      - ``mrg_oid`` to ``mrg_exec``
      - ``R + 10``
-     - Outcome, account, side, recorded tick, entry terms before and after the commit in ``R + 9``
+     - Outcome, account, side, recorded tick and security, entry terms before and after the commit in ``R + 9``
    * - ``amt``
      - ``mrg_exec`` to ``mrg_expo``
      - ``R + 14``
@@ -327,7 +327,7 @@ The commit stage evaluates the report in ``R + 8`` for both outcomes of that cyc
 Shared part of mrg_leg
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The leg table is split by writer. The order half (``leg_order_t``, 392 bits) is written only at a group commit and read only by the report stream, so it needs one copy. The report half (``leg_report_t``, 133 bits) is written only at a report commit. Both use the RAM wrapper, with 1,024 entries in the small build and 8,192 in the large. A new occupant carries the other generation, so the report half of the previous group is ignored until the first report of the new one.
+The leg table is split by writer. The order half (``leg_order_t``, 456 bits, stored in 428 bits small and 440 large) is written only at a group commit and read only by the report stream, so it needs one copy. The report half (``leg_report_t``, 133 bits) is written only at a report commit. Both use the RAM wrapper, with 1,024 entries in the small build and 8,192 in the large. A new occupant carries the other generation, so the report half of the previous group is ignored until the first report of the new one.
 
 At a group commit the order half is written from the lane's bank (legs 0 to ``n - 2``) and from the last leg's side and quantity (from ``iss``) and tick size and unit notional (from ``iss_lane``), piped to ``C``. The bank is requested in ``C - 1`` with the issuing lane and the bank carried by ``grp_iss``, which the serializer takes from the lane part's ``unit``, and the lane part returns its legs from a register in ``C``. The bank is complete by ``A + 7`` and not rewritten before the commit, so the request can be made at any time in between.
 
@@ -439,10 +439,190 @@ Interfaces
 
 The merged report of an outside fill is not passed to ``mrg_oid``: ``rpt_valid`` stays low in its merge cycle, so the open-order table sees an idle slot and ``rpt_res_valid`` is low in ``R + 10``. ``mrg_exec`` carries the fill and its instrument read to ``R + 10`` and forms the result there itself, as an applied fill with no terms or as a drop, so the currency position change of ``amt`` and the counter event follow the usual report path.
 
+Lane path
+~~~~~~~~~
+
+``mrg_ref`` stores the security of an instrument record in ``log2(S)`` bits, so the security is reduced modulo the security count ``S`` when the record is written, and ``ref_rsp.instr.security`` carries zero upper bits. Each order lane has its own replica of the security limits table with ``S`` rows. ``sec_wr`` passes three registers and is written to every replica in ``W + 4``. In ``A + 2`` each lane reads its replica at the security that the instrument read of ``A + 1`` returned, and ``sec_rsp`` leaves the RAM in ``A + 3``. That read sees the writes up to ``A + 1``, so an arrival with ``A >= W + 3`` gets the new limits. The report copy holds the valid flag, the tick size and the reduced security of every instrument. It is written with the lane replicas in ``W + 3`` and read by ``rpt_ins_rd`` in ``R + 1``, so an outside fill with ``R >= W + 3`` sees the commit and one with ``R = W + 2`` does not. The initialization sweep clears the limits replicas and the report copy together with the instrument tables, in ``max(instruments, securities)`` cycles.
+
+The lane part of ``mrg_leg`` carries the side, quantity and kind of each arrival from ``A + 1``, registers the security in ``A + 2`` and forms the leg's terms from ``sec_rsp`` in ``A + 3``. These are the check flag (``ENABLE``), the security, the side, the quantity, and the maximum short for a sell or the maximum long for a buy. A held leg writes its terms into its slot of a single set of three slots per lane. A unit takes the held slots below its last leg and the terms of the arriving leg, and in the same cycle six pairwise compares of security and side and a four-input add per leg form each leg's total. ``pos_lane`` is registered into ``A + 4``. One set of slots is enough, because the group reads them in ``A + 3`` and the next leg 0 arrives no earlier than ``A + 8``. The lane part asserts that every slot a group reads was written by a leg of that group.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Legs valid in ``pos_lane``
+   * - New order or replace
+     - Leg 0, with the total equal to its quantity
+   * - Group whose last leg has no receive reason
+     - Legs 0 to ``n - 1``
+   * - Cancel, message with a receive reason, broken sequence
+     - None
+   * - Timeout (``pos_lane`` in ``E + 4``)
+     - None
+
+A held leg with a receive reason keeps its terms, because that reason already fails the group in the lane result.
+
+``mrg_dec`` keeps the last ``pos_lane`` of each lane and presents it as ``iss_pos`` in ``I + 2``. When the unit issues in ``A + 2``, its terms arrive in that same cycle and pass straight through. The lane's next unit brings its terms no earlier than ``A + 8``, which is after ``I + 2 <= A + 7``, so the held value is never overwritten before it is used. ``iss_pos`` is zero for a cancel and for a unit issued with kind none. In ``C``, ``commit_accept`` also requires ``pos_reason`` to be zero, and the reported reason is the lowest nonzero reason of all units. When the open-order reason is ``GROUP_REPLACE``, the exposure and share reasons are dropped, since a replace of a group gets neither check.
+
 Placement of the share tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``mrg_pos`` reads its order copies in ``I + 2`` with the securities of ``iss_pos``. A read in ``I + 2`` sees the writes of cycles up to ``I + 1``, so the report-side writes are placed at the end of ``R + 17`` to meet ``I >= R + 16``, and the order commits of ``I + 2`` to ``I + 8`` are forwarded. The share read uses the leg-3 copies in the first cycle ``X`` from ``T + 2`` on in which the unit at the read stage has no leg 3, which comes within four cycles, and so sees the order commits up to ``X - 1 = W - 4`` and the reports with ``R + 17 <= X - 1``.
+
+Report path and registers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mrg_exec_rx`` decodes an outside fill at its first beat: the side from bit 8, the account and the instrument, and it fills ``sell``, ``account`` and ``instrument`` of ``rpt_iss_t``, which stay zero for every other type. The account and instrument are compared with the build's counts there, and the price and quantity are checked as for a fill, so an outside fill is malformed only for what the message shows and takes its merge slot like any other report. The merge is unchanged.
+
+``mrg_exec`` keeps an outside fill off ``rpt_valid`` and reads its instrument from the report copy in ``mrg_ref`` with ``rpt_ins_rd`` in ``R + 1``. The response of ``R + 2`` and the fill's side, account, price and quantity ride a delay line to ``R + 10``, where the fill takes the place of the empty table result. It becomes an applied fill with the instrument's tick size and security and no terms, so the currency release is zero and ``amt`` carries ``q * p * t`` in ``R + 14``, or, when the instrument is not valid, a result with outcome unknown. ``mrg_exec`` asserts that ``rpt_res_valid`` follows ``rpt_valid`` by exactly ten cycles and never falls in the slot of an outside fill. The counter event of every report, outside fills included, is presented in ``R + 10`` as before, with ``rpt_outside`` set for an outside fill.
+
+``mrg_exec_amt`` forms ``pos_amt`` beside ``amt`` and ``grp_amt`` in the same four stages, with no multiplier:
+
+* A single order releases ``S_before - S_after`` on leg 0 with ``S = max(Ql, Qp)`` while a replace is pending and ``S = Ql`` otherwise. These are the quantity operands of the currency reservation, which ``R + 11`` already holds, and the subtraction is registered into ``R + 12``. The table presents zero terms after a report that closes an order, so ``S_after`` is zero there.
+* A group releases ``released_qty`` of leg ``j`` on ``legs[j]``, with that leg's security and side.
+* A fill moves the position by ``q`` on the recorded security and side. For a group fill these are the filled leg's, selected from ``grp_rpt_res`` by the leg index that ``mrg_exec`` carries from the merge, and for an outside fill they are the instrument's security and the message's side.
+
+A leg is valid only when its release is not zero, and ``pos_amt_valid`` is raised only for an applied report that releases shares or moves a position, so an acknowledgement or a replace that does not lower the reservation presents nothing to ``mrg_pos``.
+
+``mrg_cfg`` adds ``SECURITIES``, ``INS_SECURITY`` (16 bits into ``ins_wr.instr.security``, reduced by the table owner) and the ``SEC_`` registers. The staging registers and both new strobes are in ``mrg_cfg_stage``. ``SEC_COMMIT`` and ``SEC_READ`` are two more commit kinds, so both wait for the end of the initialization as the other commits do. A commit presents ``sec_wr`` in ``W + 1`` unless the index is at or above the build's count. A ``SEC_READ`` accepted in ``T`` presents ``snap_req`` in ``T + 1``, or in the cycle after the initialization ends when it was written during it, and keeps ``awready``, ``wready`` and ``bvalid`` low until ``snap_rsp`` arrives. The snapshot registers are loaded at the end of that cycle and ``bvalid`` rises in the next. For an index past the count the request names security 0 and the registers load zero, so the timing is the same. ``mrg_cfg`` asserts that the response comes between five and ``SnapBound`` cycles after the cycle before the request. Counters 12 and 13 count outside fills by their outcome, and ``REJECT_c`` runs to ``c = 25``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Unit
+     - Cycle
+     - Content
+   * - ``rpt_ins_rd_valid_o``, ``rpt_ins_rd_instrument_o``
+     - ``mrg_exec``
+     - ``R + 1``
+     - Read of the report copy for an outside fill
+   * - ``rpt_ins_i``
+     - ``mrg_exec``
+     - ``R + 2``
+     - ``ins_rpt_t`` of that instrument
+   * - ``cnt_outside_o``
+     - ``mrg_exec``
+     - ``R + 10``, with ``cnt_valid_o``
+     - ``cnt_ev.rpt_outside``
+   * - ``pos_amt_valid_o``, ``pos_amt_o``
+     - ``mrg_exec``, ``mrg_exec_amt``
+     - ``R + 14``
+     - ``pos_amt_t``
+   * - ``res_leg_i``
+     - ``mrg_exec_amt``
+     - ``R + 10``
+     - Filled leg of a group fill, beside ``res_i``
+   * - ``sec_wr_valid_o``, ``sec_wr_o``
+     - ``mrg_cfg``, ``mrg_cfg_stage``
+     - ``W + 1``
+     - ``sec_wr_t``
+   * - ``snap_valid_o``, ``snap_o``
+     - ``mrg_cfg``, ``mrg_cfg_stage``
+     - ``T + 1``
+     - ``pos_snap_req_t``
+   * - ``snap_valid_i``, ``snap_i``
+     - ``mrg_cfg``
+     - ``W``
+     - ``pos_snap_rsp_t``
+
+Three unit testbenches cover this part, with expected values taken from the specification:
+
+* ``tb_mrg_exec_amt`` checks ``pos_amt``, ``amt`` and ``grp_amt`` against the report tables: fills that meet a pending replace, a full fill with a replace down pending, replaced and rejected replaces both ways, per-leg group releases and outside fills, then 20,000 random reports.
+* ``tb_mrg_exec`` (one lane) and ``tb_mrg_exec_large`` (four lanes) send reports, outside fills and malformed messages, with a table result ten cycles after each merged report and an instrument read stub. They check the merge cycles, the instrument read, the counter event and the amounts of every outside fill.
+* ``tb_mrg_cfg`` checks the new registers, the commit strobes, share reads at every response delay from five to ten cycles, past the count and during the initialization, and counters 12, 13, 56 and 57.
+
+The share path through ``mrg_pos`` and the top level is not covered by these benches.
+
+Recorded securities
+~~~~~~~~~~~~~~~~~~~
+
+``mrg_oid`` and the shared part of ``mrg_leg`` record the security of every open order and leg at its commit, so that a replace and every later report use the security that the order was checked and reserved on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Unit
+     - Cycle
+     - Content
+   * - ``iss_pos_valid_i``, ``iss_pos_i``
+     - ``mrg_oid``, ``mrg_leg``, inputs
+     - ``I + 2``
+     - ``iss_pos`` of the issued unit. ``mrg_oid`` takes the security of leg 0, ``mrg_leg`` that of every valid leg.
+   * - ``rpt_res_o.security``
+     - ``mrg_oid``
+     - ``R + 10``
+     - Recorded security of a single order. For a group it is the filled leg's, as are the side and tick size.
+   * - ``grp_res_o.legs[j].security``
+     - ``mrg_oid``
+     - ``R + 10``
+     - Security of leg ``j`` from the leg record
+   * - ``rpt_rsp_o.order.securities``
+     - ``mrg_leg``
+     - ``R + 8``
+     - Securities of the record, forwarded as the rest of the order half
+
+Both units carry the securities from ``I + 2`` to the commit in registers of ``log2(S)`` bits, where ``S`` is the build's security count. A single order records its security in the request part of its entry, which every later write of the order half carries along unchanged, and a group entry records zero. The request part is used because the fixed part of the large build is 186 bits wide, and 12 more bits would need a fourth macro column in each of its 32 arrays. The request word grows from 82 bits to 91, 94 and 86 bits in the small, large and reduced builds and keeps its macros.
+
+A replace compares the security of its own arrival with the recorded one beside the side, account and instrument, in the evaluation stage before the commit loop, so the loop is unchanged. A target committed between the lookup and the replace reaches the compare through the same forwarding as its other fields. A replace of a group fails ``GROUP_REPLACE`` before the compare can apply.
+
+``mrg_leg`` writes the securities of the valid legs into the order half at the group's commit. ``leg_order_t`` grows by 64 bits to 456, but the RAM word holds ``log2(S)`` bits per leg and grows from 392 bits to 428, 440 and 408 bits, within the macros of every build. The order-half writes forwarded to a report (in ``mrg_leg`` for groups accepted in ``R + 3`` to ``R + 7``, and from ``leg_order`` in ``mrg_oid_commit`` for ``R + 8``) carry the securities with the rest.
+
+When a report closes a single order, ``rpt_res`` shows ``live_after``, ``pend_after`` and ``pending_after`` as zero, so the reservation after the report is zero and the release is the whole reservation before it. An unexpected report shows its before terms again as after terms and releases nothing. A group result carries no single-order terms, and ``grp_res`` releases every leg's remainder when the group closes.
+
+Share tables (mrg_pos)
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every table has one writer and is held in the RAM wrapper, with one entry per security (512 in the small build, 4,096 in the large), and the initialization sweep clears all of them in ``S`` cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Writer
+     - Copies
+   * - Reserved buy and reserved sell of leg table ``j``, 64 bits each
+     - Leg ``j`` of an accepted order commit, on the leg's side
+     - Four, copy ``k`` read at the security of leg ``k`` (``mrg_pos_ord``)
+   * - Released buy and sell of leg table ``j``, one 128-bit row
+     - Leg ``j`` of a report
+     - Four order copies and the report copy (``mrg_pos_rpt``)
+   * - Position, 64 bits signed
+     - The report's position change
+     - Four order copies and the report copy
+
+That is 32 reserved, 20 released and 5 position RAMs. Reserved and released totals count modulo ``2^64``, so the open buy of a security is ``sum_j reserved_buy_j - sum_j released_buy_j`` modulo ``2^64``, and it is exact because it stays below ``2^62``, which the unit asserts at every read. Only the sums are used, so one table may run ahead of another modulo ``2^64``.
+
+A leg checks only its own side, so the side is chosen at the read and the commit holds four compares, one per leg. The commit of each cycle is matched against every leg of every younger unit from the read stage to ``I + 8``, by security and side, on every leg of the commit that reserves. The sum of the matching amounts (up to four quantities) is registered without the accept, and one hit flag per leg takes the accept at one AND gate, as in ``mrg_expo``. The hits of ``I + 3`` to ``I + 7`` are added into a window per leg, the hit of ``I + 8`` is folded with the window into the headroom, and the hit of ``C`` stays in the loop. The reserved write of leg ``j`` needs its own table's total at its security and side: the leg's own copy of that table gives it in ``I + 3``, and a second window gathers the commits whose leg ``j`` wrote the same row. The late accept only enables the writes and takes the forwarded sums into the hit flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``mrg_pos`` order stream
+   * - ``I``
+     - Kind and group flag
+   * - ``I + 2``
+     - ``iss_pos``: each present leg reads copy ``k`` of every table at its security, the reserved tables on its side only
+   * - ``I + 3``
+     - Sums of the four reserved and the four released totals of the leg's side, the own table's total kept
+   * - ``I + 4``
+     - Headroom ``max_long - position - open_buy`` or ``max_short + position - open_sell``, 66 bits signed. ``look`` registered
+   * - ``I + 5``
+     - Increase ``Qp - Ql`` of a replace and whether there is one
+   * - ``I + 6``
+     - Share amount ``d``, the amount to reserve and the check and write flags of each leg
+   * - ``I + 3`` to ``I + 7``
+     - Forwarded commits of ``I + 2`` to ``I + 6`` added into the windows
+   * - ``I + 8``
+     - Window and the commit of ``I + 7`` taken off the headroom and added to the own total
+   * - ``C = I + 9``
+     - Per leg, headroom minus ``d`` minus the commit of ``I + 8``: one carry-save level and one carry chain. ``POSITION_LONG`` before ``POSITION_SHORT``. On accept each leg ``j`` writes its total plus its amount to every copy of reserved table ``j``
+
+The report stream registers ``pos_amt`` from ``R + 14``, reads the report copy of each released table and of the position in ``R + 15``, adds the release on its side, or the signed position change with saturation, in ``R + 16``, and writes all five copies of each table at the end of ``R + 17``. Each table has its own read-modify-write with the two write registers of ``mrg_expo``: the read misses the reports of ``R - 1`` and ``R - 2`` on its row, which are taken from the registers of the row being written and the row written in the cycle before, matched one cycle early.
+
+The share read registers its request in ``T + 1`` and takes copy 3 of every table in the first cycle ``X`` from ``T + 2`` in which no leg 3 reads at ``I + 2``. It sums both sides of the four reserved and the four released tables in ``X + 1``, forms the open totals in ``X + 2`` and presents ``snap_rsp`` from registers in ``X + 3``. The widths of the quantities, totals and position changes follow the fields of the type parameters, so a testbench can widen them to wrap the totals and saturate positions.
 
 Market data
 -----------

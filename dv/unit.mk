@@ -7,6 +7,40 @@ tb_mrg_expo_LISTS := dv/unit/tb_mrg_expo.f
 tb_mrg_expo_SEED := 1
 tb_mrg_expo_OPTIONS := +SEED=$(tb_mrg_expo_SEED)
 
+TESTS += tb_mrg_exec_amt
+
+tb_mrg_exec_amt_TOP := tb_mrg_exec_amt
+tb_mrg_exec_amt_LISTS := dv/unit/tb_mrg_exec_amt.f
+tb_mrg_exec_amt_SEED := 1
+tb_mrg_exec_amt_OPTIONS := +SEED=$(tb_mrg_exec_amt_SEED)
+
+TESTS += tb_mrg_exec tb_mrg_exec_large
+
+tb_mrg_exec_TOP := tb_mrg_exec
+tb_mrg_exec_LISTS := dv/unit/tb_mrg_exec.f
+tb_mrg_exec_SEED := 1
+tb_mrg_exec_OPTIONS := +SEED=$(tb_mrg_exec_SEED)
+
+tb_mrg_exec_large_TOP := tb_mrg_exec
+tb_mrg_exec_large_LISTS := $(tb_mrg_exec_LISTS)
+tb_mrg_exec_large_SEED := 2
+tb_mrg_exec_large_DEFINES := MRG_TB_LARGE
+tb_mrg_exec_large_OPTIONS := +SEED=$(tb_mrg_exec_large_SEED)
+
+TESTS += tb_mrg_cfg
+
+tb_mrg_cfg_TOP := tb_mrg_cfg
+tb_mrg_cfg_LISTS := dv/unit/tb_mrg_cfg.f
+tb_mrg_cfg_SEED := 1
+tb_mrg_cfg_OPTIONS := +SEED=$(tb_mrg_cfg_SEED)
+
+TESTS += tb_mrg_pos
+
+tb_mrg_pos_TOP := tb_mrg_pos
+tb_mrg_pos_LISTS := dv/unit/tb_mrg_pos.f
+tb_mrg_pos_SEED := 1
+tb_mrg_pos_OPTIONS := +SEED=$(tb_mrg_pos_SEED)
+
 TESTS += tb_mrg_thr
 
 tb_mrg_thr_TOP := tb_mrg_thr
@@ -84,6 +118,19 @@ tb_mrg_leg_lane_TOP := tb_mrg_leg_lane
 tb_mrg_leg_lane_LISTS := dv/unit/tb_mrg_leg_lane.f
 tb_mrg_leg_lane_SEED := 1
 tb_mrg_leg_lane_OPTIONS := +SEED=$(tb_mrg_leg_lane_SEED)
+
+TESTS += tb_mrg_ref tb_mrg_ref_large
+
+tb_mrg_ref_TOP := tb_mrg_ref
+tb_mrg_ref_LISTS := dv/unit/tb_mrg_ref.f
+tb_mrg_ref_SEED := 1
+tb_mrg_ref_OPTIONS := +SEED=$(tb_mrg_ref_SEED)
+
+tb_mrg_ref_large_TOP := tb_mrg_ref
+tb_mrg_ref_large_LISTS := $(tb_mrg_ref_LISTS)
+tb_mrg_ref_large_SEED := 2
+tb_mrg_ref_large_DEFINES := MRG_TB_LARGE
+tb_mrg_ref_large_OPTIONS := +SEED=$(tb_mrg_ref_large_SEED)
 
 # Multi-leg smoke of the whole block, with a directed bench of its own
 TESTS += tb_mrg_leg_top
