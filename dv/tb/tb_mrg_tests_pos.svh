@@ -264,6 +264,7 @@
     int right = scaled(311);
     mrg_tb_group g[4];
     longint start;
+    longint lanes_hit;
 
     need_large();
     pos_boot(80000);
@@ -271,6 +272,7 @@
     venue(right, security);
     config_sec_limits(security, 1, 1000, 1000);
     order_case(share_order(new_id(), 0, left, 700), 0, "buy 700 leaves 300 shares");
+    lanes_hit = cover_count("cp_pos_lanes_security");
 
     // Buys in serial lane order: three take the last 300, the fourth finds none
     place(share_order(new_id(), 0, left, 100), 0, 0, 0, "lane 0 buys 100 of the last 300");
@@ -280,6 +282,7 @@
           "lane 3 finds the security at its maximum long");
     run_round();
     share_check(security, 0, 1000, 0, "four buys in one cycle");
+    cover_expect("cp_pos_lanes_security", lanes_hit, "four lanes on one security");
 
     // Sells: a rejected lane takes nothing, so the lane behind it still fits
     place(share_order(new_id(), 1, right, 400), 0, 0, 0, "lane 0 sells 400");
@@ -1109,12 +1112,12 @@
     boot();
     setup_standard();
     foreach (setup.traded[i]) config_security(setup.traded[i], 1 + i);
-    for (int s = 0; s <= setup.traded.size(); s++) config_sec_limits(s, 1, 1_000_000, 1_000_000);
+    for (int s = 0; s <= setup.traded.size(); s++) config_sec_limits(s, 1, 500_000, 500_000);
 
     // Four lanes take the last shares of security 1 in one cycle
     instrument = setup.traded[0];
     qty = setup.instrument_records[instrument].max_qty;
-    config_sec_limits(1, 1, 2 * longint'(qty), 1_000_000);
+    config_sec_limits(1, 1, 2 * longint'(qty), 500_000);
     wait_cycles(4);
     start = cycle + 8;
     for (int l = 0; l < Lanes; l++)
@@ -1122,7 +1125,7 @@
     for (int l = 0; l < Lanes; l++)
       expect_outcome(burst[l], l < 2 ? 0 : ReasonPositionLong, $sformatf(
                      "lane %0d of four on the last shares of security 1", l));
-    config_sec_limits(1, 1, 1_000_000, 1_000_000);
+    config_sec_limits(1, 1, 500_000, 500_000);
     log_outcomes = 0;
     outcome_log.delete();
 
