@@ -97,10 +97,10 @@ bind mrg_top mrg_sva_expo #(
     .leg_report_wr_en     (u_leg.init_done_o && u_leg.u_report.wr_en),
     .leg_report_wr_addr   (u_leg.u_report.wr_addr),
     .leg_report_wr_data   (u_leg.u_report.wr_data),
-    .share_res_wr_en      (u_pos.res_wr_en),
-    .share_res_wr_addr    (u_pos.res_wr_addr),
-    .share_res_wr_data    (u_pos.res_wr_data),
-    .share_rel_wr_en      (u_pos.rel_wr_en),
-    .share_rel_wr_addr    (u_pos.rel_wr_addr),
-    .share_rel_wr_data    (u_pos.rel_wr_data)
+    .share_res_wr_en      (u_pos.reserved_wr_en),
+    .share_res_wr_addr    (u_pos.reserved_wr_addr),
+    .share_res_wr_data    (u_pos.reserved_wr_data),
+    .share_rel_wr_en      (u_pos.released_wr_en),
+    .share_rel_wr_addr    (u_pos.released_wr_addr),
+    .share_rel_wr_data    (u_pos.released_wr_data)
 );
