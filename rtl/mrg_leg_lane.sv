@@ -515,9 +515,20 @@ module mrg_leg_lane
   assert property (@(posedge clk) disable iff (!rst_n) bank_req_own |-> read_due_q[bank_req_i.bank])
   else $error("lane %0d: bank %0d read with no group waiting for it", LANE, bank_req_i.bank);
 
-  // Share terms of every unit three cycles after its strobe
+  // Share terms of every unit three cycles after its strobe. The strobe is delayed in a
+  // reset line rather than by $past, which would reach back across a reset.
+  logic [2:0] unit_valid_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_valid_line_q <= '0;
+    end else begin
+      unit_valid_line_q <= {unit_valid_line_q[1:0], unit_valid_o};
+    end
+  end
+
   a_pos_after_unit :
-  assert property (@(posedge clk) disable iff (!rst_n) pos_valid_o == $past(unit_valid_o, 3))
+  assert property (@(posedge clk) disable iff (!rst_n) pos_valid_o == unit_valid_line_q[2])
   else $error("lane %0d: share terms not at A + 4 of their unit", LANE);
 
   // The held terms that a group reads were written by its own legs, after its leg 0 and
