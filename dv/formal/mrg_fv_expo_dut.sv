@@ -292,10 +292,10 @@ module mrg_fv_expo_dut
     for (genvar security = 0; security < Securities; security++) begin : g_security
       for (genvar side = 0; side < 2; side++) begin : g_side
         assign share_reserved_o[table_j][side][security] =
-            u_pos.g_res_side[side].g_res_table[table_j].g_res_copy[0].u_ram.g_flops.words[security];
+            u_pos.g_reserved_side[side].g_reserved_table[table_j].g_reserved_copy[0].u_ram.g_flops.words[security];
       end
       assign share_released_o[table_j][security] =
-          u_pos.g_rpt_copy[LegMax].g_rel_table[table_j].u_ram.g_flops.words[security];
+          u_pos.g_report_copy[LegMax].g_released_table[table_j].u_ram.g_flops.words[security];
     end
   end
 
