@@ -1,12 +1,18 @@
 #!/usr/bin/env bash
 # Draw mutant lines
 #
-# Usage: scripts/draw_mutants.sh            first draw of 30 rows
-#        scripts/draw_mutants.sh --add N    append N more rows (N even)
+# Usage: scripts/draw_mutants.sh                        first draw of 30 rows
+#        scripts/draw_mutants.sh --add N                append N more rows (N even)
+#        scripts/draw_mutants.sh --add N --since REV    the same, on lines changed since REV
 #
 # The first draw runs once and the table is committed before any mutant runs.
 # Later draws only append rows, on lines not yet in the table, from their own
-# random stream, so the rows already there never change.
+# random stream, so the rows already there never change. With --since, only
+# the lines that git diff shows as added or changed between commit REV and
+# the work tree are candidates, so a draw can aim at one change.
+#
+# Draws 1 to 3 give each unit one test. From draw 4 on, a row's test is the
+# unit testbench of its file where one exists, because it is the fastest.
 #
 # Candidate lines come from the units' files in rtl/ (mrg_pkg.sv, the top and
 # the library are left out). A line is skipped when it is blank, a comment, a
@@ -33,17 +39,34 @@ cd "$(dirname "$0")/.."
 
 table=dv/mutants/mutants.tsv
 add=0
-if [ "${1:-}" = --add ]; then
-  add=${2:?--add needs a row count}
+since=
+while [ $# -gt 0 ]; do
+  case $1 in
+    --add) add=${2:?--add needs a row count}; shift 2 ;;
+    --since) since=${2:?--since needs a commit}; shift 2 ;;
+    *) echo "draw: unknown argument $1" >&2; exit 2 ;;
+  esac
+done
+if [ -n "$since" ] && ! git rev-parse -q --verify "$since^{commit}" >/dev/null; then
+  echo "draw: $since names no commit" >&2
+  exit 2
 fi
 
 # Unit files and the test expected to catch each unit's faults
-units="ord_rx ref collar dec oid expo exec thr vol band cfg leg"
+units="ord_rx ref collar dec oid expo exec thr vol band cfg leg pos"
 declare -A unit_test=(
   [ord_rx]=malformed [ref]=band_live [collar]=reasons [dec]=random
   [oid]=tb_mrg_oid [expo]=tb_mrg_expo [exec]=reports [thr]=reasons
   [vol]=tb_mrg_vol_band [band]=tb_mrg_vol_band [band_sqrt]=tb_mrg_band_sqrt
-  [cfg]=cfg_commits [leg]=tb_mrg_leg [leg_lane]=tb_mrg_leg_lane
+  [cfg]=cfg_commits [leg]=tb_mrg_leg [leg_lane]=tb_mrg_leg_lane [pos]=tb_mrg_pos
+)
+
+# Unit testbenches by file, for draw 4 on (files not listed keep their unit's test)
+declare -A file_test=(
+  [ref]=tb_mrg_ref [thr]=tb_mrg_thr [thr_bucket]=tb_mrg_thr
+  [exec]=tb_mrg_exec [exec_rx]=tb_mrg_exec [exec_merge]=tb_mrg_exec [exec_amt]=tb_mrg_exec_amt
+  [cfg]=tb_mrg_cfg [cfg_pkg]=tb_mrg_cfg [cfg_stage]=tb_mrg_cfg
+  [pos]=tb_mrg_pos [pos_ord]=tb_mrg_pos [pos_rpt]=tb_mrg_pos
 )
 files=()
 for unit in $units; do
@@ -120,7 +143,7 @@ def faults(region, is_if):
 for path in sys.argv[1:]:
     name = path.split("/")[-1][4:-3]
     unit = next(
-        u for u in "ord_rx ref collar dec oid expo exec thr vol band cfg leg".split()
+        u for u in "ord_rx ref collar dec oid expo exec thr vol band cfg leg pos".split()
         if name == u or name.startswith(u + "_"))
     skip_depth, in_block, in_typedef, in_assert = 0, False, False, False
     for number, raw in enumerate(open(path), 1):
@@ -193,8 +216,23 @@ for path in sys.argv[1:]:
         mutated = old[:pos + start] + new + old[pos + end:]
         kind = "control" if control else "data"
         test = name if name in ("band_sqrt", "leg_lane") else unit
-        print("\t".join([path, str(number), unit, kind, fault, old, mutated, test]))
+        print("\t".join([path, str(number), unit, kind, fault, old, mutated, test, name]))
 EOF
+
+# Keep only the lines added or changed since the given commit
+if [ -n "$since" ]; then
+  git diff -U0 --no-color --no-ext-diff "$since" -- "${files[@]}" | awk '
+    /^\+\+\+ / { file = substr($2, 3) }
+    /^@@ / {
+      split(substr($3, 2), range, ",")
+      count = (range[2] == "") ? 1 : range[2]
+      for (line = range[1]; line < range[1] + count; line++) print file "\t" line
+    }' >"$candidates.changed"
+  awk -F'\t' 'NR == FNR { changed[$1 FS $2] = 1; next } ($1 FS $2) in changed' \
+    "$candidates.changed" "$candidates" >"$candidates.new"
+  rm -f "$candidates.changed"
+  mv "$candidates.new" "$candidates"
+fi
 
 # Leave out lines already drawn
 if [ -f "$table" ]; then
@@ -217,7 +255,7 @@ else
   per_kind=15
 fi
 echo "draw $draw: $(grep -c $'\tcontrol\t' "$candidates") control and" \
-  "$(grep -c $'\tdata\t' "$candidates") data candidates"
+  "$(grep -c $'\tdata\t' "$candidates") data candidates${since:+ on lines changed since $since}"
 
 # Draw half from each kind from a fixed random stream
 picked=$(for kind in control data; do
@@ -235,10 +273,12 @@ if [ "$draw" -eq 1 ]; then
     printf 'id\tfile\tline\tunit\tkind\tfault\told\tnew\ttest\n'
   } >"$table"
 fi
-echo "# draw $draw: $(wc -l <<<"$picked") rows" >>"$table"
-while IFS=$'\t' read -r file line unit kind fault old new test; do
+echo "# draw $draw: $(wc -l <<<"$picked") rows${since:+ on lines changed since $since}" >>"$table"
+while IFS=$'\t' read -r file line unit kind fault old new test name; do
   next_id=$((next_id + 1))
+  test=${unit_test[$test]}
+  [ "$draw" -ge 4 ] && test=${file_test[$name]:-$test}
   printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$file" "$line" "$unit" \
-    "$kind" "$fault" "$old" "$new" "${unit_test[$test]}" >>"$table"
+    "$kind" "$fault" "$old" "$new" "$test" >>"$table"
 done <<<"$picked"
 echo "draw $draw: wrote $(wc -l <<<"$picked") rows to $table"
