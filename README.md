@@ -1,6 +1,6 @@
 # Merenguix-PTR
 
-Merenguix-PTR is an inline pre-trade risk gate in SystemVerilog. It sits between a strategy engine and an order-entry TCP engine and checks every order, cancel and replace at one order per clock at 390.625 MHz. Orders are checked against a price collar scaled by each instrument's live volatility, fat-finger limits, per-account exposure, duplicate client order IDs and rate throttles, and are then released unchanged or answered with a reject message. Multi-leg orders of two to four legs are checked leg by leg and accepted or rejected as one. Execution reports release the exposure that orders reserved, and trade and quote updates drive the collar.
+Merenguix-PTR is an inline pre-trade risk gate in SystemVerilog. It sits between a strategy engine and an order-entry TCP engine and checks every order, cancel and replace at one order per clock at 390.625 MHz. Orders are checked against a price collar scaled by each instrument's live volatility, fat-finger limits, per-account exposure, share limits per security across venues, duplicate client order IDs and rate throttles, and are then released unchanged or answered with a reject message. Multi-leg orders of two to four legs are checked leg by leg and accepted or rejected as one. Execution reports release the exposure that orders reserved, and trade and quote updates drive the collar.
 
 ```
  ord_in[i] ─► mrg_ord_rx ─► mrg_ref ─► mrg_collar ─► mrg_leg lane part
@@ -9,8 +9,8 @@ Merenguix-PTR is an inline pre-trade risk gate in SystemVerilog. It sits between
                      ▼
                      mrg_dec serializer ─► mrg_oid, mrg_leg table ─┐
                                        ─► mrg_thr ─────────────────┼─► commit ─► mrg_dec release ─► ord_out[i] / rej_out[i]
-                                       ─► mrg_expo ────────────────┘
- rpt_in[j] ─► mrg_exec ─► merge ─► mrg_oid, mrg_leg table ─► amounts ─► mrg_expo
+                                       ─► mrg_expo, mrg_pos ───────┘
+ rpt_in[j] ─► mrg_exec ─► merge ─► mrg_oid, mrg_leg table ─► amounts ─► mrg_expo, mrg_pos
  md_in[m]  ─► mrg_vol ─► variance ─► mrg_band ─► mrg_ref bands
  s_axil    ─► mrg_cfg ─► table commits, kill, counters
 ```
@@ -22,6 +22,7 @@ Merenguix-PTR is an inline pre-trade risk gate in SystemVerilog. It sits between
 - Volatility band per instrument: cumulative warm-up, then an exponentially weighted variance with alpha = 2^-k per class, floor square root, class scaling and clamp.
 - Collar, maximum quantity and maximum notional checks, per-account exposure with check-and-reserve in serial lane order, a four-bank hashed open-order table with duplicate-ID rejects and order lifecycle, session and account token-bucket throttles, and a kill switch.
 - Multi-leg orders: two to four legs on one lane, each checked against its own instrument's band and fat-finger limits, one commit for the group with both exposure sides and n throttle tokens, per-leg releases by execution reports, a leg timeout, and the outcomes of all legs released back to back.
+- Positions across venues: every instrument names its security, and each security has a maximum long and a maximum short in shares, checked for every order, replace and leg in the one commit against the open buy, open sell and position summed over every venue and account. Outside fills (report type 0x26) move positions for fills from venues the gate does not route, and a staged share read returns a security's position and open quantities.
 - One fixed pass latency for accepts and rejects.
 - Registered ports: every ready and valid comes from a register, and no input reaches an output through logic alone.
 
