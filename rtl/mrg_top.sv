@@ -88,10 +88,11 @@ module mrg_top
   logic thr_init_done;
   logic vol_init_done;
   logic leg_init_done;
+  logic pos_init_done;
   logic init_done;
 
   assign init_done = ref_init_done & oid_init_done & expo_init_done & thr_init_done &
-      vol_init_done & leg_init_done;
+      vol_init_done & leg_init_done & pos_init_done;
 
   // Configuration commits
   logic                              ins_wr_valid;
@@ -112,6 +113,21 @@ module mrg_top
   logic                              group_open;
   logic        [LegRecordWidthMax:0] leg_free;
   logic        [LegTimeoutWidth-1:0] leg_timeout;
+
+  // Share tables, outside fills and security commits
+  logic                         sec_wr_valid;
+  sec_wr_t                      sec_wr;
+  logic                         rpt_ins_rd_valid;
+  logic        [InstrWidth-1:0] rpt_ins_rd_instrument;
+  ins_rpt_t                     rpt_ins;
+
+  logic                         pos_amt_valid;
+  pos_amt_t                     pos_amt;
+  logic                         snap_req_valid;
+  pos_snap_req_t                snap_req;
+  logic                         snap_rsp_valid;
+  pos_snap_rsp_t                snap_rsp;
+
 
   // Delay the kill bit so it takes effect three cycles after its write
   always_ff @(posedge clk or negedge rst_sync_n) begin
@@ -136,6 +152,9 @@ module mrg_top
   ref_rsp_t      [L-1:0] ref_rsp;
   logic          [L-1:0] lane_res_valid;
   lane_res_t     [L-1:0] lane_res;
+  sec_lim_t      [L-1:0] sec_rsp;
+  logic          [L-1:0] pos_lane_valid;
+  pos_lane_t     [L-1:0] pos_lane;
 
   // Lane parts of mrg_leg
   ord_leg_t      [L-1:0] leg;
@@ -211,7 +230,9 @@ module mrg_top
         .unit_t    (leg_unit_t),
         .grp_t     (grp_lane_t),
         .bank_req_t(leg_bank_req_t),
-        .bank_rsp_t(leg_bank_rsp_t)
+        .bank_rsp_t(leg_bank_rsp_t),
+        .lim_t     (sec_lim_t),
+        .pos_t     (pos_lane_t)
     ) u_leg_lane (
         .clk         (clk),
         .rst_n       (rst_sync_n),
@@ -231,7 +252,11 @@ module mrg_top
         .res_o       (unit_res[lane]),
         .grp_o       (unit_grp[lane]),
         .bank_req_i  (leg_bank_req),
-        .bank_rsp_o  (lane_bank_rsp[lane])
+        .bank_rsp_o  (lane_bank_rsp[lane]),
+        .security_i  (ref_rsp[lane].instr.security),
+        .sec_rsp_i   (sec_rsp[lane]),
+        .pos_valid_o (pos_lane_valid[lane]),
+        .pos_o       (pos_lane[lane])
     );
   end
 
@@ -258,7 +283,10 @@ module mrg_top
       .req_t    (ref_req_t),
       .rsp_t    (ref_rsp_t),
       .ins_wr_t (instr_wr_t),
-      .band_wr_t(band_wr_t)
+      .band_wr_t(band_wr_t),
+      .lim_t    (sec_lim_t),
+      .sec_wr_t (sec_wr_t),
+      .rpt_ins_t(ins_rpt_t)
   ) u_ref (
       .clk                (clk),
       .rst_n              (rst_sync_n),
@@ -272,7 +300,13 @@ module mrg_top
       .rd_rsp_o           (ref_rsp),
       .cls_rd_valid_i     (cls_rd_valid),
       .cls_rd_instrument_i(cls_rd_instrument),
-      .cls_rd_class_o     (cls_rd_class)
+      .cls_rd_class_o     (cls_rd_class),
+      .sec_wr_valid_i     (sec_wr_valid),
+      .sec_wr_i           (sec_wr),
+      .sec_rsp_o          (sec_rsp),
+      .rpt_ins_rd_valid_i (rpt_ins_rd_valid),
+      .rpt_ins_rd_instrument_i(rpt_ins_rd_instrument),
+      .rpt_ins_o          (rpt_ins)
   );
 
   // Decision, serializer and egress
@@ -288,6 +322,9 @@ module mrg_top
   logic      [ReasonWidth-1:0] leg_reason;
   grp_iss_t                    grp_iss;
   grp_lane_t                   iss_grp_lane;
+  logic                        iss_pos_valid;
+  pos_lane_t                   iss_pos;
+  logic      [ReasonWidth-1:0] pos_reason;
 
   mrg_dec #(
       .CFG(CFG),
@@ -297,7 +334,8 @@ module mrg_top
       .unit_t(leg_unit_t),
       .grp_t(grp_lane_t),
       .giss_t(grp_iss_t),
-      .cnt_grp_t(cnt_grp_ev_t)
+      .cnt_grp_t(cnt_grp_ev_t),
+      .pos_t(pos_lane_t)
   ) u_dec (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -334,7 +372,12 @@ module mrg_top
       .rej_out_tlast   (rej_out_tlast),
       .cnt_valid_o     (cnt_ev.ord_valid),
       .cnt_reason_o    (cnt_ev.ord_reason),
-      .cnt_grp_o       (cnt_grp_ev)
+      .cnt_grp_o       (cnt_grp_ev),
+      .pos_valid_i     (pos_lane_valid),
+      .pos_i           (pos_lane),
+      .iss_pos_valid_o (iss_pos_valid),
+      .iss_pos_o       (iss_pos),
+      .pos_reason_i    (pos_reason)
   );
 
   // Leg table
@@ -356,7 +399,8 @@ module mrg_top
       .order_wr_t (leg_order_wr_t),
       .rpt_req_t  (leg_rpt_req_t),
       .rpt_rsp_t  (leg_rpt_rsp_t),
-      .report_wr_t(leg_report_wr_t)
+      .report_wr_t(leg_report_wr_t),
+      .pos_t      (pos_lane_t)
   ) u_leg (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -376,7 +420,9 @@ module mrg_top
       .rpt_req_i      (leg_req),
       .rpt_rsp_o      (leg_rsp),
       .report_wr_i    (leg_wr),
-      .free_count_o   (leg_free)
+      .free_count_o   (leg_free),
+      .iss_pos_valid_i(iss_pos_valid),
+      .iss_pos_i      (iss_pos)
   );
 
   // Open-order table
@@ -402,7 +448,8 @@ module mrg_top
       .rec_req_t  (leg_rpt_req_t),
       .rec_rsp_t  (leg_rpt_rsp_t),
       .rec_wr_t   (leg_report_wr_t),
-      .grp_res_t  (grp_rpt_res_t)
+      .grp_res_t  (grp_rpt_res_t),
+      .pos_t      (pos_lane_t)
   ) u_oid (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -428,7 +475,9 @@ module mrg_top
       .leg_req_o       (leg_req),
       .leg_rsp_i       (leg_rsp),
       .leg_wr_o        (leg_wr),
-      .grp_res_o       (grp_rpt_res)
+      .grp_res_o       (grp_rpt_res),
+      .iss_pos_valid_i (iss_pos_valid),
+      .iss_pos_i       (iss_pos)
   );
 
   // Execution reports
@@ -443,7 +492,9 @@ module mrg_top
       .rpt_res_t(oid_rpt_res_t),
       .grp_res_t(grp_rpt_res_t),
       .amt_t    (rpt_amt_t),
-      .grp_amt_t(grp_amt_t)
+      .grp_amt_t(grp_amt_t),
+      .ins_rpt_t(ins_rpt_t),
+      .pos_amt_t(pos_amt_t)
   ) u_exec (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -456,6 +507,9 @@ module mrg_top
       .rpt_valid_o    (rpt_valid),
       .rpt_o          (rpt),
       .rpt_leg_o      (rpt_leg),
+      .rpt_ins_rd_valid_o(rpt_ins_rd_valid),
+      .rpt_ins_rd_instrument_o(rpt_ins_rd_instrument),
+      .rpt_ins_i      (rpt_ins),
       .rpt_res_valid_i(rpt_res_valid),
       .rpt_res_i      (rpt_res),
       .grp_rpt_res_i  (grp_rpt_res),
@@ -463,8 +517,11 @@ module mrg_top
       .amt_o          (amt),
       .grp_amt_valid_o(grp_amt_valid),
       .grp_amt_o      (grp_amt),
+      .pos_amt_valid_o(pos_amt_valid),
+      .pos_amt_o      (pos_amt),
       .cnt_valid_o    (cnt_ev.rpt_valid),
       .cnt_outcome_o  (cnt_ev.rpt_outcome),
+      .cnt_outside_o  (cnt_ev.rpt_outside),
       .cnt_malformed_o(cnt_ev.rpt_malformed[P-1:0])
   );
 
@@ -529,6 +586,38 @@ module mrg_top
       .grp_amt_i       (grp_amt)
   );
 
+  // Share tables
+  mrg_pos #(
+      .CFG       (CFG),
+      .iss_t     (ord_iss_t),
+      .grp_iss_t (grp_iss_t),
+      .pos_lane_t(pos_lane_t),
+      .look_t    (oid_look_t),
+      .amt_t     (pos_amt_t),
+      .snap_req_t(pos_snap_req_t),
+      .snap_rsp_t(pos_snap_rsp_t)
+  ) u_pos (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .init_done_o   (pos_init_done),
+      .iss_valid_i   (iss_valid),
+      .iss_i         (iss),
+      .grp_iss_i     (grp_iss),
+      .pos_valid_i   (iss_pos_valid),
+      .pos_i         (iss_pos),
+      .look_valid_i  (look_valid),
+      .look_i        (look),
+      .reason_o      (pos_reason),
+      .commit_valid_i(commit_valid),
+      .commit_accept_i(commit_accept),
+      .amt_valid_i   (pos_amt_valid),
+      .amt_i         (pos_amt),
+      .snap_valid_i  (snap_req_valid),
+      .snap_i        (snap_req),
+      .snap_valid_o  (snap_rsp_valid),
+      .snap_o        (snap_rsp)
+  );
+
   // Volatility and band
   logic     vol_res_valid;
   vol_res_t vol_res;
@@ -583,7 +672,10 @@ module mrg_top
       .sess_wr_t   (sess_wr_t),
       .class_t     (class_rec_t),
       .cnt_ev_t    (cnt_ev_t),
-      .cnt_grp_ev_t(cnt_grp_ev_t)
+      .cnt_grp_ev_t(cnt_grp_ev_t),
+      .sec_wr_t    (sec_wr_t),
+      .snap_req_t  (pos_snap_req_t),
+      .snap_rsp_t  (pos_snap_rsp_t)
   ) u_cfg (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -622,7 +714,13 @@ module mrg_top
       .class_tab_o    (class_tab),
       .sweep_trigger_o(sweep_trigger),
       .kill_reg_o     (kill_reg),
-      .leg_timeout_o  (leg_timeout)
+      .leg_timeout_o  (leg_timeout),
+      .sec_wr_valid_o (sec_wr_valid),
+      .sec_wr_o       (sec_wr),
+      .snap_valid_o   (snap_req_valid),
+      .snap_o         (snap_req),
+      .snap_valid_i   (snap_rsp_valid),
+      .snap_i         (snap_rsp)
   );
 
 `ifndef SYNTHESIS
