@@ -1,7 +1,7 @@
 Verification
 ============
 
-The gate is checked against the interface specification in simulation at two levels. The top-level testbench drives a build top through its ports and scores every output against a C reference model. Unit testbenches check the exposure unit, the open-order table and the volatility and band path on their own, where corner cases are cheaper to reach. Formal proofs at small sizes add unbounded or bounded results for ordering, the band check and exposure, and mutants, line and branch coverage and the testbench's cover points show how much of the design the tests reach.
+The gate is checked against the interface specification in simulation at two levels. The top-level testbench drives a build top through its ports and scores every output against a C reference model. Unit testbenches check the exposure unit, the share unit, the open-order table and the volatility and band path on their own, where corner cases are cheaper to reach. Formal proofs at small sizes add unbounded or bounded results for ordering, the band check, exposure and the share reservation, and mutants, line and branch coverage and the testbench's cover points show how much of the design the tests reach.
 
 Environment
 -----------
@@ -14,7 +14,7 @@ Environment
      - What it scores
    * - Reference model
      - ``dv/model/mrg_model.c``, called over DPI-C
-     - The outcome of every order message, bit for bit, on its lane and output, with its arrival cycle. The counters. The band writes, which the tests read back to place prices inside or just outside a band.
+     - The outcome of every order message, bit for bit, on its lane and output, with its arrival cycle. The counters. The share totals of every security and the share snapshot. The band writes, which the tests read back to place prices inside or just outside a band.
    * - Top-level scoreboard and monitors
      - ``dv/tb/tb_mrg.sv``
      - Output framing, the pass latency of 20 cycles for every outcome, arrival order per output, ``ord_in_tready`` of every lane against its prediction on every cycle (see Ingress readiness), reset and initialization, AXI4-Lite response timing and codes, and concurrent assertions on every handshake (held while not ready, never unknown).
@@ -26,7 +26,7 @@ Environment
      - The model's own directed cases, compiled with warnings as errors.
    * - Unit testbenches
      - ``dv/unit``
-     - ``tb_mrg_expo``: the exposure unit against a bench reference, with totals carried past 2^64, multi-leg groups checked on both sides beside single orders, and the report amounts with one multiplier per leg. ``tb_mrg_thr``: the throttle unit with one to four tokens per unit against a bench reference. ``tb_mrg_oid``: the open-order table against ``tb_mrg_oid_ref``, lifecycle, forwarding, ``BUSY``, collisions and a fill to the committed count. ``tb_mrg_vol_band``: the volatility and band units of both builds against the C model. ``tb_mrg_band_sqrt``: the square root against an independent check of every root. ``tb_mrg_leg_lane``: the lane part of ``mrg_leg`` against a bench model of the lane sequence, with groups, broken sequences of every kind, stray legs and timeouts, checking unit strobes and ``k``, pacing, the unit's lane reason, the exact held totals past 2^63 and the bank read requested in the cycle before the commit. ``tb_mrg_leg_top``: a directed multi-leg smoke of the small build with a bench of its own and the ``dv/formal`` checkers bound, covering an accepted two- and four-leg group, a message held behind a group, a broken sequence, a group rejected for one leg's reason, a stray leg, a leg 0 with a bad count and a timeout, each outcome at ``A + 20 + 4i``.
+     - ``tb_mrg_expo``: the exposure unit against a bench reference, with totals carried past 2^64, multi-leg groups checked on both sides beside single orders, and the report amounts with one multiplier per leg. ``tb_mrg_thr``: the throttle unit with one to four tokens per unit against a bench reference. ``tb_mrg_oid``: the open-order table against ``tb_mrg_oid_ref``, lifecycle, forwarding, ``BUSY``, collisions and a fill to the committed count. ``tb_mrg_vol_band``: the volatility and band units of both builds against the C model. ``tb_mrg_band_sqrt``: the square root against an independent check of every root. ``tb_mrg_leg_lane``: the lane part of ``mrg_leg`` against a bench model of the lane sequence, with groups, broken sequences of every kind, stray legs and timeouts, checking unit strobes and ``k``, pacing, the unit's lane reason, the exact held totals past 2^63 and the bank read requested in the cycle before the commit. ``tb_mrg_leg_top``: a directed multi-leg smoke of the small build with a bench of its own and the ``dv/formal`` checkers bound, covering an accepted two- and four-leg group, a message held behind a group, a broken sequence, a group rejected for one leg's reason, a stray leg, a leg 0 with a bad count and a timeout, each outcome at ``A + 20 + 4i``. The benches of share limits per security are listed in Positions tests.
    * - Library tests
      - ``dv/lib``
      - ``lib``, ``lib_behavioural`` and ``lib_random_start``: every mapping of the RAM wrapper, the FIFO, the reciprocal ROM and the reset synchronizer.
@@ -35,7 +35,7 @@ Environment
      - The roots and variances that ``tb_mrg_band_sqrt`` and ``tb_mrg_vol_band`` log, against double precision.
    * - Formal proofs
      - ``dv/formal`` (``make formal``)
-     - Serial order and egress, the band check and the exposure invariant at small sizes. See ``dv/formal/README.rst``.
+     - Serial order and egress, the band check, the exposure invariant and the share reservation at small sizes. See ``dv/formal/README.rst``.
    * - Mutants
      - ``dv/mutants`` (``make mutants``)
      - One-line faults applied to a copy of ``rtl/``. Each row names the test expected to kill it.
@@ -59,6 +59,20 @@ The top-level testbench passes every order message to the model, legs included, 
 
 The model's author resolved six readings of the specification, and the tests take them as given: a stray leg is a broken unit of its own and counts in ``GRP_BROKEN``, ``GRP_REJECTED`` counts only complete groups, a side of a group that has a leg is checked even when its total is zero, a replace of a group is checked against the throttles with one token and takes none, a timeout can expire while a message is part way in, and a lone leg 0 with a count outside 2 to 4 is a ``FIELD`` reject with type byte ``0x84``.
 
+Positions in the model
+~~~~~~~~~~~~~~~~~~~~~~
+
+The model keeps the open buy, open sell and position in shares of every security, and checks each leg of a unit in its commit against the security limits that the leg read at its own arrival. It keeps the totals twice. The share check reads a view that holds every earlier accepted unit and the releases and position changes of reports with ``R + 16 <= I``. The other copy is the current state, which ``mrg_model_sec_open_buy``, ``mrg_model_sec_open_sell`` and ``mrg_model_sec_position`` return for a quiescent block. A replace is checked on ``Qp - Ql`` with the target's live quantity at the commit, a leg of a group on the sum of the group's legs with its security and side, and a replace of a group not at all. Every applied report releases the reservation before it less the one after it, on the security that the order or leg recorded at its commit.
+
+The share read is modelled from the ``SEC_READ`` write, which the testbench passes to ``mrg_model_write`` with its ``W`` as it does every write. ``mrg_model_sec_snapshot`` then returns the position, open buy and open sell as the snapshot registers hold them, counting the order commits with ``C <= W - 4`` and the reports with ``R <= W - 21``. It is valid once the model has been advanced to ``W - 15``. The call rules are in ``dv/model/mrg_model.h``.
+
+The model and the tests settle four points that the specification leaves open or states only in passing:
+
+* An applied outside fill counts in the share snapshot as a fill does, by its merge cycle, with the same bound ``R <= W - 21``.
+* A fill larger than what the order or leg still has open moves the position by the whole fill quantity, while the release is only what was still reserved.
+* ``INS_SECURITY`` reads back all 16 bits that were written. Only the security that the record uses is reduced to ``log2(S)`` bits, so a listing written as ``s + S`` is security ``s``.
+* A ``SEC_READ`` written during the initialization has no bound on its ``W``. The scoreboard checks ``T + 5 <= W <= T + 10`` only for a ``SEC_READ`` accepted after the initialization, and ``pos_reset`` checks only that the one it writes during the initialization is not answered before the initialization ends.
+
 Running a test
 --------------
 
@@ -69,7 +83,7 @@ A top-level test is listed in ``TB_TESTS`` of ``dv/tests.mk`` as ``NAME.SEED``. 
 
 The two builds do not run the same memories. The small build's tests use the macro tiling of the RAM wrapper with the register-file models of ``rtl/macros.f``. The large build's top-level tests, and its build for ``make coverage``, use the wrapper's behavioural memories (``MRG_RAM_BEHAVIOURAL``), which keep every array in flops. No top-level test runs the large build on the macro tiling.
 
-Unit testbenches run by their own names, for example ``make test TESTS=tb_mrg_oid``. Pass ``BUILD=DIR`` to keep the logs and work files of your runs apart from others. A test passes when the simulator exits with 0 and the log holds the line ``TEST NAME PASSED``. Errors are counted by kind, and the summary at the end of the log lists them.
+Unit testbenches run by their own names, for example ``make test TESTS=tb_mrg_oid``. Pass ``BUILD=DIR`` to keep the logs and work files of your runs apart from others. A test passes when the simulator exits with 0 and the log holds the line ``TEST NAME PASSED`` (``TEST PASSED`` for a unit testbench). Errors are counted by kind, and the summary at the end of the log lists them.
 
 Seeds and plusargs
 ~~~~~~~~~~~~~~~~~~
@@ -92,9 +106,9 @@ The top-level testbench draws all of its stimulus from its own generator (xorshi
    * - ``+MAXPRINT=N``
      - Errors printed per kind, 6 by default
 
-To add a top-level test, you write a task ``test_NAME`` and an ``initial`` block ``run_NAME`` in ``dv/tb/tb_mrg_tests.svh``, next to the tests of the same feature, add the name to ``known_test``, and list ``NAME.SEED`` in ``TB_TESTS``. Tests that need the four lanes of the large build go in ``dv/tb/tb_mrg_tests_lanes.svh`` and ``known_lanes_test``. Tests of multi-leg orders go in ``dv/tb/tb_mrg_tests_legs.svh``, are dispatched from its ``run_legs`` block and are named in ``known_legs_test``.
+To add a top-level test, you write a task ``test_NAME`` and an ``initial`` block ``run_NAME`` in ``dv/tb/tb_mrg_tests.svh``, next to the tests of the same feature, add the name to ``known_test``, and list ``NAME.SEED`` in ``TB_TESTS``. Tests that need the four lanes of the large build go in ``dv/tb/tb_mrg_tests_lanes.svh`` and ``known_lanes_test``. Tests of multi-leg orders go in ``dv/tb/tb_mrg_tests_legs.svh``, are dispatched from its ``run_legs`` block and are named in ``known_legs_test``. Tests of share limits go in ``dv/tb/tb_mrg_tests_pos.svh`` in the same way, with ``run_pos`` and ``known_pos_test``.
 
-The first line of every task named ``test_*`` in these three files must be the Verilator metacomment ``/*verilator no_inline_task*/``. It keeps the task out of line in the coverage model, so that each test compiles as a function of its own and the compiler can build them in parallel. Without it, Verilator copies every test dispatched from one ``initial`` block into one coroutine, which for the multi-leg tests was over 110,000 lines of C++ and compiled for more than 20 minutes. ``make lint`` fails when a test task lacks the line, and ``dv/tb/tb_mrg.vlt`` turns off Verilator's IMPURE check for these files, because every test writes variables of the testbench module. The simulator reads the line as an ordinary comment.
+The first line of every task named ``test_*`` in these files must be the Verilator metacomment ``/*verilator no_inline_task*/``. It keeps the task out of line in the coverage model, so that each test compiles as a function of its own and the compiler can build them in parallel. Without it, Verilator copies every test dispatched from one ``initial`` block into one coroutine, which for the multi-leg tests was over 110,000 lines of C++ and compiled for more than 20 minutes. ``make lint`` fails when a test task lacks the line, and ``dv/tb/tb_mrg.vlt`` turns off Verilator's IMPURE check for these files, because every test writes variables of the testbench module. The simulator reads the line as an ordinary comment.
 
 Ingress readiness
 -----------------
@@ -112,7 +126,7 @@ At the end of a run the testbench prints the cycles it checked and the lane cycl
 Cover points
 ------------
 
-``mrg_tb_cover`` is instantiated in ``tb_mrg`` and watches the ports only. It decodes every message from the field layout of the specification, keeps its own copy of the registers from the AXI4-Lite writes it sees, and follows the warm-up count of every instrument from the trades. The one value it takes from the testbench is the model's exposure of an account at an account commit, which decides whether a limit was set below current exposure.
+``mrg_tb_cover`` is instantiated in ``tb_mrg`` and watches the ports only. It decodes every message from the field layout of the specification, keeps its own copy of the registers from the AXI4-Lite writes it sees, and follows the warm-up count of every instrument from the trades. It takes two values from the model: the exposure of an account at an account commit and the share totals of a security at a security commit, which decide whether a limit was set below current exposure.
 
 Each cover point is a ``cover property`` with a label that starts with ``cp_``. At the end of a run the testbench prints the hits of every point under ``Cover points (hits):`` and closes with ``Cover points hit: H of N``. A point that needs more lanes than the build has is printed as ``n/a in this build``. Under Verilator the same properties are counted by ``--coverage-user`` and go into the coverage data of ``make coverage``, whose summary keeps only the points of ``rtl/``.
 
@@ -560,6 +574,128 @@ The table maps each case that multi-leg orders must be tested for to the tests t
      - ``legs_pacing``, ``legs_release``, ``legs_timeout_backpressure``, ``legs_throttle``, ``legs_free_list``
      - the same tests with ``_large``
      - ``cp_legs_pacing``, ``cp_legs_release``, ``cp_legs_timeout_backpressure``, ``cp_legs_throttle``, ``cp_legs_free_list`` (large build only)
+
+Positions tests
+~~~~~~~~~~~~~~~
+
+The share tests are in ``dv/tb/tb_mrg_tests_pos.svh``. ``pos_venues``, ``pos_groups``, ``pos_race``, ``pos_review`` and ``pos_random`` run on both builds, ``pos_limit_lowered``, ``pos_saturation`` and ``pos_reset`` on the small build only, and ``pos_lanes_large`` and ``pos_throughput_large`` on the large build only.
+
+A directed test lists each security on two or more instruments (its venues), each with a tick size of 1 and a band around the price of 1,000 (``venue``). ``config_sec_limits`` commits a security's limits, ``config_security`` moves an instrument to another security, and ``send_outside_fill`` sends an outside fill on a given report lane in a given cycle. Every directed order and group states its outcome per the specification. ``share_check`` compares the model's position, open buy and open sell of a security with the values that the case works out from the specification, and fails with an ``intent`` error where they differ. It then reads the design's totals with ``sec_snapshot``, which writes ``SEC_INDEX`` and ``SEC_READ``, reads the six snapshot registers right after the write response and compares them with ``mrg_model_sec_snapshot`` at the write's ``W``. Every run that reads shares prints its reads by ``W - T``. In the random tests the TCP engine also sends outside fills on the traded instruments (``per_mille_outside``), and for ``pct_race`` percent of the accepted replaces it sends a partial fill in the cycle of the replaced report. On the large build the two then go to different report lanes, and on the small build the fill goes ahead of the replaced report on the one lane.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 18 24
+
+   * - Feature or rule
+     - Tests
+     - Large build
+     - Cover points
+   * - Buys and sells of one security on two venues against its maximum long and short, at the limit and one share past it, a fill and an outside fill that move the position, a cancel that releases, a third listing written as ``s + SECURITIES``, and a security whose ``ENABLE`` is clear keeping its totals until it is set
+     - ``pos_venues``
+     - ``pos_venues_large``
+     - ``cp_reject_position_long``, ``cp_reject_position_short``, ``cp_outside_applied``
+   * - Legs of a group on one security summed per side, a buy and a sell leg each checked on its own side, ``POSITION_LONG`` when both sides fail, four legs on four securities each at its limit, fills of every leg with every security read after each, and one cancelled report releasing all four legs
+     - ``pos_groups``
+     - ``pos_groups_large``
+     - ``cp_pos_group_one_security``, ``cp_pos_group_both_sides``
+   * - Four lanes on the last shares of one security in one cycle, taken in lane order, a rejected lane that takes nothing, groups completing on four lanes in one cycle, and a group with single orders behind it
+     -
+     - ``pos_lanes_large``
+     - ``cp_pos_lanes_security`` (required)
+   * - Fills sent from 3 cycles before to 12 cycles after their order, dropped as unknown when they commit no later than the order and applied otherwise, an outside fill in the cycle of an order on its security, and cancelled reports, outside sells and a group's cancel seen at ``I = R + 16`` but not at ``R + 15``. On the large build, orders on four lanes around ``R + 16`` of one report, and outside fills on four report lanes in one cycle merged in lane order
+     - ``pos_race``
+     - ``pos_race_large``
+     - ``cp_outside_order_same_cycle``, ``cp_fill_in_pipeline``
+   * - Maximum long and short committed below the current totals: an increase and a replace up rejected, a replace at a lower price with the same quantity, a replace down, a sell that reduces the position and a cancel accepted
+     - ``pos_limit_lowered``
+     -
+     - ``cp_pos_limit_lowered`` (required)
+   * - Findings 25 to 29 of the design review (see below)
+     - ``pos_review``
+     - ``pos_review_large``
+     - ``cp_replace_security_mismatch``, ``cp_sec_read_groups`` (both required), ``cp_outside_dropped``, ``cp_sec_read_after_response``
+   * - An account's position saturated both ways by single outside fills, share positions past 32 bits both ways with limits at and one share past them, limits of ``2^63 - 1``, and start-of-day positions loaded as outside fills after a reset, with ``OUT_APPLIED`` read from the design
+     - ``pos_saturation``
+     -
+     - ``cp_outside_applied``
+   * - Reset under traffic with shares open, ``SEC_READ`` and a snapshot read presented in the first cycle after reset and taken in the second, the read answered after the initialization with zero, every total zero after it, and limits committed right after the reset applied to the first orders
+     - ``pos_reset``
+     -
+     -
+   * - Random traffic with limits set near the model's totals, instruments moved between securities, one security's limits switched on and off, share reads, outside fills, groups, broken groups, replaces racing fills, kills and output backpressure
+     - ``pos_random`` (seeds 1 and 2)
+     - ``pos_random_large``
+     - ``cp_outside_applied``, ``cp_outside_dropped``, ``cp_reject_position_long``, ``cp_reject_position_short``
+   * - Four lanes at one order every four cycles with every security checked, outside fills and busy report lanes
+     -
+     - ``pos_throughput_large``
+     -
+
+``pos_random`` fails with an ``intent`` error unless its traffic applied and dropped outside fills, rejected orders with both share reasons, accepted groups and moved an instrument, and unless output backpressure left the egress buffers short of room. ``pos_throughput_large`` runs 200,000 orders and fails if ``ord_in_tready`` fell for egress room or a held ``tlast``, if any outcome left at a latency other than 20 cycles, or if fewer than two orders were rejected for shares.
+
+The five findings of the design review on positions are worked through in ``pos_review``, one task each, and every task prints its finding (``P1`` to ``P5``) as it starts:
+
+* Finding 25: a buy of 100 replaced to 500 with a fill of 200 ahead of the replaced report, and a buy of 100 replaced to 50 that a fill of 30 and a full fill of 20 close, with the totals read after every report and the room left probed one share past and exactly.
+* Finding 26: an instrument moved to another security with a buy open, replaces up and down rejected with ``MISMATCH``, the fill and the cancel released on the first security, an outside fill on the second, and the same after the move back.
+* Finding 27: on the large build, an outside fill on an instrument that is not valid on report lane 0 and a full fill on lane 1 in the same cycle, with sells at ``I = R + 15`` and ``R + 16`` of the fill, then ``OUT_DROPPED``, ``OUT_APPLIED`` and ``RPT_MALFORMED`` read from the design. The small build has one report lane, so there the fill follows the outside fill four cycles later.
+* Finding 28: a replace of a group on a security at its maximum long gets ``GROUP_REPLACE``. With both limits at zero, an order that fails each other reason keeps that reason, and the reject counters of ``POSITION_LONG``, ``POSITION_SHORT``, ``GROUP_REPLACE`` and ``GROUP_FULL`` are read from the design.
+* Finding 29: 40 four-leg groups per lane with the TCP engine answering, and share reads back to back for as long as the lanes are busy, each scored at its ``W``. The test fails if fewer than ten reads fall during the groups.
+
+The unit testbenches below were added for share limits. Each draws its stimulus from ``+SEED`` and runs in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Testbench
+     - What it checks
+   * - ``tb_mrg_pos``
+     - ``mrg_pos`` against a bench reference that follows the timing of the specification (share terms in ``I + 2``, commit in ``I + 9``, amounts in ``R + 14``, reports seen from ``I = R + 16``, a share read counting ``C <= W - 4`` and ``R <= W - 21``), in three environments: the small build, four securities, and sixteen securities with 60-bit quantities. It covers the boundaries of both checks, ``ENABLE``, replaces and groups, two units at every spacing up to the commit distance, report visibility, reports back to back on one security, share reads during four-leg traffic with commits and reports at the edges of what they count, bursts of the widest quantities, positions at both saturation bounds, totals carried past 2^64, random traffic with a reset in the middle, and a read of every security at the end.
+   * - ``tb_mrg_ref``, ``tb_mrg_ref_large``
+     - ``mrg_ref`` under instrument and security limits commits, with order reads on every lane and reads of the report copy. Every response is compared with tables kept by the visibility rules (``A >= W + 3`` for orders, ``R >= W + 3`` for outside fills), with the security reduced modulo the build's count and a limits commit past the count changing nothing. The bench fails if too few reads fall one cycle before a commit is seen.
+   * - ``tb_mrg_exec``, ``tb_mrg_exec_large``
+     - The report path on one and on four report lanes, with reports, outside fills and malformed messages, a table result ten cycles after each merged report and a stub of the report copy. It checks the merge order, the instrument read of an outside fill in ``R + 1``, its counter event in ``R + 10`` and its amounts in ``R + 14``.
+   * - ``tb_mrg_exec_amt``
+     - ``pos_amt``, ``amt`` and ``grp_amt`` against the report table of the specification: fills that meet a pending replace (both cases of finding 25), replaced and rejected replaces both ways, group releases per leg, outside fills applied and dropped, then 20,000 random reports.
+   * - ``tb_mrg_cfg``
+     - The security registers with their masks, the 16 bits of ``INS_SECURITY``, the commit strobes, ``SEC_READ`` held until its snapshot at every response delay from five to ten cycles, past the count and during the initialization, the counters of outside fills and share rejects, and the snapshot cleared by reset.
+
+``tb_mrg_oid``, ``tb_mrg_leg`` and ``tb_mrg_leg_lane`` also drive the share terms now. ``tb_mrg_oid`` checks the recorded security in every report result and the ``MISMATCH`` of a replace whose security changed, including replaces that commit one to nine cycles after their target. ``tb_mrg_leg`` checks the securities of the leg records, and ``tb_mrg_leg_lane`` the total of each leg of a group on its security and side.
+
+``mrg_tb_cover`` holds these cover points for share limits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - What it requires
+   * - ``cp_reject_position_long``, ``cp_reject_position_short``
+     - A reject with that reason on ``rej_out``
+   * - ``cp_outside_applied``, ``cp_outside_dropped``
+     - A well-formed outside fill on an instrument that is valid, or not valid, in the point's copy of the registers
+   * - ``cp_outside_order_same_cycle``
+     - The last beats of an outside fill and of a new order, replace or leg on the same security in one cycle
+   * - ``cp_pos_group_one_security``, ``cp_pos_group_both_sides``
+     - A group with two legs on one security, and with those legs on opposite sides
+   * - ``cp_pos_lanes_security``
+     - The last beats of a new order or replace on every lane in one cycle, all on one security, with a share reject among their outcomes as they leave (large build)
+   * - ``cp_pos_limit_lowered``
+     - A share reject on a security whose enabled limits were committed below the model's totals
+   * - ``cp_sec_read_groups``
+     - A ``SEC_READ`` write within 16 cycles of the last leg of a four-leg group
+   * - ``cp_sec_read_after_response``
+     - A read of a snapshot register taken within two cycles of a ``SEC_READ`` response
+   * - ``cp_replace_security_mismatch``
+     - A replace rejected with ``MISMATCH`` whose side, account and instrument are those of its target, so that only the recorded security differs
+
+The exposure checker ``mrg_sva_expo``, bound into every top-level test, also checks the share tables of ``mrg_pos``. From shadows of the share table writes and of the open-order table it checks, for every security and side, that the reserved less the released totals over the four leg tables equal the sum of the share reservations of the open orders (``a_share_total``). That sum takes ``Ql``, or ``max(Ql, Qp)`` while a replace is pending, for a single order on its recorded security, and ``Qj`` for every leg of a group that is not done. The check is made at the first quiescent cycle after a change. ``a_share_flight`` checks the same in every cycle after the initialization, less the releases in flight, for the pairs that the cycle changed. A release is in flight from its report's table write to its released share write at the end of ``R + 17``. ``a_share_write`` requires a reserved share write to come with an order write and a released share write with a release due. At the end of a run the checker prints how many cycles it checked.
+
+The formal ``share`` job (``dv/formal/mrg_fv_share.sby`` with the wrapper ``mrg_fv_share.sv``) reads the design of the exposure job with ``mrg_pos`` in place of ``mrg_expo`` and ``mrg_exec_amt`` presenting the share amounts, at small sizes with four securities. The wrapper drives new orders, replaces and cancels with free share terms (security, ``ENABLE`` and a small limit) and the reports of the exposure job. It checks the same equality as ``a_share_total`` at quiescent cycles (``a_share_open``), the same less the releases in flight in every cycle (``a_share_flight``), and that open entries keep the narrow quantities and securities that the sums rely on (``a_share_narrow``). The bounded tasks hold every ``ENABLE`` clear, so the share check itself is reached only by the cover task, which shows a reservation, a share reject, and a fill and a cancel that release shares. The group tasks add two-leg groups with a security per leg. Outside fills, positions and the share read are not in the job. ``dv/formal/README.rst`` (Share reservation) gives the depth of each task, the tasks that ``make formal`` runs and the results recorded for them.
+
+Mutant draw 4 took its 24 rows (m71 to m94) from the lines added or changed for share limits, 13 of them in the share unit, and each row names the unit testbench of its file (``tb_mrg_pos``, ``tb_mrg_cfg``, ``tb_mrg_exec``, ``tb_mrg_exec_amt``, ``tb_mrg_ref``, ``tb_mrg_leg``, ``tb_mrg_leg_lane`` or ``tb_mrg_oid``). ``dv/mutants/README.rst`` (Draw 4) records the run of the rows committed in ``9b97c1a`` with ``make mutants MUTANT_ROWS="m71 ... m94"``: 21 rows were killed, m74 was proved equivalent by ``m74.eqy``, and m75 and m78 survived and are open. It also records the rerun of the 38 earlier rows on the files that share limits changed.
+
+Runs of the share tests with the checkers bound are recorded in ``dv/formal/README.rst``. This guide gives no other results for share limits.
 
 Results
 -------
