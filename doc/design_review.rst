@@ -186,7 +186,7 @@ The design of share limits per security and outside fills was reviewed in the sa
      - A fill released ``min(q, Ql)`` shares. A buy of 100 is replaced to 500 (500 reserved), and a partial fill of 200 merged before the replaced report leaves ``Ql = 0`` and ``Qp = 300``, so the rule releases 100 where the reservation fell by 200 and 100 shares stay reserved for good. A full fill that closes an order with a replace down pending (100, replace to 50, fill 30, full fill 20) leaks 50.
      - high
      - Every applied report releases the share reservation before it minus the one after it, with ``max(Ql, Qp)`` while a replace is pending and zero once the order closes, as for the currency release.
-     - ``pos_review`` and ``pos_review_large`` (both cases, snapshots scored), ``pos_random`` and ``pos_random_large`` (fills racing replaced reports on other report lanes, scored), ``tb_mrg_expo`` (share releases of the report amounts)
+     - ``pos_review`` and ``pos_review_large`` (both cases, snapshots scored), ``pos_random`` and ``pos_random_large`` (fills sent in the cycle of a replaced report, on another report lane on the large build, scored), ``tb_mrg_exec_amt`` (both cases on the share releases of the report amounts)
    * - 26
      - An instrument moved from security S1 to S2 while a buy of 1,000 was open on S1. A replace to 1,500 read S2 at its arrival and reserved 500 on S2, while the order's later fills and close released 1,500 on S1, so S1's open buy wrapped and S2 kept 500 for good.
      - high
