@@ -131,10 +131,17 @@ TB_TESTS := \
 	pos_race.1 \
 	pos_race_large.1 \
 	pos_limit_lowered.1 \
+	pos_limit_lowered_large.1 \
 	pos_review.1 \
 	pos_review_large.1 \
 	pos_saturation.1 \
+	pos_saturation_large.1 \
 	pos_reset.1 \
+	pos_reset_large.1 \
+	pos_read.1 \
+	pos_read_large.1 \
+	pos_outside.1 \
+	pos_outside_large.1 \
 	pos_random.1 \
 	pos_random.2 \
 	pos_random_large.1 \

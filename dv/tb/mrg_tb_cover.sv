@@ -190,6 +190,8 @@ module mrg_tb_cover
     CpSecReadGroups,
     CpSecReadAfterResponse,
     CpReplaceSecurityMismatch,
+    CpOutsideMalformed,
+    CpPosFillRacesReplaced,
     PointCount
   } point_e;
 
@@ -311,7 +313,9 @@ module mrg_tb_cover
       "cp_pos_limit_lowered",
       "cp_sec_read_groups",
       "cp_sec_read_after_response",
-      "cp_replace_security_mismatch"
+      "cp_replace_security_mismatch",
+      "cp_outside_malformed",
+      "cp_pos_fill_races_replaced"
   };
 
   // Cycles between a commit and an order still counted as close, and between two commits in a row
@@ -496,7 +500,7 @@ module mrg_tb_cover
       CpLegsFreeList: return Lanes == 4;
       CpTargetRace: return Lanes > 2;
       CpMdLanesOneInstrument: return MdLanes > 1;
-      CpReportLanesOneOrder: return ReportLanes > 1;
+      CpReportLanesOneOrder, CpPosFillRacesReplaced: return ReportLanes > 1;
       default: return 1;
     endcase
   endfunction
@@ -983,8 +987,10 @@ module mrg_tb_cover
       for (int p = 0; p < ReportLanes; p++) begin
         automatic bit [7:0] kind = rpt_beat0[p][7:0];
         automatic bit in_pipeline = 0;
-        if (rpt_in_tvalid[p] && rpt_in_tready[p] && rpt_in_tlast[p] && !rpt_good[p])
+        if (rpt_in_tvalid[p] && rpt_in_tready[p] && rpt_in_tlast[p] && !rpt_good[p]) begin
           hit[CpReportMalformed] = 1;
+          if (kind == RptOutside) hit[CpOutsideMalformed] = 1;
+        end
         if (!rpt_good[p]) continue;
 
         // Outside fills name no order, so they are applied or dropped by their instrument alone
@@ -1037,6 +1043,13 @@ module mrg_tb_cover
         end
         if (in_pipeline && (kind == RptPartial || kind == RptFull)) hit[CpFillInPipeline] = 1;
       end
+      // A fill and the replaced report of its order merge in one cycle from two report lanes
+      for (int p = 0; p < ReportLanes; p++)
+        for (int q = 0; q < ReportLanes; q++)
+          if (p != q && rpt_good[p] && rpt_good[q] && rpt_beat2[p] == rpt_beat2[q] &&
+              (rpt_beat0[p][7:0] == RptPartial || rpt_beat0[p][7:0] == RptFull) &&
+              rpt_beat0[q][7:0] == RptReplaced)
+            hit[CpPosFillRacesReplaced] = 1;
       if (ReportLanes > 1) begin
         automatic bit together = 1;
         for (int p = 0; p < ReportLanes; p++)
@@ -1363,4 +1376,6 @@ module mrg_tb_cover
   cp_sec_read_groups: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpSecReadGroups]);
   cp_sec_read_after_response: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpSecReadAfterResponse]);
   cp_replace_security_mismatch: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpReplaceSecurityMismatch]);
+  cp_outside_malformed: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOutsideMalformed]);
+  cp_pos_fill_races_replaced: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpPosFillRacesReplaced]);
 endmodule

@@ -336,6 +336,7 @@
     longint position = 0;
     longint unsigned x;
     longint start;
+    longint beside_hits;
     mrg_tb_group g;
 
     pos_boot(120000);
@@ -368,6 +369,7 @@
 
     // An outside fill and an order on one security in one cycle: the order does not see it
     config_sec_limits(14, 1, 1000, 1000);
+    beside_hits = cover_count("cp_outside_order_same_cycle");
     start = cycle + 10;
     send_outside_fill(0, 4, beside, SharePrice, 1, start);
     order_case(share_order(new_id(), 0, beside, 1000), 0,
@@ -383,6 +385,7 @@
     wait_cycles(20);
     order_case(share_order(new_id(), 0, beside, 500), 0, "buy 500 once the outside sell is seen");
     share_check(14, -500, 1500, 0, "outside sell beside an order");
+    cover_expect("cp_outside_order_same_cycle", beside_hits, "outside fill beside an order");
 
     // A cancelled report: the order with I = R + 15 does not see the release, R + 16 does
     config_sec_limits(15, 1, 1000, 1000);
@@ -468,7 +471,8 @@
     end
   endtask
 
-  // pos_limit_lowered: limits committed below the exposure reject increases only
+  // pos_limit_lowered: limits committed below the exposure, then below the position, reject
+  // increases only
   task automatic test_pos_limit_lowered();
     /*verilator no_inline_task*/
     int security = 17;
@@ -476,9 +480,11 @@
     int lower = scaled(319);
     longint unsigned x = new_id();
     longint unsigned y = new_id();
+    longint unsigned held_buy = new_id();
+    longint unsigned held_sell = new_id();
     longint lowered;
 
-    pos_boot(80000);
+    pos_boot(Build ? 100000 : 80000);
     venue(upper, security);
     venue(lower, security);
     config_sec_limits(security, 1, 2000, 2000);
@@ -512,7 +518,7 @@
     order_case(share_order(new_id(), 1, upper, 1), ReasonPositionShort,
                "sell 1 under the lowered maximum short");
     order_case(replace_of(y, 1, lower, 501), ReasonPositionShort, "replace the sell up one share");
-    order_case(share_order(new_id(), 0, upper, 700), 0, "buy 700 to the maximum long exactly");
+    order_case(share_order(held_buy, 0, upper, 700), 0, "buy 700 to the maximum long exactly");
     order_case(share_order(new_id(), 0, upper, 1), ReasonPositionLong, "buy 1 past it");
     order_case(replace_of(y, 1, lower, 100), 0, "replace the sell down to 100");
     report_and_settle(report_of(RptReplaced, y));
@@ -521,7 +527,42 @@
     share_check(security, 300, 700, 700, "sell of 500 replaced down and cancelled");
     order_case(share_order(new_id(), 1, lower, 101), ReasonPositionShort,
                "sell 101, one share past the room the cancel left");
-    order_case(share_order(new_id(), 1, lower, 100), 0, "sell 100 to the maximum short exactly");
+    order_case(share_order(held_sell, 1, lower, 100), 0, "sell 100 to the maximum short exactly");
+    share_check(security, 300, 700, 800, "long 300 with 700 bought and 800 sold");
+
+    // Maximum long lowered to 200 under the long position of 300 itself
+    config_sec_limits(security, 1, 200, 2000);
+    wait_cycles(4);
+    if (mrg_model_sec_position(security) <= 200)
+      fail("intent", "the maximum long is not below the position");
+    order_case(share_order(new_id(), 0, lower, 1), ReasonPositionLong,
+               "buy 1 with the maximum long below the position");
+    order_case(replace_of(held_buy, 0, upper, 701), ReasonPositionLong,
+               "replace the buy up one share below the position");
+    order_case(replace_of(held_buy, 0, upper, 600), 0, "replace the buy down to 600");
+    report_and_settle(report_of(RptReplaced, held_buy));
+    order_case(share_order(new_id(), 1, upper, 200), 0, "sell 200 reduces the long position");
+    order_case(cancel_of(held_buy, upper), 0, "cancel the buy below the position");
+    report_and_settle(report_of(RptCancelled, held_buy));
+    share_check(security, 300, 0, 1000, "buys cancelled with the maximum long below the position");
+
+    // A short position of 700 with the maximum short lowered to 500 below it
+    outside_and_settle(1, 4, lower, SharePrice, 1000);
+    config_sec_limits(security, 1, 2000, 500);
+    wait_cycles(4);
+    if (-mrg_model_sec_position(security) <= 500)
+      fail("intent", "the maximum short is not below the short position");
+    order_case(share_order(new_id(), 1, lower, 1), ReasonPositionShort,
+               "sell 1 with the maximum short below the short position");
+    order_case(replace_of(held_sell, 1, lower, 101), ReasonPositionShort,
+               "replace the sell up one share below the short position");
+    order_case(replace_of(held_sell, 1, lower, 40), 0, "replace the sell down to 40");
+    report_and_settle(report_of(RptReplaced, held_sell));
+    order_case(share_order(new_id(), 0, upper, 500), 0, "buy 500 reduces the short position");
+    order_case(cancel_of(held_sell, lower), 0, "cancel the sell below the short position");
+    report_and_settle(report_of(RptCancelled, held_sell));
+    share_check(security, -700, 500, 900,
+                "sells cancelled with the maximum short below the position");
   endtask
 
   // P1: every report releases the share reservation before minus after
@@ -826,7 +867,7 @@
     longint words = 4 * longint'(Word);
     longint applied;
 
-    pos_boot(80000);
+    pos_boot(Build ? 160000 : 80000);
     config_instrument(costly, 1, 0, 2, 65535, 32'hFFFF_FFFF, Max63, 50);
     venue(unit, 51);
     config_account(account, 64'd1 << 50, 64'd1 << 50, Max63, Max63);
@@ -935,8 +976,9 @@
     mrg_tb_axil_op first_write;
     mrg_tb_axil_op commit;
     mrg_tb_axil_op reads[6];
+    longint first_reports;
 
-    cycle_limit = 150000;
+    cycle_limit = Build ? 220000 : 150000;
     log_outcomes = 0;
     group_counters = 1;
     boot();
@@ -964,6 +1006,12 @@
     read_queue.delete();
     rst_n = 1'b1;
     release_cycle = cycle;
+
+    // Outside fills held on every report lane for the first cycle after the initialization,
+    // on an instrument not valid yet (lane 0) or out of range (other lanes)
+    first_reports = cover_count("cp_first_cycle_rpt_in");
+    for (int p = 0; p < ReportLanes; p++)
+      send_outside_fill(0, 1, p == 0 ? setup.traded[0] : Instruments, 1000, 500, 0, p);
 
     // Presented in the first cycle after the reset, taken in the second, and the share read
     // answered once the initialization is over
@@ -996,6 +1044,15 @@
              RegSecPositionLo + 4 * i, reads[i].rdata, mrg_model_sec_snapshot(i / 2)));
     $display("cycle %0d: SEC_READ accepted in %0d, answered in %0d, initialization ended in %0d",
              cycle, first_write.accept_cycle, first_write.response_cycle, init_done_cycle);
+
+    // The outside fills of the first cycle are dropped or malformed
+    wait_cycles(30);
+    counter_delta_expect(CntOutDropped, 0, 1, "outside fill in the first cycle");
+    counter_delta_expect(CntOutApplied, 0, 0, "outside fill in the first cycle");
+    counter_delta_expect(CntRptMalformed, 0, ReportLanes - 1, "outside fills in the first cycle");
+    counter_read_expect(CntOutDropped, "outside fills in the first cycle");
+    counter_read_expect(CntRptMalformed, "outside fills in the first cycle");
+    cover_expect("cp_first_cycle_rpt_in", first_reports, "outside fills in the first cycle");
 
     // Everything reads zero
     for (int s = 0; s <= 5; s++) share_check(s, 0, 0, 0, "after the reset");
@@ -1031,6 +1088,7 @@
     longint orders = plus_orders(5000);
     int moves = 0;
     int tightened = 0;
+    longint races = cover_count("cp_pos_fill_races_replaced");
     cycle_limit = 100 * orders + 100000;
     strict_latency = 0;
     expect_credit_lows = 1;
@@ -1090,6 +1148,8 @@
         mrg_model_counter(CntRejectBase + ReasonPositionShort) == 0 ||
         mrg_model_counter(CntGrpAccepted) == 0 || moves == 0)
       fail("intent", "the random traffic missed outside fills, share rejects, groups or moves");
+    if (ReportLanes > 1)
+      cover_expect("cp_pos_fill_races_replaced", races, "fill beside a replaced report");
   endtask
 
   // pos_throughput_large: every lane at one order per four cycles with every security checked
@@ -1158,13 +1218,186 @@
       fail("intent", "no share reject in the throughput run");
   endtask
 
+  // pos_read: share reads around their W, with an order committing and an outside fill merging
+  // on each side of the edges C <= W - 4 and R <= W - 21, and indexes out of range
+  task automatic test_pos_read();
+    /*verilator no_inline_task*/
+    int security = 60;
+    int listed = scaled(360);
+    int order_edge[2] = '{0, 0};
+    int report_edge[2] = '{0, 0};
+
+    pos_boot(Build ? 100000 : 60000);
+    venue(listed, security);
+    outside_and_settle(0, 4, listed, SharePrice, 1000);
+    for (int i = 0; i < 20; i++) begin
+      longint start = cycle + 60;
+      longint position = mrg_model_sec_position(security);
+      longint open_buy = mrg_model_sec_open_buy(security);
+      longint fill_arrival = start + i - 22 - 2;
+      longint order_arrival;
+      longint commit;
+      longint merge;
+      longint expected[3];
+      int reason;
+      mrg_tb_sent sent;
+
+      // Order committing at T + i - 6 and outside fill merging at T + i - 22, with T planned
+      sent = submit(share_order(new_id(), 0, listed, 1 + i), start + i - 6 - 11 - 3);
+      send_outside_fill(0, 4, listed, SharePrice, 100 + i, fill_arrival - 3);
+      sec_snapshot(security, $sformatf("read %0d beside an order and an outside fill", i), start);
+      outcome_of(sent, reason, order_arrival);
+      if (reason != 0) fail("intent", $sformatf("read %0d: the order was not accepted", i));
+
+      // An idle pipeline issues and merges two cycles after arrival
+      commit = order_arrival + 2 + 9;
+      merge = fill_arrival + 2;
+      expected[0] = position + (merge <= snap_w - 21 ? 100 + i : 0);
+      expected[1] = open_buy + (commit <= snap_w - 4 ? 1 + i : 0);
+      expected[2] = 0;
+      for (int f = 0; f < 3; f++)
+        if (mrg_model_sec_snapshot(f) != expected[f])
+          fail("intent", $sformatf(
+               "read %0d (T=%0d, W=%0d, C=%0d, R=%0d): model field %0d is %0d, the case needs %0d",
+               i, snap_accept, snap_w, commit, merge, f, mrg_model_sec_snapshot(f), expected[f]));
+      if (commit == snap_w - 4) order_edge[0]++;
+      if (commit == snap_w - 3) order_edge[1]++;
+      if (merge == snap_w - 21) report_edge[0]++;
+      if (merge == snap_w - 20) report_edge[1]++;
+      wait_cycles(30);
+    end
+    $display("cycle %0d: commits at W - 4 %0d, at W - 3 %0d, merges at W - 21 %0d, at W - 20 %0d",
+             cycle, order_edge[0], order_edge[1], report_edge[0], report_edge[1]);
+    if (order_edge[0] == 0 || order_edge[1] == 0 || report_edge[0] == 0 || report_edge[1] == 0)
+      fail("intent", "share reads missed an edge of the snapshot");
+    share_check(security, mrg_model_sec_position(security), mrg_model_sec_open_buy(security), 0,
+                "after the reads");
+
+    // Indexes at and above the build's count load zero
+    sec_snapshot(Securities, "index at the build's count");
+    sec_snapshot(16'hFFFF, "index 0xFFFF");
+    for (int f = 0; f < 3; f++)
+      if (mrg_model_sec_snapshot(f) != 0)
+        fail("intent", "model snapshot of an index out of range is not zero");
+    share_check(security, mrg_model_sec_position(security), mrg_model_sec_open_buy(security), 0,
+                "read again in range");
+  endtask
+
+  // Stage an instrument's valid flag and commit it in cycle start at the earliest
+  function automatic mrg_tb_axil_op commit_valid(bit valid, longint start);
+    void'(reg_write_nb(RegInsFlags, {24'd0, 4'd2, 2'd0, 1'b0, valid}));
+    return reg_write_nb(RegInsCommit, 1, start);
+  endfunction
+
+  // pos_outside: malformed outside fills, a malformed one beside a fill on another report lane,
+  // and outside fills around an instrument commit (seen from W <= R - 3)
+  task automatic test_pos_outside();
+    /*verilator no_inline_task*/
+    int security = 61;
+    int listed = scaled(361);
+    int flip = scaled(362);
+    longint position = 0;
+    longint malformed = mrg_model_counter(CntRptMalformed);
+    longint applied;
+    longint dropped;
+    longint hits = cover_count("cp_outside_malformed");
+    int edge_seen[2] = '{0, 0};
+    msg_t m;
+
+    pos_boot(Build ? 100000 : 60000);
+    venue(listed, security);
+    config_instrument(flip, 0, 0, 2, 1, 100000, 64'd1 << 50, security);
+    outside_and_settle(0, 4, listed, SharePrice, 50);
+    position = 50;
+
+    // Malformed outside fills: counted at tlast, no merge slot, nothing moved
+    applied = mrg_model_counter(CntOutApplied);
+    dropped = mrg_model_counter(CntOutDropped);
+    outside_and_settle(0, 4, listed, 0, 10);
+    outside_and_settle(0, 4, listed, SharePrice, 0);
+    outside_and_settle(0, Accounts, listed, SharePrice, 10);
+    outside_and_settle(1, 4, Instruments, SharePrice, 10);
+    outside_and_settle(1, 4, 16'hFFFF, SharePrice, 10);
+    m = outside_fill_msg(0, 4, listed, SharePrice, 10);
+    send_report(m, 0, 0, 3);
+    send_report(m, 0, 0, 5);
+    send_report(m, 0, 0, 4, 2);
+    wait_inputs_idle();
+    wait_cycles(20);
+    counter_delta_expect(CntRptMalformed, malformed, 8, "malformed outside fills");
+    counter_delta_expect(CntOutApplied, applied, 0, "malformed outside fills");
+    counter_delta_expect(CntOutDropped, dropped, 0, "malformed outside fills");
+    counter_read_expect(CntRptMalformed, "malformed outside fills");
+    counter_read_expect(CntOutApplied, "malformed outside fills");
+    counter_read_expect(CntOutDropped, "malformed outside fills");
+    share_check(security, position, 0, 0, "malformed outside fills");
+    cover_expect("cp_outside_malformed", hits, "malformed outside fills");
+
+    // A malformed outside fill takes no merge slot, so the fill beside it merges at A + 2
+    if (ReportLanes > 1) begin
+      longint unsigned bought = new_id();
+      longint start;
+      config_sec_limits(security, 1, 2000, 100);
+      order_case(share_order(bought, 0, listed, 1000), 0, "buy 1000");
+      order_case(share_order(new_id(), 1, listed, 1150), ReasonPositionShort,
+                 "sell 1150 before the fill");
+      start = cycle + 10;
+      send_report(outside_fill_msg(0, 4, listed, SharePrice, 0), start, 0);
+      send_report(report_of(RptFull, bought, SharePrice, 1000), start, 1);
+      place(share_order(new_id(), 1, listed, 1150), 0, 0, ReasonPositionShort,
+            "lane 0 sells 1150 with I = R + 15 of the fill");
+      place(share_order(new_id(), 1, listed, 1150, 1), 1, 0, 0,
+            "lane 1 sells 1150 with I = R + 16 of the fill");
+      run_round(start + 3 + 2 + 15 - 2);
+      position += 1000;
+      share_check(security, position, 0, 1150, "fill beside a malformed outside fill");
+      config_sec_limits(security, 0, 0, 0);
+    end
+
+    // Outside fills merging around the commit that makes the instrument valid, then not valid
+    for (int d = 0; d <= 6; d++) begin
+      for (int valid = 1; valid >= 0; valid--) begin
+        longint start = cycle + 30;
+        longint fill_start = start + d - 5;
+        mrg_tb_axil_op commit;
+        bit seen;
+        applied = mrg_model_counter(CntOutApplied);
+        dropped = mrg_model_counter(CntOutDropped);
+        commit = commit_valid(valid, start);
+        send_outside_fill(0, 4, flip, SharePrice, 10 + d, fill_start);
+        wait_op(commit);
+        wait_inputs_idle();
+        wait_cycles(20);
+
+        // Merged at A + 2 with A three cycles after the first beat
+        seen = commit.w_cycle <= fill_start + 3 + 2 - 3;
+        if (fill_start + 5 - commit.w_cycle == 3) edge_seen[1]++;
+        if (fill_start + 5 - commit.w_cycle == 2) edge_seen[0]++;
+        counter_delta_expect(CntOutApplied, applied, seen == valid, $sformatf(
+                             "outside fill R - W = %0d after the commit of valid %0d",
+                             fill_start + 5 - commit.w_cycle, valid));
+        counter_delta_expect(CntOutDropped, dropped, seen != valid, $sformatf(
+                             "outside fill R - W = %0d after the commit of valid %0d",
+                             fill_start + 5 - commit.w_cycle, valid));
+        counter_read_expect(CntOutApplied, "outside fills around an instrument commit");
+        if (seen == valid) position += 10 + d;
+      end
+    end
+    if (edge_seen[0] == 0 || edge_seen[1] == 0)
+      fail("intent", "no outside fill merged at W + 2 or W + 3 of an instrument commit");
+    counter_read_expect(CntOutDropped, "outside fills around an instrument commit");
+    share_check(security, position, 0, ReportLanes > 1 ? 1150 : 0,
+                "outside fills around an instrument commit");
+  endtask
+
   function automatic bit known_pos_test(string name);
-    string both[] = '{"pos_venues", "pos_groups", "pos_race", "pos_review", "pos_random"};
-    string small_only[] = '{"pos_limit_lowered", "pos_saturation", "pos_reset"};
+    string both[] = '{
+        "pos_venues", "pos_groups", "pos_race", "pos_review", "pos_random", "pos_limit_lowered",
+        "pos_saturation", "pos_reset", "pos_read", "pos_outside"
+    };
     string large_only[] = '{"pos_lanes_large", "pos_throughput_large"};
     string base = base_name(name);
     foreach (large_only[i]) if (large_only[i] == name) return Build == 1;
-    foreach (small_only[i]) if (small_only[i] == name) return Build == 0;
     if (base != name && !Build) return 0;
     foreach (both[i]) if (both[i] == base) return 1;
     return 0;
@@ -1182,6 +1415,8 @@
         "pos_limit_lowered": test_pos_limit_lowered();
         "pos_saturation": test_pos_saturation();
         "pos_reset": test_pos_reset();
+        "pos_read": test_pos_read();
+        "pos_outside": test_pos_outside();
         default:
         case (test_name)
           "pos_lanes_large": test_pos_lanes_large();
