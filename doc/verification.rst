@@ -578,7 +578,7 @@ The table maps each case that multi-leg orders must be tested for to the tests t
 Positions tests
 ~~~~~~~~~~~~~~~
 
-The share tests are in ``dv/tb/tb_mrg_tests_pos.svh``. ``pos_venues``, ``pos_groups``, ``pos_race``, ``pos_review`` and ``pos_random`` run on both builds, ``pos_limit_lowered``, ``pos_saturation`` and ``pos_reset`` on the small build only, and ``pos_lanes_large`` and ``pos_throughput_large`` on the large build only.
+The share tests are in ``dv/tb/tb_mrg_tests_pos.svh``. ``pos_venues``, ``pos_groups``, ``pos_race``, ``pos_review``, ``pos_random``, ``pos_limit_lowered``, ``pos_saturation``, ``pos_reset``, ``pos_read`` and ``pos_outside`` run on both builds, and ``pos_lanes_large`` and ``pos_throughput_large`` on the large build only.
 
 A directed test lists each security on two or more instruments (its venues), each with a tick size of 1 and a band around the price of 1,000 (``venue``). ``config_sec_limits`` commits a security's limits, ``config_security`` moves an instrument to another security, and ``send_outside_fill`` sends an outside fill on a given report lane in a given cycle. Every directed order and group states its outcome per the specification. ``share_check`` compares the model's position, open buy and open sell of a security with the values that the case works out from the specification, and fails with an ``intent`` error where they differ. It then reads the design's totals with ``sec_snapshot``, which writes ``SEC_INDEX`` and ``SEC_READ``, reads the six snapshot registers right after the write response and compares them with ``mrg_model_sec_snapshot`` at the write's ``W``. Every run that reads shares prints its reads by ``W - T``. In the random tests the TCP engine also sends outside fills on the traded instruments (``per_mille_outside``), and for ``pct_race`` percent of the accepted replaces it sends a partial fill in the cycle of the replaced report. On the large build the two then go to different report lanes, and on the small build the fill goes ahead of the replaced report on the one lane.
 
@@ -608,7 +608,7 @@ A directed test lists each security on two or more instruments (its venues), eac
      - ``cp_outside_order_same_cycle``, ``cp_fill_in_pipeline``
    * - Maximum long and short committed below the current totals: an increase and a replace up rejected, a replace at a lower price with the same quantity, a replace down, a sell that reduces the position and a cancel accepted
      - ``pos_limit_lowered``
-     -
+     - ``pos_limit_lowered_large``
      - ``cp_pos_limit_lowered`` (required)
    * - Findings 25 to 29 of the design review (see below)
      - ``pos_review``
@@ -616,12 +616,20 @@ A directed test lists each security on two or more instruments (its venues), eac
      - ``cp_replace_security_mismatch``, ``cp_sec_read_groups`` (both required), ``cp_outside_dropped``, ``cp_sec_read_after_response``
    * - An account's position saturated both ways by single outside fills, share positions past 32 bits both ways with limits at and one share past them, limits of ``2^63 - 1``, and start-of-day positions loaded as outside fills after a reset, with ``OUT_APPLIED`` read from the design
      - ``pos_saturation``
-     -
+     - ``pos_saturation_large``
      - ``cp_outside_applied``
    * - Reset under traffic with shares open, ``SEC_READ`` and a snapshot read presented in the first cycle after reset and taken in the second, the read answered after the initialization with zero, every total zero after it, and limits committed right after the reset applied to the first orders
      - ``pos_reset``
+     - ``pos_reset_large``
      -
+   * - Share reads with an order commit at ``W - 4`` and ``W - 3`` and an outside fill merged at ``W - 21`` and ``W - 20``, each edge required, and reads of index ``SECURITIES`` and ``0xFFFF``, which return zero
+     - ``pos_read``
+     - ``pos_read_large``
      -
+   * - Eight kinds of malformed outside fill (price 0, quantity 0, account or instrument out of range, instrument ``0xFFFF``, three and five beats, a wrong ``tkeep``), counted and leaving every position unchanged. Outside fills merged 0 to 6 cycles after commits that make an instrument valid and then not valid, with both edges of ``W <= R - 3`` required. On the large build, a malformed outside fill beside a full fill on another lane with orders at ``R + 15`` and ``R + 16``
+     - ``pos_outside``
+     - ``pos_outside_large``
+     - ``cp_outside_malformed``
    * - Random traffic with limits set near the model's totals, instruments moved between securities, one security's limits switched on and off, share reads, outside fills, groups, broken groups, replaces racing fills, kills and output backpressure
      - ``pos_random`` (seeds 1 and 2)
      - ``pos_random_large``
@@ -688,6 +696,10 @@ The unit testbenches below were added for share limits. Each draws its stimulus 
      - A read of a snapshot register taken within two cycles of a ``SEC_READ`` response
    * - ``cp_replace_security_mismatch``
      - A replace rejected with ``MISMATCH`` whose side, account and instrument are those of its target, so that only the recorded security differs
+   * - ``cp_outside_malformed``
+     - An outside fill counted as malformed
+   * - ``cp_pos_fill_races_replaced``
+     - A fill on one report lane in the cycle of the replaced report of its order on another (large build, required by ``pos_random_large``)
 
 The exposure checker ``mrg_sva_expo``, bound into every top-level test, also checks the share tables of ``mrg_pos``. From shadows of the share table writes and of the open-order table it checks, for every security and side, that the reserved less the released totals over the four leg tables equal the sum of the share reservations of the open orders (``a_share_total``). That sum takes ``Ql``, or ``max(Ql, Qp)`` while a replace is pending, for a single order on its recorded security, and ``Qj`` for every leg of a group that is not done. The check is made at the first quiescent cycle after a change. ``a_share_flight`` checks the same in every cycle after the initialization, less the releases in flight, for the pairs that the cycle changed. A release is in flight from its report's table write to its released share write at the end of ``R + 17``. ``a_share_write`` requires a reserved share write to come with an order write and a released share write with a release due. At the end of a run the checker prints how many cycles it checked.
 
