@@ -221,7 +221,7 @@
     group_case(g, ReasonPositionShort, "four securities, the last sell leg one share over");
     g = share_group(4, '{0, 1, 0, 1}, '{four[0], four[1], four[2], four[3]}, '{100, 200, 301, 401});
     group_case(g, ReasonPositionLong, "four securities, a buy and a sell leg one share over");
-    big = share_group(4, '{0, 1, 0, 1}, '{four[0], four[1], four[2], four[3]}, four_qty);
+    big = share_group(4, '{0, 1, 0, 1}, '{four[0], four[1], four[2], four[3]}, '{four_qty[0], four_qty[1], four_qty[2], four_qty[3]});
     group_case(big, 0, "four securities, every leg at its limit");
     foreach (four[j]) begin
       open_qty[j] = four_qty[j];
