@@ -567,7 +567,7 @@ Both units carry the securities from ``I + 2`` to the commit in registers of ``l
 
 A replace compares the security of its own arrival with the recorded one beside the side, account and instrument, in the evaluation stage before the commit loop, so the loop is unchanged. A target committed between the lookup and the replace reaches the compare through the same forwarding as its other fields. A replace of a group fails ``GROUP_REPLACE`` before the compare can apply.
 
-``mrg_leg`` writes the securities of the valid legs into the order half at the group's commit. ``leg_order_t`` grows by 64 bits to 456, but the RAM word holds ``log2(S)`` bits per leg and grows from 392 bits to 428, 440 and 408 bits, within the macros of every build. The order-half writes forwarded to a report (in ``mrg_leg`` for groups accepted in ``R + 3`` to ``R + 7``, and from ``leg_order`` in ``mrg_oid_commit`` for ``R + 8``) carry the securities with the rest.
+``mrg_leg`` writes the securities of the valid legs into the order half at the group's commit. The security of every leg at or past the group's count ``n`` is written as zero, whatever ``iss_pos`` carries for it, so it reads as zero in ``leg_order``, in ``leg_rpt_rsp`` and in ``grp_rpt_res.legs[j]``, and ``rpt_res.security`` is zero for a group report on leg ``j`` from ``n`` to 3. ``leg_order_t`` grows by 64 bits to 456, but the RAM word holds ``log2(S)`` bits per leg and grows from 392 bits to 428, 440 and 408 bits, within the macros of every build. The order-half writes forwarded to a report (in ``mrg_leg`` for groups accepted in ``R + 3`` to ``R + 7``, and from ``leg_order`` in ``mrg_oid_commit`` for ``R + 8``) carry the securities with the rest.
 
 When a report closes a single order, ``rpt_res`` shows ``live_after``, ``pend_after`` and ``pending_after`` as zero, so the reservation after the report is zero and the release is the whole reservation before it. An unexpected report shows its before terms again as after terms and releases nothing. A group result carries no single-order terms, and ``grp_res`` releases every leg's remainder when the group closes.
 

@@ -329,7 +329,10 @@ module tb_mrg_leg
 
     res.group = 1'b1;
     res.count = e.count;
-    for (int leg = 0; leg < LegMax; leg++) res.legs[leg] = e.legs[leg];
+    for (int leg = 0; leg < LegMax; leg++) begin
+      res.legs[leg] = e.legs[leg];
+      if (leg >= e.count) res.legs[leg].security = '0;
+    end
     expected_state = 1'b0;
     closes = 1'b0;
     case (r.rpt.rtype)
@@ -473,7 +476,9 @@ module tb_mrg_leg
            e.fill_tick
            ));
     end
-    if ((e.is_fill || !e.group) && rpt_res.security != e.security) begin
+    // A group report on a leg at or past the count carries that leg's security, which is zero
+    if ((e.is_fill || !e.group || (int'(r.leg) >= e.count && int'(r.leg) < LegMax)) &&
+        rpt_res.security != e.security) begin
       fail($sformatf("%s: security %0d, expected %0d", name, rpt_res.security, e.security));
     end
     if (e.group && (rpt_res.live_before != '0 || rpt_res.live_after != '0 ||
@@ -502,7 +507,7 @@ module tb_mrg_leg
              e.legs[leg].unit_notional
              ));
       end
-      if (leg < e.count && grp_res.legs[leg].security != e.legs[leg].security) begin
+      if (e.group && grp_res.legs[leg].security != e.legs[leg].security) begin
         fail($sformatf(
              "%s: leg %0d security %0d, expected %0d",
              name,
@@ -529,6 +534,27 @@ module tb_mrg_leg
       end
     end
     return pos;
+  endfunction
+
+  // Check the securities of a group's order half at its commit
+  function automatic void check_order_write(unit_t u);
+    logic [SecWidth-1:0] want;
+    if (!leg_order.valid) begin
+      fail($sformatf("group ID %h: no order write at its commit", u.iss.id));
+      return;
+    end
+    for (int leg = 0; leg < LegMax; leg++) begin
+      want = (leg < int'(u.grp.tokens)) ? u.legs[leg].security : '0;
+      if (leg_order.order.securities[leg] != want) begin
+        fail($sformatf(
+             "group ID %h: order write leg %0d security %0d, expected %0d",
+             u.iss.id,
+             leg,
+             leg_order.order.securities[leg],
+             want
+             ));
+      end
+    end
   endfunction
 
   // Drive and check one cycle
@@ -594,6 +620,7 @@ module tb_mrg_leg
       unit_t u = planned[t-IssueToCommit];
       int oid_expect;
       int leg_expect;
+      if (u.grp.group) check_order_write(u);
       model_order(u, t, oid_expect, leg_expect);
       oid_reason_seen[oid_expect]++;
       leg_reason_seen[leg_expect]++;
