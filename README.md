@@ -100,6 +100,7 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 - Multi-leg groups are checked formally only to a bound, with two-leg groups at the jobs' small sizes. The ordering properties hold with groups to 29 cycles from reset (`make formal-dec.groups`), which reaches the second-leg push of the earliest groups only, and the group induction (`make formal-dec.group_prove`) was not decided: at depth 8 its base case passed and its induction step was stopped after 22 minutes, and it still needs a lemma on the serializer queue. The exposure sum holds with groups to 24 cycles from reset (`make formal-expo.groups`) and its invariants in every cycle to 18 (`make formal-expo.groups_invariants`). At 24 cycles no quiescent cycle follows a report that releases from a group with nonzero amounts, so the released totals that such reports write are checked in simulation only. The 26-cycle check with groups gave no answer in 34 minutes. The covers of both jobs reach accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled.
 - The whole CI run has not been timed on two cores since the multi-leg closure. Its last two-core run, on an earlier multi-leg commit before the start order and the out-of-line test tasks, took 105.7 minutes and 200 CPU-minutes. The final run on 8 cores took 227 CPU-minutes, with five more formal tasks and 22 more top-level tests, so a two-core machine may come close to the two-hour limit or pass it.
 - Mutant m49 of the third draw survives and is listed as open in `dv/mutants/open.tsv`. It changes a field of the leg unit's report response that differs only for reports whose record names no group, and `mrg_oid` reads that response only when its own view at the commit is a group entry. No test can show it, and a proof needs `mrg_leg` and `mrg_oid` together from reset: with both units at the exposure job's sizes the proof had not reached its search after 15 minutes, and a proof of `mrg_leg` alone, with the condition rebuilt from its inputs, gave a false counterexample because a memory write enable shares its net with the group accept. It runs in every `make mutants` and is reported as open without failing it.
+- Mutant m75 of the fourth draw survives and is listed as open in `dv/mutants/open.tsv`. It sets the reservation terms of an outside fill's result to ones instead of zeros in `mrg_exec`, which leaves them equal before and after the fill, so the release and the share change stay zero and no port of `mrg_exec` changes. A proof needs the two chains of part products of the amount unit in both designs in one partition, and no engine tried has decided it (see [dv/mutants/README.rst](dv/mutants/README.rst)). It runs in every `make mutants` and is reported as open without failing it.
 - The top-level coverage models still take about 40 minutes each to build on a loaded machine (2,363 and 2,365 s in one `make -j4 coverage` beside other work, with 98 CPU-minutes for the whole target). Each test task is now a function of its own, so the compiler can build the tests in parallel, but that run shared four job slots among all eight models, and a build of the same model before and after the change, with the same cores, has not been timed.
 - Three line and branch points of `rtl/` are never reached: the default arm of the report-outcome case in `mrg_cfg`, the saturation of a queued message's age in `mrg_dec`, and the overflow arm of the market-data merge in `mrg_vol_merge`.
 - The proof of mutant m13 rests on the merge's own outputs. That `mrg_oid` takes a merged report only together with its valid flag is read from the RTL, not proved. The proofs of m38 and m46 likewise assume what their neighbours do, read from the RTL and not proved: for m38 that the leg, open-order, throttle and exposure units and the counters act on an issue record only with its valid flag, and for m46 that `mrg_oid` reads the free-list head only at a group commit (see [dv/mutants/README.rst](dv/mutants/README.rst)).
