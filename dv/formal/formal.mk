@@ -5,26 +5,34 @@ FORMAL_DIR := $(BUILD)/formal
 SBY ?= sby
 
 # Each run is JOB.TASK, the job file being dv/formal/mrg_fv_JOB.sby. The longest runs
-# come first, so that a parallel make starts them first.
+# come first, so that a parallel make starts them first. A bounded check that is too
+# long for CI runs here at a lower depth, as a task named with _ci, and at its full
+# depth in FORMAL_SIGNOFF.
 FORMAL_RUNS := \
-	expo.bmc \
-	expo.groups \
 	dec.groups \
 	dec.push \
-	expo.groups_invariants \
 	expo.groups_cover \
-	share.bmc \
 	expo.lifecycle_cover \
-	expo.invariants \
-	band.prove \
-	dec.cover \
-	dec.group_cover \
-	expo.cover \
+	expo.groups_invariants \
+	expo.bmc_ci \
 	share.cover \
 	egress.prove \
+	expo.cover \
+	expo.groups_ci \
+	band.prove \
+	share.bmc_ci \
+	dec.cover \
+	expo.invariants \
+	dec.group_cover \
 	dec.cover4 \
 	band.cover \
 	egress.cover
+
+# Bounded checks at their full depth, run by make formal-signoff outside CI
+FORMAL_SIGNOFF := \
+	expo.bmc \
+	expo.groups \
+	share.bmc
 
 # Runs kept out of make formal because they do not pass or take too long, see
 # dv/formal/README.rst
@@ -55,7 +63,8 @@ formal_sby = $(SBY) -f -d $(FORMAL_DIR)/$(call formal_id,$(1)) \
 	dv/formal/mrg_fv_$(call formal_job,$(1)).sby $(call formal_task,$(1)) \
 	> $(call formal_log,$(1)) 2>&1 && grep -q 'DONE (PASS, rc=0)' $(call formal_log,$(1))
 
-.PHONY: formal formal-check $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_TRIALS) $(FORMAL_CHECKS))
+.PHONY: formal formal-check formal-signoff
+.PHONY: $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_SIGNOFF) $(FORMAL_TRIALS) $(FORMAL_CHECKS))
 
 # Run one job task, record its result and stop on anything but a pass
 define formal_rule
@@ -74,7 +83,7 @@ formal-$(1):
 		exit 1; \
 	fi
 endef
-$(foreach run,$(FORMAL_RUNS) $(FORMAL_TRIALS),$(eval $(call formal_rule,$(run))))
+$(foreach run,$(FORMAL_RUNS) $(FORMAL_SIGNOFF) $(FORMAL_TRIALS),$(eval $(call formal_rule,$(run))))
 
 # Run one task that must fail, which shows that the test above rejects that result
 define formal_check_rule
@@ -99,15 +108,23 @@ $(foreach run,$(FORMAL_CHECKS),$(eval $(call formal_check_rule,$(run))))
 
 formal-check: $(addprefix formal-,$(FORMAL_CHECKS))
 
-# Count results; a run without a result has failed
-formal: $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_CHECKS))
+# Count the results of a list of runs into a summary file; a run without a result has failed
+define formal_count
 	@passed=0; failed=0; \
-	for run in $(foreach run,$(FORMAL_RUNS) $(FORMAL_CHECKS),$(call formal_id,$(run))); do \
+	for run in $(foreach run,$(1),$(call formal_id,$(run))); do \
 		if [ "$$(cat $(FORMAL_DIR)/$$run.status 2>/dev/null)" = passed ]; then \
 			passed=$$((passed + 1)); \
 		else \
 			failed=$$((failed + 1)); \
 		fi; \
 	done; \
-	echo "formal: $$passed passed, $$failed failed" | tee $(FORMAL_DIR)/summary.txt; \
+	echo "$(2): $$passed passed, $$failed failed" | tee $(FORMAL_DIR)/$(3); \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+endef
+
+formal: $(addprefix formal-,$(FORMAL_RUNS) $(FORMAL_CHECKS))
+	$(call formal_count,$(FORMAL_RUNS) $(FORMAL_CHECKS),formal,summary.txt)
+
+# Sign-off runs the full-depth bounded checks, which are too long for CI
+formal-signoff: $(addprefix formal-,$(FORMAL_SIGNOFF))
+	$(call formal_count,$(FORMAL_SIGNOFF),formal-signoff,signoff.txt)

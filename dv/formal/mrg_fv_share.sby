@@ -1,14 +1,18 @@
 [tasks]
-bmc
+bmc every_cycle
+bmc_ci every_cycle
 deep
 cover
 groups grouped
 groups_cover grouped
 
 [options]
-bmc: mode bmc
+# The _ci tasks are the same checks at a lower depth, which fits the processor time of CI.
+# The full depths run in make formal-signoff.
+every_cycle: mode bmc
 bmc: depth 19
-bmc: timeout 1800
+bmc_ci: depth 18
+every_cycle: timeout 1800
 deep: mode bmc
 deep: depth 26
 deep: timeout 3600
@@ -40,7 +44,7 @@ smtbmc bitwuzla
 [script]
 ~grouped: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL -D MRG_FV_EXPO_SHARES mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_exec_amt.sv mrg_pos_ord.sv mrg_pos_rpt.sv mrg_pos.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo_dut.sv --top mrg_fv_expo_dut
 grouped: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL -D MRG_FV_EXPO_SHARES -D MRG_FV_EXPO_GROUPS mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_leg.sv mrg_exec_amt.sv mrg_pos_ord.sv mrg_pos_rpt.sv mrg_pos.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo_dut.sv --top mrg_fv_expo_dut
-bmc: read_slang -D MRG_FV_SHARE_UNCHECKED mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_share.sv --top mrg_fv_share
+every_cycle: read_slang -D MRG_FV_SHARE_UNCHECKED mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_share.sv --top mrg_fv_share
 deep: read_slang -D MRG_FV_SHARE_UNCHECKED mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_share.sv --top mrg_fv_share
 cover: read_slang mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_share.sv --top mrg_fv_share
 groups: read_slang -D MRG_FV_SHARE_UNCHECKED -D MRG_FV_EXPO_GROUPS mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_share.sv --top mrg_fv_share
