@@ -46,7 +46,7 @@ Environment
      - ``dv/tb/mrg_tb_cover.sv``
      - The cases of the test plan below, seen at the top-level ports.
 
-``make test`` runs the library tests, the unit testbenches, the model self-test, the NumPy check and every top-level test. CI runs ``make coverage``, ``make mutants`` and ``make formal`` as well, together with ``make lint``, ``make test`` and ``make elab``.
+``make test`` runs the library tests, the unit testbenches, the model self-test, the NumPy check and every top-level test. CI runs ``make coverage``, ``make mutants`` and ``make formal`` as well, together with ``make lint``, ``make test`` and ``make elab``. ``make formal`` runs three bounded checks at lower depths than their full ones, which ``make formal-signoff`` runs outside CI (see Formal proofs, Sign-off).
 
 Multi-leg orders in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -188,7 +188,7 @@ The table maps the features and rules of the specification to the tests that exe
      - ``reasons_large``
      - ``cp_reject_price_band``, ``cp_reject_max_qty``, ``cp_reject_max_notional``
    * - Exposure limits, replace reservations, risk-reducing replace under a lowered limit
-     - ``exposure``, ``reports``, ``tick_change``, ``tb_mrg_expo``, formal ``expo.bmc``
+     - ``exposure``, ``reports``, ``tick_change``, ``tb_mrg_expo``, formal ``expo.bmc_ci`` (``expo.bmc`` in sign-off)
      - ``throughput_large``
      - ``cp_reject_open_buy``, ``cp_reject_open_sell``, ``cp_reject_long``, ``cp_reject_short``, ``cp_limit_lowered_reject``, ``cp_lanes_exhaust_account``
    * - Execution reports: merge, expected and unexpected reports, releases, position with the recorded tick size
