@@ -42,8 +42,11 @@ COVERAGE_CONTROL = { echo '`verilator_config'; \
 # control file allows
 COVERAGE_TB_CONTROL := dv/tb/tb_mrg.vlt
 
-# Tests that share a top, file lists, sources and macros share one model
-coverage_key = $(firstword $(shell echo '$($(1)_TOP)|$($(1)_LISTS)|$($(1)_SOURCES)|$($(1)_DEFINES)' | md5sum))
+# A test's model takes its macros from NAME_COVERAGE_DEFINES where the test
+# has them, and from NAME_DEFINES otherwise. Tests that share a top, file
+# lists, sources and macros share one model.
+coverage_defines = $(if $(filter undefined,$(origin $(1)_COVERAGE_DEFINES)),$($(1)_DEFINES),$($(1)_COVERAGE_DEFINES))
+coverage_key = $(firstword $(shell echo '$($(1)_TOP)|$($(1)_LISTS)|$($(1)_SOURCES)|$(call coverage_defines,$(1))' | md5sum))
 $(foreach test,$(TESTS),$(eval coverage_model_$(test) := $(COVERAGE_DIR)/model/$(call coverage_key,$(test))))
 COVERAGE_MODELS := $(sort $(foreach test,$(TESTS),$(coverage_model_$(test))))
 COVERAGE_SOURCES := $(shell find rtl dv -type f -name '*.sv*' -o -type f -name '*.[ch]' -o -type f -name '*.f')
@@ -55,7 +58,7 @@ $(2)/model.stamp: $(COVERAGE_SOURCES) $(COVERAGE_EXCLUSIONS) $(COVERAGE_TB_CONTR
 	@rm -rf $(2) && mkdir -p $(2) && date +%s > $(2)/start
 	@$(call COVERAGE_CONTROL,$(2)/coverage.vlt)
 	@$(VERILATOR) $(COVERAGE_VERILATE) --top-module $($(1)_TOP) --Mdir $(2) $(2)/coverage.vlt $(COVERAGE_TB_CONTROL) \
-		$(addprefix -D,$($(1)_DEFINES)) $(addprefix -f ,$($(1)_LISTS)) $($(1)_SOURCES) \
+		$(addprefix -D,$(call coverage_defines,$(1))) $(addprefix -f ,$($(1)_LISTS)) $($(1)_SOURCES) \
 		> $(2)/build.log 2>&1 || { tail -n 30 $(2)/build.log; \
 		echo "coverage: Verilator on $($(1)_TOP) FAILED, log in $(2)/build.log"; exit 1; }
 	@$(PYTHON) $(COVERAGE_COLD) $(2) >> $(2)/build.log 2>&1 || { tail -n 5 $(2)/build.log; \

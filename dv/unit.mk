@@ -97,6 +97,12 @@ tb_mrg_leg_large_SEED := 2
 tb_mrg_leg_large_DEFINES := MRG_TB_LARGE
 tb_mrg_leg_large_OPTIONS := +SEED=$(tb_mrg_leg_large_SEED)
 
+# Its coverage model keeps every RAM in flops, as the large top-level tests do.
+# With the register-file models Verilator wrote 738,669 lines of C++ for it,
+# and the model took three times as long to build. The library tests and the
+# small build still cover the macro tiling.
+tb_mrg_leg_large_COVERAGE_DEFINES := MRG_TB_LARGE MRG_RAM_BEHAVIOURAL
+
 # Run the reference model's own directed test
 CHECKS += model
 
