@@ -46,8 +46,16 @@ COVERAGE_TB_CONTROL := dv/tb/tb_mrg.vlt
 # has them, and from NAME_DEFINES otherwise. Tests that share a top, file
 # lists, sources and macros share one model.
 coverage_defines = $(if $(filter undefined,$(origin $(1)_COVERAGE_DEFINES)),$($(1)_DEFINES),$($(1)_COVERAGE_DEFINES))
-coverage_key = $(firstword $(shell echo '$($(1)_TOP)|$($(1)_LISTS)|$($(1)_SOURCES)|$(call coverage_defines,$(1))' | md5sum))
-$(foreach test,$(TESTS),$(eval coverage_model_$(test) := $(COVERAGE_DIR)/model/$(call coverage_key,$(test))))
+
+# Name each model after the first test that uses it. The grouping stays in make
+# because each test of a mutant row parses this file again, and a shell for
+# each of the 151 tests took 1.2 of the 1.4 CPU-seconds of a parse.
+coverage_empty :=
+coverage_space := $(coverage_empty) $(coverage_empty)
+coverage_signature = $(subst $(coverage_space),:,$(strip $($(1)_TOP)|$($(1)_LISTS)|$($(1)_SOURCES)|$(call coverage_defines,$(1))))
+$(foreach test,$(TESTS),$(eval coverage_signature_$(test) := $(call coverage_signature,$(test))))
+coverage_first = $(firstword $(foreach other,$(TESTS),$(if $(filter $(coverage_signature_$(1)),$(coverage_signature_$(other))),$(other))))
+$(foreach test,$(TESTS),$(eval coverage_model_$(test) := $(COVERAGE_DIR)/model/$(call coverage_first,$(test))))
 COVERAGE_MODELS := $(sort $(foreach test,$(TESTS),$(coverage_model_$(test))))
 COVERAGE_SOURCES := $(shell find rtl dv -type f -name '*.sv*' -o -type f -name '*.[ch]' -o -type f -name '*.f')
 
