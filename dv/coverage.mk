@@ -59,9 +59,36 @@ $(foreach test,$(TESTS),$(eval coverage_model_$(test) := $(COVERAGE_DIR)/model/$
 COVERAGE_MODELS := $(sort $(foreach test,$(TESTS),$(coverage_model_$(test))))
 COVERAGE_SOURCES := $(shell find rtl dv -type f -name '*.sv*' -o -type f -name '*.[ch]' -o -type f -name '*.f')
 
+# Verilator's run-time library is compiled once, in a model of an empty top
+# verilated with the same options. Each model takes a copy of every run-time
+# object that its own makefile would compile with exactly the same command,
+# and compiles the rest itself. The runtime builds while the models are
+# verilated, and each model waits for it only before its C++ compile.
+COVERAGE_RUNTIME := $(COVERAGE_DIR)/runtime
+COVERAGE_RUNTIME_CLASSES := verilated verilated_cov verilated_covergroup verilated_dpi \
+	verilated_threads verilated_timing
+COVERAGE_RUNTIME_SHARE := dv/scripts/coverage_runtime.py
+
+$(COVERAGE_RUNTIME)/runtime.stamp: $(COVERAGE_RUNTIME_SHARE) $(MAKEFILE_LIST)
+	@echo "coverage: building the Verilator run-time library"
+	@rm -rf $(COVERAGE_RUNTIME) && mkdir -p $(COVERAGE_RUNTIME)
+	@printf 'module mrg_cov_runtime;\n  initial begin\n    #1;\n    $$finish;\n  end\nendmodule\n' \
+		> $(COVERAGE_RUNTIME)/runtime.sv
+	@$(VERILATOR) $(COVERAGE_VERILATE) --top-module mrg_cov_runtime --Mdir $(COVERAGE_RUNTIME) \
+		$(COVERAGE_RUNTIME)/runtime.sv > $(COVERAGE_RUNTIME)/build.log 2>&1 || \
+		{ tail -n 30 $(COVERAGE_RUNTIME)/build.log; echo "coverage: Verilator on the runtime FAILED"; exit 1; }
+	+@$(MAKE) --no-print-directory -C $(COVERAGE_RUNTIME) -f Vmodel.mk $(COVERAGE_CXX) \
+		VM_GLOBAL_FAST='$(COVERAGE_RUNTIME_CLASSES)' $(addsuffix .o,$(COVERAGE_RUNTIME_CLASSES)) \
+		>> $(COVERAGE_RUNTIME)/build.log 2>&1 || \
+		{ tail -n 30 $(COVERAGE_RUNTIME)/build.log; echo "coverage: compile of the runtime FAILED"; exit 1; }
+	@$(PYTHON) $(COVERAGE_RUNTIME_SHARE) record $(COVERAGE_RUNTIME) --classes '$(COVERAGE_RUNTIME_CLASSES)' \
+		-- $(COVERAGE_CXX) VM_GLOBAL_FAST='$(COVERAGE_RUNTIME_CLASSES)' >> $(COVERAGE_RUNTIME)/build.log 2>&1 || \
+		{ tail -n 5 $(COVERAGE_RUNTIME)/build.log; echo "coverage: recording the runtime FAILED"; exit 1; }
+	@touch $@
+
 define coverage_model_rule
 $(if $($(1)_TOP),,$(error coverage: test $(1) has no $(1)_TOP))
-$(2)/model.stamp: $(COVERAGE_SOURCES) $(COVERAGE_EXCLUSIONS) $(COVERAGE_TB_CONTROL) $(COVERAGE_COLD) $(MAKEFILE_LIST)
+$(2)/verilated.stamp: $(COVERAGE_SOURCES) $(COVERAGE_EXCLUSIONS) $(COVERAGE_TB_CONTROL) $(COVERAGE_COLD) $(MAKEFILE_LIST)
 	@echo "coverage: building $($(1)_TOP) for $(1)"
 	@rm -rf $(2) && mkdir -p $(2) && date +%s > $(2)/start
 	@$(call COVERAGE_CONTROL,$(2)/coverage.vlt)
@@ -71,6 +98,12 @@ $(2)/model.stamp: $(COVERAGE_SOURCES) $(COVERAGE_EXCLUSIONS) $(COVERAGE_TB_CONTR
 		echo "coverage: Verilator on $($(1)_TOP) FAILED, log in $(2)/build.log"; exit 1; }
 	@$(PYTHON) $(COVERAGE_COLD) $(2) >> $(2)/build.log 2>&1 || { tail -n 5 $(2)/build.log; \
 		echo "coverage: sorting the classes of $($(1)_TOP) FAILED, log in $(2)/build.log"; exit 1; }
+	@touch $$@
+
+$(2)/model.stamp: $(COVERAGE_RUNTIME)/runtime.stamp $(2)/verilated.stamp
+	@$(PYTHON) $(COVERAGE_RUNTIME_SHARE) take $(COVERAGE_RUNTIME) --model $(2) -- $(COVERAGE_CXX) \
+		>> $(2)/build.log 2>&1 || { tail -n 5 $(2)/build.log; \
+		echo "coverage: taking the runtime into $($(1)_TOP) FAILED, log in $(2)/build.log"; exit 1; }
 	+@$(MAKE) --no-print-directory -C $(2) -f Vmodel.mk $(COVERAGE_CXX) >> $(2)/build.log 2>&1 || \
 		{ tail -n 30 $(2)/build.log; \
 		echo "coverage: compile of $($(1)_TOP) FAILED, log in $(2)/build.log"; exit 1; }
