@@ -24,10 +24,18 @@ COVERAGE_UNITS := ord_rx ref collar vol band oid exec expo thr dec cfg leg pos
 # job server, so make -jN bounds the compilers of all models together.
 COVERAGE_OPT ?= -O2
 COVERAGE_COLD_OPT ?= -O0
+
+# The design code of the unit and library models is compiled at
+# COVERAGE_UNIT_OPT instead. Their runs take a few seconds at most, so the
+# compile is nearly all of their cost. The run-time library stays at
+# COVERAGE_OPT, so that every model can share it.
+COVERAGE_UNIT_OPT ?= -O1
 COVERAGE_VERILATE := --cc --exe --main --timing --assert --coverage-line --coverage-user \
 	--x-initial unique --timescale $(SIM_TIMESCALE) -Wno-fatal -Wno-lint -Wno-style \
 	--output-split-cfuncs 250 --output-split 5000 --prefix Vmodel -o model
 COVERAGE_CXX := OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_COLD_OPT) OPT_GLOBAL=$(COVERAGE_OPT)
+coverage_cxx = OPT_FAST=$(if $(filter top_%,$(1)),$(COVERAGE_OPT),$(COVERAGE_UNIT_OPT)) \
+	OPT_SLOW=$(COVERAGE_COLD_OPT) OPT_GLOBAL=$(COVERAGE_OPT)
 COVERAGE_COLD := dv/scripts/coverage_cold.py
 
 # Files excluded whole are left out of the instrumentation by a Verilator
@@ -101,10 +109,10 @@ $(2)/verilated.stamp: $(COVERAGE_SOURCES) $(COVERAGE_EXCLUSIONS) $(COVERAGE_TB_C
 	@touch $$@
 
 $(2)/model.stamp: $(COVERAGE_RUNTIME)/runtime.stamp $(2)/verilated.stamp
-	@$(PYTHON) $(COVERAGE_RUNTIME_SHARE) take $(COVERAGE_RUNTIME) --model $(2) -- $(COVERAGE_CXX) \
+	@$(PYTHON) $(COVERAGE_RUNTIME_SHARE) take $(COVERAGE_RUNTIME) --model $(2) -- $(call coverage_cxx,$(1)) \
 		>> $(2)/build.log 2>&1 || { tail -n 5 $(2)/build.log; \
 		echo "coverage: taking the runtime into $($(1)_TOP) FAILED, log in $(2)/build.log"; exit 1; }
-	+@$(MAKE) --no-print-directory -C $(2) -f Vmodel.mk $(COVERAGE_CXX) >> $(2)/build.log 2>&1 || \
+	+@$(MAKE) --no-print-directory -C $(2) -f Vmodel.mk $(call coverage_cxx,$(1)) >> $(2)/build.log 2>&1 || \
 		{ tail -n 30 $(2)/build.log; \
 		echo "coverage: compile of $($(1)_TOP) FAILED, log in $(2)/build.log"; exit 1; }
 	@echo "coverage: built $($(1)_TOP) for $(1) in $$$$(( $$$$(date +%s) - $$$$(cat $(2)/start) )) s"
