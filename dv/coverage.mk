@@ -24,10 +24,18 @@ COVERAGE_UNITS := ord_rx ref collar vol band oid exec expo thr dec cfg leg pos
 # job server, so make -jN bounds the compilers of all models together.
 COVERAGE_OPT ?= -O2
 COVERAGE_COLD_OPT ?= -O0
+
+# The design code of the unit and library models is compiled at
+# COVERAGE_UNIT_OPT instead. Their runs take a few seconds at most, so the
+# compile is nearly all of their cost. The run-time library stays at
+# COVERAGE_OPT, so that every model can share it.
+COVERAGE_UNIT_OPT ?= -O1
 COVERAGE_VERILATE := --cc --exe --main --timing --assert --coverage-line --coverage-user \
 	--x-initial unique --timescale $(SIM_TIMESCALE) -Wno-fatal -Wno-lint -Wno-style \
 	--output-split-cfuncs 250 --output-split 5000 --prefix Vmodel -o model
 COVERAGE_CXX := OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_COLD_OPT) OPT_GLOBAL=$(COVERAGE_OPT)
+coverage_cxx = OPT_FAST=$(if $(filter top_%,$(1)),$(COVERAGE_OPT),$(COVERAGE_UNIT_OPT)) \
+	OPT_SLOW=$(COVERAGE_COLD_OPT) OPT_GLOBAL=$(COVERAGE_OPT)
 COVERAGE_COLD := dv/scripts/coverage_cold.py
 
 # Files excluded whole are left out of the instrumentation by a Verilator
@@ -42,25 +50,69 @@ COVERAGE_CONTROL = { echo '`verilator_config'; \
 # control file allows
 COVERAGE_TB_CONTROL := dv/tb/tb_mrg.vlt
 
-# Tests that share a top, file lists, sources and macros share one model
-coverage_key = $(firstword $(shell echo '$($(1)_TOP)|$($(1)_LISTS)|$($(1)_SOURCES)|$($(1)_DEFINES)' | md5sum))
-$(foreach test,$(TESTS),$(eval coverage_model_$(test) := $(COVERAGE_DIR)/model/$(call coverage_key,$(test))))
+# A test's model takes its macros from NAME_COVERAGE_DEFINES where the test
+# has them, and from NAME_DEFINES otherwise. Tests that share a top, file
+# lists, sources and macros share one model.
+coverage_defines = $(if $(filter undefined,$(origin $(1)_COVERAGE_DEFINES)),$($(1)_DEFINES),$($(1)_COVERAGE_DEFINES))
+
+# Name each model after the first test that uses it. The grouping stays in make
+# because each test of a mutant row parses this file again, and a shell for
+# each of the 151 tests took 1.2 of the 1.4 CPU-seconds of a parse.
+coverage_empty :=
+coverage_space := $(coverage_empty) $(coverage_empty)
+coverage_signature = $(subst $(coverage_space),:,$(strip $($(1)_TOP)|$($(1)_LISTS)|$($(1)_SOURCES)|$(call coverage_defines,$(1))))
+$(foreach test,$(TESTS),$(eval coverage_signature_$(test) := $(call coverage_signature,$(test))))
+coverage_first = $(firstword $(foreach other,$(TESTS),$(if $(filter $(coverage_signature_$(1)),$(coverage_signature_$(other))),$(other))))
+$(foreach test,$(TESTS),$(eval coverage_model_$(test) := $(COVERAGE_DIR)/model/$(call coverage_first,$(test))))
 COVERAGE_MODELS := $(sort $(foreach test,$(TESTS),$(coverage_model_$(test))))
 COVERAGE_SOURCES := $(shell find rtl dv -type f -name '*.sv*' -o -type f -name '*.[ch]' -o -type f -name '*.f')
 
+# Verilator's run-time library is compiled once, in a model of an empty top
+# verilated with the same options. Each model takes a copy of every run-time
+# object that its own makefile would compile with exactly the same command,
+# and compiles the rest itself. The runtime builds while the models are
+# verilated, and each model waits for it only before its C++ compile.
+COVERAGE_RUNTIME := $(COVERAGE_DIR)/runtime
+COVERAGE_RUNTIME_CLASSES := verilated verilated_cov verilated_covergroup verilated_dpi \
+	verilated_threads verilated_timing
+COVERAGE_RUNTIME_SHARE := dv/scripts/coverage_runtime.py
+
+$(COVERAGE_RUNTIME)/runtime.stamp: $(COVERAGE_RUNTIME_SHARE) $(MAKEFILE_LIST)
+	@echo "coverage: building the Verilator run-time library"
+	@rm -rf $(COVERAGE_RUNTIME) && mkdir -p $(COVERAGE_RUNTIME)
+	@printf 'module mrg_cov_runtime;\n  initial begin\n    #1;\n    $$finish;\n  end\nendmodule\n' \
+		> $(COVERAGE_RUNTIME)/runtime.sv
+	@$(VERILATOR) $(COVERAGE_VERILATE) --top-module mrg_cov_runtime --Mdir $(COVERAGE_RUNTIME) \
+		$(COVERAGE_RUNTIME)/runtime.sv > $(COVERAGE_RUNTIME)/build.log 2>&1 || \
+		{ tail -n 30 $(COVERAGE_RUNTIME)/build.log; echo "coverage: Verilator on the runtime FAILED"; exit 1; }
+	+@$(MAKE) --no-print-directory -C $(COVERAGE_RUNTIME) -f Vmodel.mk $(COVERAGE_CXX) \
+		VM_GLOBAL_FAST='$(COVERAGE_RUNTIME_CLASSES)' $(addsuffix .o,$(COVERAGE_RUNTIME_CLASSES)) \
+		>> $(COVERAGE_RUNTIME)/build.log 2>&1 || \
+		{ tail -n 30 $(COVERAGE_RUNTIME)/build.log; echo "coverage: compile of the runtime FAILED"; exit 1; }
+	@$(PYTHON) $(COVERAGE_RUNTIME_SHARE) record $(COVERAGE_RUNTIME) --classes '$(COVERAGE_RUNTIME_CLASSES)' \
+		-- $(COVERAGE_CXX) VM_GLOBAL_FAST='$(COVERAGE_RUNTIME_CLASSES)' >> $(COVERAGE_RUNTIME)/build.log 2>&1 || \
+		{ tail -n 5 $(COVERAGE_RUNTIME)/build.log; echo "coverage: recording the runtime FAILED"; exit 1; }
+	@touch $@
+
 define coverage_model_rule
 $(if $($(1)_TOP),,$(error coverage: test $(1) has no $(1)_TOP))
-$(2)/model.stamp: $(COVERAGE_SOURCES) $(COVERAGE_EXCLUSIONS) $(COVERAGE_TB_CONTROL) $(COVERAGE_COLD) $(MAKEFILE_LIST)
+$(2)/verilated.stamp: $(COVERAGE_SOURCES) $(COVERAGE_EXCLUSIONS) $(COVERAGE_TB_CONTROL) $(COVERAGE_COLD) $(MAKEFILE_LIST)
 	@echo "coverage: building $($(1)_TOP) for $(1)"
 	@rm -rf $(2) && mkdir -p $(2) && date +%s > $(2)/start
 	@$(call COVERAGE_CONTROL,$(2)/coverage.vlt)
 	@$(VERILATOR) $(COVERAGE_VERILATE) --top-module $($(1)_TOP) --Mdir $(2) $(2)/coverage.vlt $(COVERAGE_TB_CONTROL) \
-		$(addprefix -D,$($(1)_DEFINES)) $(addprefix -f ,$($(1)_LISTS)) $($(1)_SOURCES) \
+		$(addprefix -D,$(call coverage_defines,$(1))) $(addprefix -f ,$($(1)_LISTS)) $($(1)_SOURCES) \
 		> $(2)/build.log 2>&1 || { tail -n 30 $(2)/build.log; \
 		echo "coverage: Verilator on $($(1)_TOP) FAILED, log in $(2)/build.log"; exit 1; }
 	@$(PYTHON) $(COVERAGE_COLD) $(2) >> $(2)/build.log 2>&1 || { tail -n 5 $(2)/build.log; \
 		echo "coverage: sorting the classes of $($(1)_TOP) FAILED, log in $(2)/build.log"; exit 1; }
-	+@$(MAKE) --no-print-directory -C $(2) -f Vmodel.mk $(COVERAGE_CXX) >> $(2)/build.log 2>&1 || \
+	@touch $$@
+
+$(2)/model.stamp: $(COVERAGE_RUNTIME)/runtime.stamp $(2)/verilated.stamp
+	@$(PYTHON) $(COVERAGE_RUNTIME_SHARE) take $(COVERAGE_RUNTIME) --model $(2) -- $(call coverage_cxx,$(1)) \
+		>> $(2)/build.log 2>&1 || { tail -n 5 $(2)/build.log; \
+		echo "coverage: taking the runtime into $($(1)_TOP) FAILED, log in $(2)/build.log"; exit 1; }
+	+@$(MAKE) --no-print-directory -C $(2) -f Vmodel.mk $(call coverage_cxx,$(1)) >> $(2)/build.log 2>&1 || \
 		{ tail -n 30 $(2)/build.log; \
 		echo "coverage: compile of $($(1)_TOP) FAILED, log in $(2)/build.log"; exit 1; }
 	@echo "coverage: built $($(1)_TOP) for $(1) in $$$$(( $$$$(date +%s) - $$$$(cat $(2)/start) )) s"
