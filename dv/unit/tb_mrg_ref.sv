@@ -95,9 +95,15 @@ module tb_mrg_ref;
     instr_rec_t instr;
   } exp_rsp_t;
 
+  // Limits due are held in a struct as the records are, because Verilator
+  // stops with an internal error on reading a bare limits element
+  typedef struct {
+    bit       valid;
+    sec_lim_t limits;
+  } exp_sec_t;
+
   exp_rsp_t exp_rsp[int unsigned][L];
-  sec_lim_t exp_sec[int unsigned][L];
-  bit       exp_sec_valid[int unsigned][L];
+  exp_sec_t exp_sec[int unsigned][L];
   ins_rpt_t exp_rpt[int unsigned];
 
   int unsigned errors;
@@ -198,15 +204,14 @@ module tb_mrg_ref;
           fail($sformatf("lane %0d instrument record %p, expected %p", lane, rd_rsp[lane].instr, e));
         if (rd_rsp[lane].band !== '0) fail($sformatf("lane %0d band not zero", lane));
       end
-      if (exp_sec_valid.exists(cycle) && exp_sec_valid[cycle][lane]) begin
-        if (sec_rsp[lane] !== exp_sec[cycle][lane])
-          fail($sformatf("lane %0d limits %p, expected %p", lane, sec_rsp[lane],
-                         exp_sec[cycle][lane]));
+      if (exp_sec.exists(cycle) && exp_sec[cycle][lane].valid) begin
+        sec_lim_t expected = exp_sec[cycle][lane].limits;
+        if (sec_rsp[lane] !== expected)
+          fail($sformatf("lane %0d limits %p, expected %p", lane, sec_rsp[lane], expected));
       end
     end
     exp_rsp.delete(cycle);
     exp_sec.delete(cycle);
-    exp_sec_valid.delete(cycle);
     if (exp_rpt.exists(cycle)) begin
       if (rpt_ins !== exp_rpt[cycle])
         fail($sformatf("report copy %p, expected %p", rpt_ins, exp_rpt[cycle]));
@@ -296,8 +301,7 @@ module tb_mrg_ref;
           rd_valid[lane] = 1;
           rd_req[lane].instrument = InstrWidth'(index);
           exp_rsp[cycle+1][lane] = '{valid: 1, instr: e};
-          exp_sec[cycle+2][lane] = sec_at(32'(e.security));
-          exp_sec_valid[cycle+2][lane] = 1;
+          exp_sec[cycle+2][lane] = '{valid: 1, limits: sec_at(32'(e.security))};
           count_edges(0, index, "order_read");
           count_edges(1, 32'(e.security), "limits_read");
           counts["order_reads"]++;
