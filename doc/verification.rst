@@ -48,6 +48,53 @@ Environment
 
 ``make test`` runs the library tests, the unit testbenches, the model self-test, the NumPy check and every top-level test. CI runs ``make coverage``, ``make mutants`` and ``make formal`` as well, together with ``make lint``, ``make test`` and ``make elab``. ``make formal`` runs three bounded checks at lower depths than their full ones, which ``make formal-signoff`` runs outside CI (see Formal proofs, Sign-off).
 
+CI run
+~~~~~~
+
+``.ci/run`` installs the packages that the checks need and runs every check in one ``make`` call, ``make -j$(nproc) formal-first mutant-base mutants coverage formal lint test elab``. The same targets run whatever the core count. The sign-off targets ``synth``, ``pnr``, ``gl-test``, ``gl-xstart`` and ``formal-signoff`` run outside CI. Each line of the CI log starts with the minutes and seconds since the checks started, and the table gives, from those stamps, the time into the run at which each goal ended. The goals share the cores, so the end of one depends on the others as much as on its own work.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Goal
+     - What runs in CI
+     - Ended after, 8 cores
+     - Ended after, 2 cores
+   * - ``formal-first``
+     - ``dec.groups``, the longest formal task, started first
+     - 13:32
+     - not timed
+   * - ``mutant-base``
+     - the 27 tests that the mutant rows name, with the rule of ``make test``
+     - 2:16
+     - not timed
+   * - ``mutants``
+     - the 86 rows of ``dv/mutants/mutants.tsv``, with the base results taken from ``mutant-base``
+     - 18:09
+     - not timed
+   * - ``coverage``
+     - 20 Verilator models, 158 runs and the report
+     - 42:10
+     - not timed
+   * - ``formal``
+     - the 18 tasks of ``FORMAL_RUNS`` and the four tasks that must fail
+     - 40:03
+     - not timed
+   * - ``lint``
+     - Verilator and slang on the library and both builds, the ROM and the test tasks
+     - 27:28
+     - not timed
+   * - ``test``
+     - every test of ``TESTS`` and the two checks, 160 in all
+     - 41:09
+     - not timed
+   * - ``elab``
+     - synthesis lint and the port path check of the library and both builds
+     - 42:27
+     - not timed
+
+The 8-core run is of commit ``368bd42`` in a fresh clone with an empty ``HOME``. The 8-core run had the machine to itself and took 42.5 minutes with the package install, and 320 CPU-minutes. The CPU time of each run is given with the whole CI run in ``tools/README.rst``. In the 8-core run every check passed: ``160 passed, 0 failed``, ``formal: 22 passed, 0 failed``, the mutant count of the README and the coverage of its results table.
+
 Multi-leg orders in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -55,10 +55,10 @@ make -j$(nproc) formal-first mutant-base mutants coverage formal lint test elab
 | `test` | the unit testbenches, every top-level test on the small build (register-file macros) and on the large build (every RAM in flops, see [doc/verification.rst](doc/verification.rst)) with the SVA checkers of `dv/formal` bound in, the model's own test and the NumPy check, ending with a line `N passed, N failed` |
 | `elab` | both builds read as synthesis does, refusing latches, combinational loops, undriven or multiply driven nets and any path from an input port to an output port through logic alone |
 | `coverage` | every unit and top-level test under Verilator, merged line and branch points of `rtl/` per unit, and the count of every cover point of the testbench. It fails below 90% in any unit or in total, and on a cover point that no test hits. Exclusions and their reasons are in [dv/coverage_exclusions.txt](dv/coverage_exclusions.txt). |
-| `formal` | the SymbiYosys jobs of `dv/formal` (see [dv/formal/README.rst](dv/formal/README.rst)). An undecided induction, an unreached cover, a time-out or a tool error fails it. |
-| `mutants` | the 62 deliberate test bugs of `dv/mutants/mutants.tsv` (30 drawn first, 36 added for multi-leg orders, four left because their lines are gone), each applied to a copy of `rtl/` and run against its own test (see [dv/mutants/README.rst](dv/mutants/README.rst)) |
+| `formal` | the SymbiYosys jobs of `dv/formal` (see [dv/formal/README.rst](dv/formal/README.rst)), every induction and cover at its full depth, and three bounded checks at a lower depth than at sign-off: the exposure sum to 24 of 26 cycles, with groups to 18 of 24, and the share sum to 18 of 19. An undecided induction, an unreached cover, a time-out or a tool error fails it. |
+| `mutants` | the 86 deliberate test bugs of `dv/mutants/mutants.tsv` (30 drawn first, 36 added for multi-leg orders and 24 for share limits, four left because their lines are gone), each applied to a copy of `rtl/` and run against its own test (see [dv/mutants/README.rst](dv/mutants/README.rst)) |
 
-The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synthesis, layout and equivalence of the reduced build), `gl-test` and `gl-xstart` (the small build's netlist). Which tool runs each step, and how long each took, is listed in [tools/README.rst](tools/README.rst). The test plan and the cover points are described in [doc/verification.rst](doc/verification.rst).
+The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synthesis, layout and equivalence of the reduced build), `gl-test` and `gl-xstart` (the small build's netlist), and `formal-signoff` (the three bounded checks that CI runs at a lower depth, at their full depth). Run the layout without `-j`, because the layout flow's makefile does not support a parallel make. Which tool runs each step, and how long each took, is listed in [tools/README.rst](tools/README.rst). The test plan and the cover points are described in [doc/verification.rst](doc/verification.rst).
 
 ## Measured results
 
@@ -66,22 +66,25 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | --- | --- | --- | --- |
 | Pass latency, last beat in to first beat out, accepts and rejects | one fixed value, at most 24 cycles | 20 cycles for every message of every top-level test on both builds without output backpressure (200,004 of 200,004 in the throughput run), counted for a held runt from the end of its hold | `make test` |
 | Large-build throughput | four lanes each sending one order every four cycles, with full-rate reports and market data, no ingress backpressure | 200,000 orders in 200,036 cycles, no ingress backpressure | `make test` (`top_throughput_large_1`) |
+| Large-build throughput with share checks | as above, with share limits enabled on every security, outside fills and busy report lanes | 200,000 orders in 200,002 cycles, no ingress backpressure, 200,004 of 200,004 messages at a latency of 20 cycles, on commit `368bd42` | `make test` (`top_pos_throughput_large_1`) |
 | Multi-leg release | outcome `i` of a group or sequence unit leaves from `A_last + 20 + 4i`, back to back on one output | 40,000 of 40,000 outcomes at that cycle with groups on all four lanes (30,849 at index 0, 4,588 at 1, 3,045 at 2 and 1,518 at 3), 9,152 of them legs held for their group, and 36,600 lane cycles (18.6%) of ingress hold past the single-message four cycles, which the held-`tlast` rule gives after a unit of several outcomes. On one lane of the small build, 20,000 messages with every outcome at that cycle and 25.2% of lane cycles held | `make test` (`top_legs_throughput_large_1`, `top_legs_rate_1`) |
 | Ingress readiness | `ord_in_tready` low only for initialization, a held `tlast` and egress room, in the cycles the specification gives | predicted from the rule and matched on every cycle of every top-level test of both builds, with random output backpressure in `backpressure`, `random` and their large copies (20,205 lane cycles predicted low for egress room in `backpressure.1`) | `make test` |
 | Combinational paths from an input port to an output port | none | none in either build (29 input and 19 output ports) | `make elab` |
 | Market-data visibility | every order arriving more than 40 cycles after the update | every order with an arrival cycle at least 34 cycles after the update's merge, which is at most 37 cycles after its last beat | `make test` (`top_band_live_1`) |
+| Share visibility | a report's share and position effect seen by orders with `R + 16 <= I`, and not before | orders at `I = R + 15` checked without the effect and at `R + 16` with it, for cancelled reports, outside fills and a group's cancel, on both builds, and on four lanes in one cycle on the large build | `make test` (`top_pos_race_1`, `top_pos_race_large_1`) |
+| Share read | the write response of `SEC_READ` at `T + 5 <= W <= T + 10`, the snapshot counting the commits with `C <= W - 4` and the reports with `R <= W - 21` | every read of every top-level test within the bound (471 reads in the CI run of `368bd42`, at `W - T` of 5, 6 and 7) and its six registers equal to the model's snapshot at `W`, the four edges of the counting hit in `pos_read` on both builds | `make test` |
 | Sigma against double precision after warm-up | within 1% or one tick | worst case 0.4% of the allowance over 2,773 trades | `make test` (`vol_numpy`) |
 | Floor square root | r^2 <= x < (r+1)^2 | 22,291 values, boundary sweep and random, none outside | `make test` (`tb_mrg_band_sqrt`, `vol_numpy`) |
 | Open-order table fill | committed count with random IDs, no set-full reject | 8,192 random IDs, no `TABLE_FULL` | `make test` (`tb_mrg_oid`) |
-| Line and branch coverage of `rtl/`, and the testbench's cover points, over 128 unit and top-level runs under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.7% of line points (577 of 579) and 99.9% of branch points (719 of 720) in total on the multi-leg RTL, every unit at least 98.4% (`leg` 100%), 106 of 106 cover points hit | `make coverage` |
-| Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band proved by k-induction, reserved exposure equal to the sum over open orders to a bound of 26 cycles from reset, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 24 cycles from reset (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled | `make formal` |
-| Mutants | every row killed or proved equivalent, at most two waived | of the 62 rows, in one `.ci/run` on the final multi-leg RTL: 49 killed by their tests, 10 proved equivalent by eqy, m08 and m23 waived with their reasons, and m49 open (see the known issues) | `make mutants` |
-| Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on the multi-leg RTL, 805,457 cells (91,632 registers) and 17,712 register-file macros, +63 ps by the synthesis estimate of the layout, worst path from `u_expo.u_ord.forward_hit_q[1][4]` to `u_expo.u_ord.window_q[1][5][63]` | `make synth` |
-| Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on the multi-leg RTL, 268,289 cells after synthesis and 395,371 after layout, 471 register-file macros, 376,167 of 376,167 nets routed, 0 violations, setup slack +51 ps (slow) and +995 ps (fast), hold slack +36 ps (slow) and +10 ps (fast), 25 minutes on three cores | `make pnr-layout` |
-| Equivalence of the routed reduced build with its RTL | every proof passes | on the multi-leg RTL, the sixteen unit modules (the volatility unit as its four parts, the leg table and its lane part each as its own) and the top level proved against the RTL at `CFG_PNR`, the longest (`mrg_exec`) in 1,276 s, and the routed netlist proved against the synthesized one register by register in 26 s | `make pnr` |
-| CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within the two-hour limit on 2 cores | 29.2 minutes on 8 cores on the final multi-leg commit (227 CPU-minutes), passing with `130 passed, 0 failed`. On 2 cores (`taskset -c 0,1`) 105.7 minutes on an earlier multi-leg commit, before the start order and the out-of-line test tasks (200 CPU-minutes); the final commit has not been timed on 2 cores (see the known issues and [tools/README.rst](tools/README.rst)) | `.ci/run` |
-| Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on the multi-leg RTL. On the netlist of an earlier multi-leg commit (before the last assertions and the removal of unread lane flops), the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
-| Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on the multi-leg RTL, the small build's netlist and the reduced build's synthesized and routed netlists: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles (small) and 67 cycles (reduced), `STATUS` reads initialization done | `make gl-xstart` |
+| Line and branch coverage of `rtl/`, and the testbench's cover points, over every unit and top-level run under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.7% of line points (781 of 783) and 99.9% of branch points (847 of 848) in total on commit `368bd42`, every unit at least 98.6% (`pos` 100% of 121 line and 56 branch points), 120 of 120 cover points hit | `make coverage` |
+| Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band proved by k-induction, reserved exposure equal to the sum over open orders to a bound of 24 cycles from reset in CI and 26 at sign-off, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 18 cycles from reset in CI and 24 at sign-off (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled. Per security and side, reserved less released shares equal to the share reservations of the open entries in every cycle to 18 cycles from reset in CI and 19 at sign-off, with its cover reaching a share reject and a fill and a cancel that release shares. `make formal` passed with 22 of 22 runs in the CI run of `368bd42`, and the sign-off depths passed in `make formal` of `6555dd3`, before they moved to `make formal-signoff` | `make formal`, `make formal-signoff` |
+| Mutants | every row killed or proved equivalent, at most two waived | of the 86 rows, in the CI run of `368bd42`: 71 killed by their tests, 11 proved equivalent by eqy, m08 and m23 waived with their reasons, and m49 and m75 open (see the known issues) | `make mutants` |
+| Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on the positions RTL (commit `54faa93`, whose synthesized RTL is that of `368bd42`), 1,009,847 cells (113,421 registers) and 21,072 register-file macros, +23 ps by the synthesis estimate of the layout, worst path from `u_top.u_exec.u_amt.before_part_q` to `before_over_q` of the same unit. On the multi-leg RTL 805,457 cells and +63 ps | `make synth` |
+| Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on the positions RTL (`54faa93`), 444,958 cells after synthesis and 594,169 after layout, 585,459 of 585,459 nets routed, 0 violations, setup slack +126.6 ps (slow) and +1,043.7 ps (fast), hold slack +36.0 ps (slow) and +17.0 ps (fast), 5,928 s on three cores of a loaded machine | `make pnr-layout` |
+| Equivalence of the routed reduced build with its RTL | every proof passes | on the positions RTL (`54faa93`), the seventeen unit modules (the volatility unit as its four parts, the leg table and its lane part each as its own, and `mrg_pos`) and the top level proved against the RTL at `CFG_PNR`, the longest (`mrg_pos`) in 1,786 s, and the routed netlist proved against the synthesized one register by register in 48 s. The layout and its proof were run apart from the unit proofs (see the known issues) | `make pnr` |
+| CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within the two-hour limit on 2 cores | 42.5 minutes on 8 cores on commit `368bd42` (320 CPU-minutes), passing with `160 passed, 0 failed`. On 2 cores (`taskset -c 0,1`) this commit has not been timed; its 320 CPU-minutes need at least 160 minutes there (see the known issues and [tools/README.rst](tools/README.rst)) | `.ci/run` |
+| Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on the netlist of the positions RTL (`54faa93`) with the testbench of a later commit, which maps the two new registers that the testbench of `54faa93` still listed as unmapped. On the netlist of an earlier multi-leg commit (before the last assertions and the removal of unread lane flops), the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
+| Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on the positions RTL (`54faa93`), the small build's netlist and the reduced build's synthesized and routed netlists: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles (small) and 67 cycles (reduced), `STATUS` reads initialization done | `make gl-xstart` |
 
 The layout, its timing and the equivalence proofs run on the reduced build `mrg_pnr` (configuration `CFG_PNR`), because the small and large builds exceed the size the layout flow handles, and the 128x64 register file, which only they use, left M4 end-to-end spacing violations at the router. The reduced build keeps every unit and every pipeline of the design at one lane each, and the sign-off rules allow reduced sizes past 40,000 cells. The routed netlist is proved equal to the RTL unit by unit: each unit of `mrg_top` (the volatility unit as its four parts) is kept as its own module in synthesis and proved against its RTL at `CFG_PNR`, the top level is proved with the units as boxes, and the routed netlist is proved against the synthesized one register by register. The commands and settings of each step are in [tools/README.rst](tools/README.rst).
 
@@ -91,21 +94,26 @@ Release 1.0 is tagged `v1.0`. Every feature of the first, second and third relea
 
 Release 1.1 adds multi-leg orders to release 1.0: two to four legs on one lane, each checked against its own instrument's band and fat-finger limits, one commit for the group with both exposure sides and `n` throttle tokens, per-leg releases by execution reports, a leg timeout and the outcomes of all legs released back to back. Release 1.1 is marked on the commit that brought the CI run's time down (`v1.1` where tags are kept). The multi-leg figures in the table above (synthesis, layout, equivalence, gate level, coverage, formal and mutants) were measured on the multi-leg RTL, which that commit does not change. The ordering and exposure jobs check groups only as bounded checks, and mutant m49 is open, as the known issues say.
 
+Release 1.2 adds positions across venues to release 1.1: the security of every instrument, a maximum long and a maximum short per security checked for every order, replace and leg in the one commit against the open buy, open sell and position summed over every venue and account, the reasons `POSITION_LONG` and `POSITION_SHORT`, outside fills, the staged share read, and the unit `mrg_pos`. The pass latency stays 20 cycles. The whole CI run passed on commit `368bd42`, and the release is marked on the commit that records its results, which changes documents only (`v1.2` where tags are kept). The synthesis, layout, equivalence and gate-level figures were measured on commit `54faa93`, whose synthesized RTL is that of the release. Three items of its closure are not met, and the known issues give each with its reason: the CI run misses its time on 8 and on 2 cores after two attempts, mutant m75 is open, and the share property is checked formally only to 18 cycles in CI and 19 at sign-off, short of the first released share write.
+
 ## Known issues
 
 Each line is a failing check, a missed target, a step not yet run or a weakness found by a test, a review or by reading, with its reason. None of them fails CI.
 
 - Reserved exposure equal to the sum over open orders is checked by SymbiYosys only as a bounded model check of 26 cycles from reset at small sizes, with its supporting invariants checked in every cycle to a depth of 12 (`make formal`). k-induction did not close in two attempts. The second states a lemma that ties every lookup in flight in `mrg_oid_pipe` and `mrg_oid_commit` to the table (`make formal-oid.prove`), but its own induction step was not decided in 15 minutes, and the invariants that the `mrg_expo` and `mrg_exec_amt` pipelines need are not written. A bounded check that drives one order through new, acknowledged, partial fill, replace, replaced, cancel and cancelled with a second order on the account (`make formal-expo.lifecycle`) did not finish in 20 minutes and runs outside `make formal`. Only its cover, which reaches the whole lifecycle in cycle 29, is part of `make formal`. The same invariants run as concurrent SVA in every top-level test (see [dv/formal/README.rst](dv/formal/README.rst)).
+- The share property (per security and side, reserved less released shares equal to the share reservations of the open entries) is checked formally only as a bounded check at small sizes with every `ENABLE` clear: in every cycle to 18 cycles from reset in `make formal` and to 19 in `make formal-signoff`. Neither depth reaches the first released share write, which lands at the end of cycle 24. A run to 26 cycles (`make formal-share.deep`) gave no answer with two engines in two attempts (36 and 16 minutes), and the group tasks (`make formal-share.groups`) were not decided. Released share totals are therefore checked by the share assertions in every top-level test and by `tb_mrg_pos`, not formally. Outside fills, positions and the share read are not in the formal job.
+- `make formal` runs three bounded checks at a lower depth than at sign-off so that CI can fit two cores: the exposure sum to 24 cycles instead of 26, with groups to 18 instead of 24, and the share sum to 18 instead of 19. Runs that need the last cycles (an order issued in cycle 13 or 14 or a report merged in cycle 6 or 7 for the exposure sum, any group report at a quiescent cycle) are checked only by `make formal-signoff`, which is not part of CI. The full depths passed under their earlier names in `make formal` in a run of `.ci/run` on commit `6555dd3`, which stopped at the coverage build. `make formal-signoff` has not been run as one command.
+- A share position cannot reach its saturation at 2^63 - 1 from the top-level ports in a test of practical length (about 2^31 outside fills at the largest quantity). It is reached only in `tb_mrg_pos`, and the account's currency position saturation by outside fills is reached at the top level (`pos_saturation`).
+- In the top-level tests the design answered `SEC_READ` at `W = T + 5`, `T + 6` or `T + 7` (461, 3 and 7 reads in the CI run of commit `368bd42`), so the upper end of the bound `T + 5 <= W <= T + 10` is met only in `tb_mrg_cfg`, which checks a response at every delay from five to ten cycles.
 - The serializer order is proved unbounded with two lanes. A four-lane induction at depth 24 ran out of its 15-minute limit in its base case (step 15 of 24), so four lanes are reached by a cover task only.
 - Multi-leg groups are checked formally only to a bound, with two-leg groups at the jobs' small sizes. The ordering properties hold with groups to 29 cycles from reset (`make formal-dec.groups`), which reaches the second-leg push of the earliest groups only, and the group induction (`make formal-dec.group_prove`) was not decided: at depth 8 its base case passed and its induction step was stopped after 22 minutes, and it still needs a lemma on the serializer queue. The exposure sum holds with groups to 24 cycles from reset (`make formal-expo.groups`) and its invariants in every cycle to 18 (`make formal-expo.groups_invariants`). At 24 cycles no quiescent cycle follows a report that releases from a group with nonzero amounts, so the released totals that such reports write are checked in simulation only. The 26-cycle check with groups gave no answer in 34 minutes. The covers of both jobs reach accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled.
-- The whole CI run has not been timed on two cores since the multi-leg closure. Its last two-core run, on an earlier multi-leg commit before the start order and the out-of-line test tasks, took 105.7 minutes and 200 CPU-minutes. The final run on 8 cores took 227 CPU-minutes, with five more formal tasks and 22 more top-level tests, so a two-core machine may come close to the two-hour limit or pass it.
+- The CI run misses its time targets in two attempts. The first attempt ordered the goals, moved the test tasks out of line and compiled the coverage models' cold code at `-O0`. The second ran three bounded formal checks at a lower depth in CI with their full depths in `make formal-signoff`, gave one coverage model behavioural RAMs, compiled the simulator's run-time library once for all coverage models and the unit models at `-O1`. The best figures are those of commit `368bd42`: 42.5 minutes on 8 cores against the aim of half an hour (and the 35 minutes asked of this release), with 320 CPU-minutes in all, and a two-core run of that commit not yet timed. The critical path on 8 cores is the two top-level coverage models, which took 1,678 s and 1,859 s to build beside the other jobs, and then the 139 top-level runs on them. A two-core machine needs at least 160 minutes for 320 CPU-minutes, so the run passes the two-hour limit there, and the mutant proofs (about 29 CPU-minutes) and the double run of every test, once in the simulator and once in its coverage model, are the parts left to cut.
 - Mutant m49 of the third draw survives and is listed as open in `dv/mutants/open.tsv`. It changes a field of the leg unit's report response that differs only for reports whose record names no group, and `mrg_oid` reads that response only when its own view at the commit is a group entry. No test can show it, and a proof needs `mrg_leg` and `mrg_oid` together from reset: with both units at the exposure job's sizes the proof had not reached its search after 15 minutes, and a proof of `mrg_leg` alone, with the condition rebuilt from its inputs, gave a false counterexample because a memory write enable shares its net with the group accept. It runs in every `make mutants` and is reported as open without failing it.
 - Mutant m75 of the fourth draw survives and is listed as open in `dv/mutants/open.tsv`. It sets the reservation terms of an outside fill's result to ones instead of zeros in `mrg_exec`, which leaves them equal before and after the fill, so the release and the share change stay zero and no port of `mrg_exec` changes. A proof needs the two chains of part products of the amount unit in both designs in one partition, and no engine tried has decided it (see [dv/mutants/README.rst](dv/mutants/README.rst)). It runs in every `make mutants` and is reported as open without failing it.
-- The top-level coverage models still take about 40 minutes each to build on a loaded machine (2,363 and 2,365 s in one `make -j4 coverage` beside other work, with 98 CPU-minutes for the whole target). Each test task is now a function of its own, so the compiler can build the tests in parallel, but that run shared four job slots among all eight models, and a build of the same model before and after the change, with the same cores, has not been timed.
 - Three line and branch points of `rtl/` are never reached: the default arm of the report-outcome case in `mrg_cfg`, the saturation of a queued message's age in `mrg_dec`, and the overflow arm of the market-data merge in `mrg_vol_merge`.
 - The proof of mutant m13 rests on the merge's own outputs. That `mrg_oid` takes a merged report only together with its valid flag is read from the RTL, not proved. The proofs of m38 and m46 likewise assume what their neighbours do, read from the RTL and not proved: for m38 that the leg, open-order, throttle and exposure units and the counters act on an issue record only with its valid flag, and for m46 that `mrg_oid` reads the free-list head only at a group commit (see [dv/mutants/README.rst](dv/mutants/README.rst)).
-- `make synth` on the full large build meets the clock by the synthesis estimate (+63 ps), not after layout. The small and large builds cannot be laid out with this router, because the 128x64 register file leaves M4 end-to-end spacing violations, so the layout runs on the reduced build.
-- A proof of the whole reduced build against its RTL did not finish within its one-hour limit, so the routed netlist is proved unit by unit, with `mrg_vol` as its four parts. On the multi-leg RTL the proof of `mrg_exec` takes 1,276 to 2,473 s of its one-hour limit (1 to 27 s on release 1.0), so on a busier machine it may time out, which fails `make pnr`. The proof of the top level turns off the check for glitches on the internal reset, which comes straight from the last flop of the reset synchronizer.
+- `make synth` on the full large build meets the clock by the synthesis estimate (+23 ps on the positions RTL), not after layout. The small and large builds cannot be laid out with this router, because the 128x64 register file leaves M4 end-to-end spacing violations, so the layout runs on the reduced build.
+- A proof of the whole reduced build against its RTL did not finish within its one-hour limit, so the routed netlist is proved unit by unit, with `mrg_vol` as its four parts. On the multi-leg RTL the proof of `mrg_exec` took 1,276 to 2,473 s of its one-hour limit (1 to 27 s on release 1.0), and on the positions RTL the proof of `mrg_pos` took 1,786 s, so on a busier machine either may time out, which fails `make pnr`. On the positions RTL `make pnr` did not pass as one command: it was started with `-j2`, and the layout flow stopped after the floorplan on a file that its makefile makes only as a side product of a step. The layout and its proof then passed when run alone on the same netlist (see [tools/README.rst](tools/README.rst)). The proof of the top level turns off the check for glitches on the internal reset, which comes straight from the last flop of the reset synchronizer.
 - At gate level only the small build's netlist is simulated, with `smoke` in `make gl-test` and the multi-leg tests run by hand with `GL_TEST`. The large build's netlist is not simulated.
 - The random multi-leg tests never put a runt or a wrong `tkeep` inside a group. Runts and short messages are sent right after groups (`legs_pacing`) and in broken sequences, but not as a middle leg.
 - A runt's `tlast` beat that the lane holds counts its pass latency of 20 cycles from the end of the hold, which the specification defines as its arrival cycle. Counted from the beat's transfer at the port, such a reject leaves 21 to 23 cycles later. Well-formed messages never meet this.
