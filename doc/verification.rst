@@ -61,7 +61,7 @@ CI run
      - Ended after, 8 cores
      - Ended after, 2 cores
    * - ``formal-first``
-     - ``dec.groups``, the longest formal task, started first
+     - ``dec.groups``, the first task of ``FORMAL_RUNS``, started first
      - 13:32
      - not timed
    * - ``mutant-base``
@@ -104,7 +104,7 @@ Two lane inputs come from the testbench. The leg timeout counts only cycles in w
 
 The top-level testbench passes every order message to the model, legs included, calls ``mrg_model_order_ready`` in every cycle with the lanes' ``ord_in_tready``, and takes the arrival of a held ``tlast`` from ``mrg_model_order_hold``. Before it pops an outcome it reads ``mrg_model_expect_info``, which gives the unit's arrival, the message's own arrival and the outcome index, and it checks that the popped arrival is ``A + 4i``. The random generators no longer draw type ``0x04`` as a bad type, because it is the leg type.
 
-The model's author resolved six readings of the specification, and the tests take them as given: a stray leg is a broken unit of its own and counts in ``GRP_BROKEN``, ``GRP_REJECTED`` counts only complete groups, a side of a group that has a leg is checked even when its total is zero, a replace of a group is checked against the throttles with one token and takes none, a timeout can expire while a message is part way in, and a lone leg 0 with a count outside 2 to 4 is a ``FIELD`` reject with type byte ``0x84``.
+The model and the tests take six readings of the specification as given: a stray leg is a broken unit of its own and counts in ``GRP_BROKEN``, ``GRP_REJECTED`` counts only complete groups, a side of a group that has a leg is checked even when its total is zero, a replace of a group is checked against the throttles with one token and takes none, a timeout can expire while a message is part way in, and a lone leg 0 with a count outside 2 to 4 is a ``FIELD`` reject with type byte ``0x84``.
 
 Positions in the model
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -752,7 +752,7 @@ The exposure checker ``mrg_sva_expo``, bound into every top-level test, also che
 
 The formal ``share`` job (``dv/formal/mrg_fv_share.sby`` with the wrapper ``mrg_fv_share.sv``) reads the design of the exposure job with ``mrg_pos`` in place of ``mrg_expo`` and ``mrg_exec_amt`` presenting the share amounts, at small sizes with four securities. The wrapper drives new orders, replaces and cancels with free share terms (security, ``ENABLE`` and a small limit) and the reports of the exposure job. It checks the same equality as ``a_share_total`` at quiescent cycles (``a_share_open``), the same less the releases in flight in every cycle (``a_share_flight``), and that open entries keep the narrow quantities and securities that the sums rely on (``a_share_narrow``). The bounded tasks hold every ``ENABLE`` clear, so the share check itself is reached only by the cover task, which shows a reservation, a share reject, and a fill and a cancel that release shares. The group tasks add two-leg groups with a security per leg. Outside fills, positions and the share read are not in the job. ``dv/formal/README.rst`` (Share reservation) gives the depth of each task, the tasks that ``make formal`` runs and the results recorded for them.
 
-Mutant draw 4 took its 24 rows (m71 to m94) from the lines added or changed for share limits, 13 of them in the share unit, and each row names the unit testbench of its file (``tb_mrg_pos``, ``tb_mrg_cfg``, ``tb_mrg_exec``, ``tb_mrg_exec_amt``, ``tb_mrg_ref``, ``tb_mrg_leg``, ``tb_mrg_leg_lane`` or ``tb_mrg_oid``). ``dv/mutants/README.rst`` (Draw 4) records the run of the rows committed in ``9b97c1a`` with ``make mutants MUTANT_ROWS="m71 ... m94"``: 21 rows were killed, m74 was proved equivalent by ``m74.eqy``, and m75 and m78 survived and are open. It also records the rerun of the 38 earlier rows on the files that share limits changed.
+Mutant draw 4 took its 24 rows (m71 to m94) from the lines added or changed for share limits, 13 of them in the share unit, and each row names the unit testbench of its file (``tb_mrg_pos``, ``tb_mrg_cfg``, ``tb_mrg_exec``, ``tb_mrg_exec_amt``, ``tb_mrg_ref``, ``tb_mrg_leg``, ``tb_mrg_leg_lane`` or ``tb_mrg_oid``). ``dv/mutants/README.rst`` (Draw 4) records the run of the rows committed in ``9b97c1a`` with ``make mutants MUTANT_ROWS="m71 ... m94"``: 21 rows were killed, m74 was proved equivalent by ``m74.eqy``, and m75 and m78 survived. m78 was then killed by a check of ``tb_mrg_leg`` on the securities of legs past the group's count, which ``doc/design.rst`` now defines as zero, and m75 is open. It also records the rerun of the 38 earlier rows on the files that share limits changed.
 
 Runs of the share tests with the checkers bound are recorded in ``dv/formal/README.rst``. This guide gives no other results for share limits.
 
@@ -808,7 +808,7 @@ The multi-leg tests were then audited against the required cases (see Required m
 
 Under Verilator, the 22 new entries and ``legs_lanes_large`` passed with the models of ``make coverage`` built at ``COVERAGE_OPT=-O0`` instead of ``-O2``, to shorten the build (735 s small, 728 s large), and the cover points that they require were hit there too. The unit testbenches, the formal runs, the mutants and ``make coverage`` itself were not run on this version.
 
-In the last run of ``make coverage``, over 67 unit and top-level runs under Verilator, all 95 cover points were hit. The small build has 89 points and the large build all 95. That run came before the large build's top-level tests moved to the behavioural memories and before ``cp_lanes_exhaust_account``, ``cp_throttle_lanes`` and ``cp_cancel_under_kill`` were tied to the outcome as it leaves.
+In the CI run of commit ``368bd42``, ``make coverage`` merged 158 unit and top-level runs under Verilator and all 120 cover points were hit, with the line and branch figures of the README. An earlier run, over 67 unit and top-level runs, hit all 95 cover points of its time. The small build has 89 points and the large build all 95. That run came before the large build's top-level tests moved to the behavioural memories and before ``cp_lanes_exhaust_account``, ``cp_throttle_lanes`` and ``cp_cancel_under_kill`` were tied to the outcome as it leaves.
 
 The table below was recorded earlier, in one run of the 38 entries that ``TB_TESTS`` then held and of ``top_random_start_6`` in the simulator, where 94 of the 95 points were hit. It lists, for each point, the tests in which it was hit at least once. The large-build copies of the directed tests, ``counters_carry``, ``table_full_random``, ``counters``, ``md_commit_edge`` and ``release_position`` came later and are not in it. ``counters_carry`` hits ``cp_counter_high_nonzero``, the one point that was missing then.
 

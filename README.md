@@ -47,7 +47,7 @@ Test command (also run by CI through `.ci/run`):
 make -j$(nproc) formal-first mutant-base mutants coverage formal lint test elab
 ```
 
-`formal-first` is the longest formal task, named first so that a parallel make starts it first. `mutant-base` runs the tests that the mutants use, and the mutant runner takes their results on the unmodified design from it instead of running them a second time.
+`formal-first` is the first task of `FORMAL_RUNS` (`dec.groups`, one of the longest), named first so that a parallel make starts it first. `mutant-base` runs the tests that the mutants use, and the mutant runner takes their results on the unmodified design from it instead of running them a second time.
 
 | Target | What it runs |
 | --- | --- |
@@ -92,9 +92,9 @@ The layout, its timing and the equivalence proofs run on the reduced build `mrg_
 
 Release 1.0 is tagged `v1.0`. Every feature of the first, second and third releases is built and tested on both builds, the sign-off runs above passed, and the whole CI run (`.ci/run`) passed in a fresh clone on the release commit. The third release asks for a proof that reserved exposure always equals the sum over open orders. That property is proved only to a bound of 26 cycles from reset, and an induction did not close in two attempts (see the known issues). The release went ahead with that bound stated.
 
-Release 1.1 adds multi-leg orders to release 1.0: two to four legs on one lane, each checked against its own instrument's band and fat-finger limits, one commit for the group with both exposure sides and `n` throttle tokens, per-leg releases by execution reports, a leg timeout and the outcomes of all legs released back to back. Release 1.1 is marked on the commit that brought the CI run's time down (`v1.1` where tags are kept). The multi-leg figures in the table above (synthesis, layout, equivalence, gate level, coverage, formal and mutants) were measured on the multi-leg RTL, which that commit does not change. The ordering and exposure jobs check groups only as bounded checks, and mutant m49 is open, as the known issues say.
+Release 1.1 adds multi-leg orders to release 1.0: two to four legs on one lane, each checked against its own instrument's band and fat-finger limits, one commit for the group with both exposure sides and `n` throttle tokens, per-leg releases by execution reports, a leg timeout and the outcomes of all legs released back to back. Release 1.1 is marked on the commit that brought the CI run's time down (`v1.1` where tags are kept). The multi-leg figures of synthesis, layout, equivalence, gate level, coverage, formal and mutants were measured on the multi-leg RTL, which that commit does not change. The table above now gives them for release 1.2, with the multi-leg cell count and slack of `make synth` and the thirteen multi-leg tests at gate level kept from release 1.1. The ordering and exposure jobs check groups only as bounded checks, and mutant m49 is open, as the known issues say.
 
-Release 1.2 adds positions across venues to release 1.1: the security of every instrument, a maximum long and a maximum short per security checked for every order, replace and leg in the one commit against the open buy, open sell and position summed over every venue and account, the reasons `POSITION_LONG` and `POSITION_SHORT`, outside fills, the staged share read, and the unit `mrg_pos`. The pass latency stays 20 cycles. The whole CI run passed on commit `368bd42`, and the release is marked on the commit that records its results, which changes documents only (`v1.2` where tags are kept). The synthesis, layout, equivalence and gate-level figures were measured on commit `54faa93`, whose synthesized RTL is that of the release. Three items of its closure are not met, and the known issues give each with its reason: the CI run misses its time on 8 and on 2 cores after two attempts, mutant m75 is open, and the share property is checked formally only to 18 cycles in CI and 19 at sign-off, short of the first released share write.
+Release 1.2 adds positions across venues to release 1.1: the security of every instrument, a maximum long and a maximum short per security checked for every order, replace and leg in the one commit against the open buy, open sell and position summed over every venue and account, the reasons `POSITION_LONG` and `POSITION_SHORT`, outside fills, the staged share read, and the unit `mrg_pos`. The pass latency stays 20 cycles. The whole CI run passed on commit `368bd42`, and the release is marked on the commit that records its results, which changes documents only (`v1.2` where tags are kept). The synthesis, layout, equivalence and gate-level figures were measured on commit `54faa93`, whose synthesized RTL is that of the release. Three items of its closure are not met, and the known issues give each with its reason: the CI run misses its time on 8 cores after two attempts, and by its CPU time it cannot fit the two-hour limit on 2 cores, mutant m75 is open, and the share property is checked formally only to 18 cycles in CI and 19 at sign-off, short of the first released share write.
 
 ## Known issues
 
@@ -102,12 +102,12 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 
 - Reserved exposure equal to the sum over open orders is checked by SymbiYosys only as a bounded model check of 26 cycles from reset at small sizes, with its supporting invariants checked in every cycle to a depth of 12 (`make formal`). k-induction did not close in two attempts. The second states a lemma that ties every lookup in flight in `mrg_oid_pipe` and `mrg_oid_commit` to the table (`make formal-oid.prove`), but its own induction step was not decided in 15 minutes, and the invariants that the `mrg_expo` and `mrg_exec_amt` pipelines need are not written. A bounded check that drives one order through new, acknowledged, partial fill, replace, replaced, cancel and cancelled with a second order on the account (`make formal-expo.lifecycle`) did not finish in 20 minutes and runs outside `make formal`. Only its cover, which reaches the whole lifecycle in cycle 29, is part of `make formal`. The same invariants run as concurrent SVA in every top-level test (see [dv/formal/README.rst](dv/formal/README.rst)).
 - The share property (per security and side, reserved less released shares equal to the share reservations of the open entries) is checked formally only as a bounded check at small sizes with every `ENABLE` clear: in every cycle to 18 cycles from reset in `make formal` and to 19 in `make formal-signoff`. Neither depth reaches the first released share write, which lands at the end of cycle 24. A run to 26 cycles (`make formal-share.deep`) gave no answer with two engines in two attempts (36 and 16 minutes), and the group tasks (`make formal-share.groups`) were not decided. Released share totals are therefore checked by the share assertions in every top-level test and by `tb_mrg_pos`, not formally. Outside fills, positions and the share read are not in the formal job.
-- `make formal` runs three bounded checks at a lower depth than at sign-off so that CI can fit two cores: the exposure sum to 24 cycles instead of 26, with groups to 18 instead of 24, and the share sum to 18 instead of 19. Runs that need the last cycles (an order issued in cycle 13 or 14 or a report merged in cycle 6 or 7 for the exposure sum, any group report at a quiescent cycle) are checked only by `make formal-signoff`, which is not part of CI. The full depths passed under their earlier names in `make formal` in a run of `.ci/run` on commit `6555dd3`, which stopped at the coverage build. `make formal-signoff` has not been run as one command.
+- `make formal` runs three bounded checks at a lower depth than at sign-off to shorten CI: the exposure sum to 24 cycles instead of 26, with groups to 18 instead of 24, and the share sum to 18 instead of 19. Runs that need the last cycles (an order issued in cycle 13 or 14 or a report merged in cycle 6 or 7 for the exposure sum, any group report at a quiescent cycle) are checked only by `make formal-signoff`, which is not part of CI. The full depths passed under their earlier names in `make formal` in a run of `.ci/run` on commit `6555dd3`, which stopped at the coverage build. `make formal-signoff` has not been run as one command.
 - A share position cannot reach its saturation at 2^63 - 1 from the top-level ports in a test of practical length (about 2^31 outside fills at the largest quantity). It is reached only in `tb_mrg_pos`, and the account's currency position saturation by outside fills is reached at the top level (`pos_saturation`).
 - In the top-level tests the design answered `SEC_READ` at `W = T + 5`, `T + 6` or `T + 7` (461, 3 and 7 reads in the CI run of commit `368bd42`), so the upper end of the bound `T + 5 <= W <= T + 10` is met only in `tb_mrg_cfg`, which checks a response at every delay from five to ten cycles.
 - The serializer order is proved unbounded with two lanes. A four-lane induction at depth 24 ran out of its 15-minute limit in its base case (step 15 of 24), so four lanes are reached by a cover task only.
 - Multi-leg groups are checked formally only to a bound, with two-leg groups at the jobs' small sizes. The ordering properties hold with groups to 29 cycles from reset (`make formal-dec.groups`), which reaches the second-leg push of the earliest groups only, and the group induction (`make formal-dec.group_prove`) was not decided: at depth 8 its base case passed and its induction step was stopped after 22 minutes, and it still needs a lemma on the serializer queue. The exposure sum holds with groups to 24 cycles from reset (`make formal-expo.groups`) and its invariants in every cycle to 18 (`make formal-expo.groups_invariants`). At 24 cycles no quiescent cycle follows a report that releases from a group with nonzero amounts, so the released totals that such reports write are checked in simulation only. The 26-cycle check with groups gave no answer in 34 minutes. The covers of both jobs reach accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled.
-- The CI run misses its time targets in two attempts. The first attempt ordered the goals, moved the test tasks out of line and compiled the coverage models' cold code at `-O0`. The second ran three bounded formal checks at a lower depth in CI with their full depths in `make formal-signoff`, gave one coverage model behavioural RAMs, compiled the simulator's run-time library once for all coverage models and the unit models at `-O1`. The best figures are those of commit `368bd42`: 42.5 minutes on 8 cores against the aim of half an hour (and the 35 minutes asked of this release), with 320 CPU-minutes in all, and a two-core run of that commit not yet timed. The critical path on 8 cores is the two top-level coverage models, which took 1,678 s and 1,859 s to build beside the other jobs, and then the 139 top-level runs on them. A two-core machine needs at least 160 minutes for 320 CPU-minutes, so the run passes the two-hour limit there, and the mutant proofs (about 29 CPU-minutes) and the double run of every test, once in the simulator and once in its coverage model, are the parts left to cut.
+- The CI run misses its time targets in two attempts. The first attempt ordered the goals, moved the test tasks out of line and compiled the coverage models' cold code at `-O0`. The second ran three bounded formal checks at a lower depth in CI with their full depths in `make formal-signoff`, gave one coverage model behavioural RAMs, compiled the simulator's run-time library once for all coverage models and the unit models at `-O1`. The best figures are those of commit `368bd42`: 42.5 minutes on 8 cores against the aim of half an hour, with 320 CPU-minutes in all, and a two-core run of that commit not yet timed. The critical path on 8 cores is the two top-level coverage models, which took 1,678 s and 1,859 s to build beside the other jobs, and then the 139 top-level runs on them. A two-core machine needs at least 160 minutes for 320 CPU-minutes, so the run passes the two-hour limit there, and the mutant proofs (about 29 CPU-minutes) and the double run of every test, once in the simulator and once in its coverage model, are the parts left to cut.
 - Mutant m49 of the third draw survives and is listed as open in `dv/mutants/open.tsv`. It changes a field of the leg unit's report response that differs only for reports whose record names no group, and `mrg_oid` reads that response only when its own view at the commit is a group entry. No test can show it, and a proof needs `mrg_leg` and `mrg_oid` together from reset: with both units at the exposure job's sizes the proof had not reached its search after 15 minutes, and a proof of `mrg_leg` alone, with the condition rebuilt from its inputs, gave a false counterexample because a memory write enable shares its net with the group accept. It runs in every `make mutants` and is reported as open without failing it.
 - Mutant m75 of the fourth draw survives and is listed as open in `dv/mutants/open.tsv`. It sets the reservation terms of an outside fill's result to ones instead of zeros in `mrg_exec`, which leaves them equal before and after the fill, so the release and the share change stay zero and no port of `mrg_exec` changes. A proof needs the two chains of part products of the amount unit in both designs in one partition, and no engine tried has decided it (see [dv/mutants/README.rst](dv/mutants/README.rst)). It runs in every `make mutants` and is reported as open without failing it.
 - Three line and branch points of `rtl/` are never reached: the default arm of the report-outcome case in `mrg_cfg`, the saturation of a queued message's age in `mrg_dec`, and the overflow arm of the market-data merge in `mrg_vol_merge`.
