@@ -70,7 +70,11 @@ EQ = $(EQCHECK) --config $(1)
 
 # Place and route under the stock flow, with the router in place of OpenROAD
 #   $(call PNR,flow makefile,design config,netlist,flow target)
-PNR = $(MAKE) -f $(1) DESIGN_CONFIG=$(2) OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
+# The flow runs with -j1 whatever the outer -j, because its makefile writes some
+# files, such as 2_1_floorplan.sdc, only as a side product of a step and has no
+# rule for them, so a parallel make stops on them. The proofs beside it still
+# run in parallel.
+PNR = $(MAKE) -j1 -f $(1) DESIGN_CONFIG=$(2) OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
 	SYNTH_NETLIST_FILES=$(3) $(4)
 
 # Print the version of each tool
