@@ -58,7 +58,7 @@ make -j$(nproc) formal-first mutant-base mutants coverage formal lint test elab
 | `formal` | the SymbiYosys jobs of `dv/formal` (see [dv/formal/README.rst](dv/formal/README.rst)), every induction and cover at its full depth, and three bounded checks at a lower depth than at sign-off: the exposure sum to 24 of 26 cycles, with groups to 18 of 24, and the share sum to 18 of 19. An undecided induction, an unreached cover, a time-out or a tool error fails it. |
 | `mutants` | the 86 deliberate test bugs of `dv/mutants/mutants.tsv` (30 drawn first, 36 added for multi-leg orders and 24 for share limits, four left because their lines are gone), each applied to a copy of `rtl/` and run against its own test (see [dv/mutants/README.rst](dv/mutants/README.rst)) |
 
-The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synthesis, layout and equivalence of the reduced build), `gl-test` and `gl-xstart` (the small build's netlist), and `formal-signoff` (the three bounded checks that CI runs at a lower depth, at their full depth). Run the layout without `-j`, because the layout flow's makefile does not support a parallel make. Which tool runs each step, and how long each took, is listed in [tools/README.rst](tools/README.rst). The test plan and the cover points are described in [doc/verification.rst](doc/verification.rst).
+The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synthesis, layout and equivalence of the reduced build), `gl-test` and `gl-xstart` (the small build's netlist), and `formal-signoff` (the three bounded checks that CI runs at a lower depth, at their full depth). The layout flow runs serially inside `make pnr` whatever its `-j`, and the proofs beside it run in parallel. Which tool runs each step, and how long each took, is listed in [tools/README.rst](tools/README.rst). The test plan and the cover points are described in [doc/verification.rst](doc/verification.rst).
 
 ## Measured results
 
@@ -80,8 +80,8 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band proved by k-induction, reserved exposure equal to the sum over open orders to a bound of 24 cycles from reset in CI and 26 at sign-off, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 18 cycles from reset in CI and 24 at sign-off (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled. Per security and side, reserved less released shares equal to the share reservations of the open entries in every cycle to 18 cycles from reset in CI and 19 at sign-off, with its cover reaching a share reject and a fill and a cancel that release shares. `make formal` passed with 22 of 22 runs in the CI run of `368bd42`, and `make formal-signoff` with 3 of 3 on `9326df4`, which changes no formal file | `make formal`, `make formal-signoff` |
 | Mutants | every row killed or proved equivalent, at most two waived | of the 86 rows, in the CI run of `368bd42`: 71 killed by their tests, 11 proved equivalent by eqy, m08 and m23 waived with their reasons, and m49 and m75 open (see the known issues) | `make mutants` |
 | Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on the positions RTL (commit `54faa93`, whose synthesized RTL is that of `368bd42`), 1,009,847 cells (113,421 registers) and 21,072 register-file macros, +23 ps by the synthesis estimate of the layout, worst path from `u_top.u_exec.u_amt.before_part_q` to `before_over_q` of the same unit. On the multi-leg RTL 805,457 cells and +63 ps | `make synth` |
-| Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on the positions RTL (`54faa93`), 444,958 cells after synthesis and 594,169 after layout, 585,459 of 585,459 nets routed, 0 violations, setup slack +126.6 ps (slow) and +1,043.7 ps (fast), hold slack +36.0 ps (slow) and +17.0 ps (fast), 5,928 s on three cores of a loaded machine | `make pnr-layout` |
-| Equivalence of the routed reduced build with its RTL | every proof passes | on the positions RTL (`54faa93`), the seventeen unit modules (the volatility unit as its four parts, the leg table and its lane part each as its own, and `mrg_pos`) and the top level proved against the RTL at `CFG_PNR`, the longest (`mrg_pos`) in 1,786 s, and the routed netlist proved against the synthesized one register by register in 48 s. The layout and its proof were run apart from the unit proofs (see the known issues) | `make pnr` |
+| Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on commit `816fdd1`, 444,958 cells after synthesis and 594,169 after layout, 471 register-file macros, 585,459 of 585,459 nets routed, 0 violations, setup slack +126.6 ps (slow) and +1,043.7 ps (fast), hold slack +36.0 ps (slow) and +17.0 ps (fast), 2,422 s on three cores. The same figures on `54faa93` | `make pnr-layout` |
+| Equivalence of the routed reduced build with its RTL | every proof passes | on commit `816fdd1`, in one `make -j3 pnr` of 42.5 minutes: the seventeen unit modules (the volatility unit as its four parts, the leg table and its lane part each as its own, and `mrg_pos`) and the top level proved against the RTL at `CFG_PNR`, the longest (`mrg_pos`) in 320 s, and the routed netlist proved against the synthesized one register by register in 32 s | `make pnr` |
 | CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within the two-hour limit on 2 cores | 42.5 minutes on 8 cores on commit `368bd42` (320 CPU-minutes), passing with `160 passed, 0 failed`. On 2 cores (`taskset -c 0,1`) this commit has not been timed; its 320 CPU-minutes need at least 160 minutes there (see the known issues and [tools/README.rst](tools/README.rst)) | `.ci/run` |
 | Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on the netlist of the positions RTL (`54faa93`) with the testbench of a later commit, which maps the two new registers that the testbench of `54faa93` still listed as unmapped. On the netlist of an earlier multi-leg commit (before the last assertions and the removal of unread lane flops), the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
 | Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on the positions RTL (`54faa93`), the small build's netlist and the reduced build's synthesized and routed netlists: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles (small) and 67 cycles (reduced), `STATUS` reads initialization done | `make gl-xstart` |
@@ -94,7 +94,7 @@ Release 1.0 is tagged `v1.0`. Every feature of the first, second and third relea
 
 Release 1.1 adds multi-leg orders to release 1.0: two to four legs on one lane, each checked against its own instrument's band and fat-finger limits, one commit for the group with both exposure sides and `n` throttle tokens, per-leg releases by execution reports, a leg timeout and the outcomes of all legs released back to back. Release 1.1 is marked on the commit that brought the CI run's time down (`v1.1` where tags are kept). Two timing runs of `.ci/run` were started on that commit and neither result was kept, so no full CI pass of the release 1.1 commit is on record. The multi-leg RTL and tests passed it before (`7c5d4a2`), and release 1.2, which contains them, passed it on `368bd42`. The multi-leg figures of synthesis, layout, equivalence, gate level, coverage, formal and mutants were measured on the multi-leg RTL, which that commit does not change. The table above now gives them for release 1.2, with the multi-leg cell count and slack of `make synth` and the thirteen multi-leg tests at gate level kept from release 1.1. The ordering and exposure jobs check groups only as bounded checks, and mutant m49 is open, as the known issues say.
 
-Release 1.2 adds positions across venues to release 1.1: the security of every instrument, a maximum long and a maximum short per security checked for every order, replace and leg in the one commit against the open buy, open sell and position summed over every venue and account, the reasons `POSITION_LONG` and `POSITION_SHORT`, outside fills, the staged share read, and the unit `mrg_pos`. The pass latency stays 20 cycles. The whole CI run passed on commit `368bd42`, and the release is marked on the commit that records its results, which changes documents only (`v1.2` where tags are kept). The synthesis, layout, equivalence and gate-level figures were measured on commit `54faa93`, whose synthesized RTL is that of the release. Three items of its closure are not met, and the known issues give each with its reason: the CI run misses its time on 8 cores after two attempts, and by its CPU time it cannot fit the two-hour limit on 2 cores, mutant m75 is open, and the share property is checked formally only to 18 cycles in CI and 19 at sign-off, short of the first released share write.
+Release 1.2 adds positions across venues to release 1.1: the security of every instrument, a maximum long and a maximum short per security checked for every order, replace and leg in the one commit against the open buy, open sell and position summed over every venue and account, the reasons `POSITION_LONG` and `POSITION_SHORT`, outside fills, the staged share read, and the unit `mrg_pos`. The pass latency stays 20 cycles. The whole CI run passed on commit `368bd42`, and the release is marked on the commit that records its results, which changes documents only (`v1.2` where tags are kept). The full-size synthesis and gate-level figures were measured on commit `54faa93`, whose synthesized RTL is that of the release, and `make pnr` passed as one command on `816fdd1`, which has the release's RTL. Three items of its closure are not met, and the known issues give each with its reason: the CI run misses its time on 8 cores after two attempts, and by its CPU time it cannot fit the two-hour limit on 2 cores, mutant m75 is open, and the share property is checked formally only to 18 cycles in CI and 19 at sign-off, short of the first released share write.
 
 ## Known issues
 
@@ -113,7 +113,7 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 - Three line and branch points of `rtl/` are never reached: the default arm of the report-outcome case in `mrg_cfg`, the saturation of a queued message's age in `mrg_dec`, and the overflow arm of the market-data merge in `mrg_vol_merge`.
 - The proof of mutant m13 rests on the merge's own outputs. That `mrg_oid` takes a merged report only together with its valid flag is read from the RTL, not proved. The proofs of m38 and m46 likewise assume what their neighbours do, read from the RTL and not proved: for m38 that the leg, open-order, throttle and exposure units and the counters act on an issue record only with its valid flag, and for m46 that `mrg_oid` reads the free-list head only at a group commit (see [dv/mutants/README.rst](dv/mutants/README.rst)).
 - `make synth` on the full large build meets the clock by the synthesis estimate (+23 ps on the positions RTL), not after layout. The small and large builds cannot be laid out with this router, because the 128x64 register file leaves M4 end-to-end spacing violations, so the layout runs on the reduced build.
-- A proof of the whole reduced build against its RTL did not finish within its one-hour limit, so the routed netlist is proved unit by unit, with `mrg_vol` as its four parts. On the multi-leg RTL the proof of `mrg_exec` took 1,276 to 2,473 s of its one-hour limit (1 to 27 s on release 1.0), and on the positions RTL the proof of `mrg_pos` took 1,786 s, so on a busier machine either may time out, which fails `make pnr`. On the positions RTL `make pnr` did not pass as one command: it was started with `-j2`, and the layout flow stopped after the floorplan on a file that its makefile makes only as a side product of a step. The layout and its proof then passed when run alone on the same netlist (see [tools/README.rst](tools/README.rst)). The proof of the top level turns off the check for glitches on the internal reset, which comes straight from the last flop of the reset synchronizer.
+- A proof of the whole reduced build against its RTL did not finish within its one-hour limit, so the routed netlist is proved unit by unit, with `mrg_vol` as its four parts. On the multi-leg RTL the proof of `mrg_exec` took 1,276 to 2,473 s of its one-hour limit (1 to 27 s on release 1.0), and on the positions RTL the proof of `mrg_pos` took 1,786 s under a load average of 13 to 70, so on a busier machine either may time out, which fails `make pnr`. The proof of `mrg_pos` took 320 s in a run of `make pnr` on a machine with little other load. The proof of the top level turns off the check for glitches on the internal reset, which comes straight from the last flop of the reset synchronizer.
 - At gate level only the small build's netlist is simulated, with `smoke` in `make gl-test` and the multi-leg tests run by hand with `GL_TEST`. The large build's netlist is not simulated.
 - The random multi-leg tests never put a runt or a wrong `tkeep` inside a group. Runts and short messages are sent right after groups (`legs_pacing`) and in broken sequences, but not as a middle leg.
 - A runt's `tlast` beat that the lane holds counts its pass latency of 20 cycles from the end of the hold, which the specification defines as its arrival cycle. Counted from the beat's transfer at the port, such a reject leaves 21 to 23 cycles later. Well-formed messages never meet this.
