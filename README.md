@@ -79,12 +79,12 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Line and branch coverage of `rtl/`, and the testbench's cover points, over every unit and top-level run under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.7% of line points (781 of 783) and 99.9% of branch points (847 of 848) in total on commit `368bd42`, every unit at least 98.6% (`pos` 100% of 121 line and 56 branch points), 120 of 120 cover points hit | `make coverage` |
 | Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band proved by k-induction, reserved exposure equal to the sum over open orders to a bound of 24 cycles from reset in CI and 26 at sign-off, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 18 cycles from reset in CI and 24 at sign-off (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled. Per security and side, reserved less released shares equal to the share reservations of the open entries in every cycle to 18 cycles from reset in CI and 19 at sign-off, with its cover reaching a share reject and a fill and a cancel that release shares. `make formal` passed with 22 of 22 runs in the CI run of `368bd42`, and `make formal-signoff` with 3 of 3 on `9326df4`, which changes no formal file | `make formal`, `make formal-signoff` |
 | Mutants | every row killed or proved equivalent, at most two waived | of the 86 rows, in the CI run of `368bd42`: 71 killed by their tests, 11 proved equivalent by eqy, m08 and m23 waived with their reasons, and m49 and m75 open (see the known issues) | `make mutants` |
-| Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on the positions RTL (commit `54faa93`, whose synthesized RTL is that of `368bd42`), 1,009,847 cells (113,421 registers) and 21,072 register-file macros, +23 ps by the synthesis estimate of the layout, worst path from `u_top.u_exec.u_amt.before_part_q` to `before_over_q` of the same unit. On the multi-leg RTL 805,457 cells and +63 ps | `make synth` |
+| Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on commit `816fdd1`, which has the RTL of `368bd42`, 1,009,847 cells (113,421 registers) and 21,072 register-file macros, +23 ps by the synthesis estimate of the layout (the same on `54faa93`), worst path from `u_top.u_exec.u_amt.before_part_q` to `before_over_q` of the same unit. On the multi-leg RTL 805,457 cells and +63 ps | `make synth` |
 | Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on commit `816fdd1`, 444,958 cells after synthesis and 594,169 after layout, 471 register-file macros, 585,459 of 585,459 nets routed, 0 violations, setup slack +126.6 ps (slow) and +1,043.7 ps (fast), hold slack +36.0 ps (slow) and +17.0 ps (fast), 2,422 s on three cores. The same figures on `54faa93` | `make pnr-layout` |
 | Equivalence of the routed reduced build with its RTL | every proof passes | on commit `816fdd1`, in one `make -j3 pnr` of 42.5 minutes: the seventeen unit modules (the volatility unit as its four parts, the leg table and its lane part each as its own, and `mrg_pos`) and the top level proved against the RTL at `CFG_PNR`, the longest (`mrg_pos`) in 320 s, and the routed netlist proved against the synthesized one register by register in 32 s | `make pnr` |
 | CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within the two-hour limit on 2 cores | 42.5 minutes on 8 cores on commit `368bd42` (320 CPU-minutes), passing with `160 passed, 0 failed`. On 2 cores (`taskset -c 0,1`) this commit has not been timed; its 320 CPU-minutes need at least 160 minutes there (see the known issues and [tools/README.rst](tools/README.rst)) | `.ci/run` |
-| Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on the netlist of the positions RTL (`54faa93`) with the testbench of a later commit, which maps the two new registers that the testbench of `54faa93` still listed as unmapped. On the netlist of an earlier multi-leg commit (before the last assertions and the removal of unread lane flops), the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
-| Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on the positions RTL (`54faa93`), the small build's netlist and the reduced build's synthesized and routed netlists: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles (small) and 67 cycles (reduced), `STATUS` reads initialization done | `make gl-xstart` |
+| Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on commit `816fdd1`. On the netlist of an earlier multi-leg commit (before the last assertions and the removal of unread lane flops), the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
+| Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on commit `816fdd1`, the small build's netlist and the reduced build's synthesized and routed netlists: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles (small) and 67 cycles (reduced), `STATUS` reads initialization done | `make gl-xstart` |
 
 The layout, its timing and the equivalence proofs run on the reduced build `mrg_pnr` (configuration `CFG_PNR`), because the small and large builds exceed the size the layout flow handles, and the 128x64 register file, which only they use, left M4 end-to-end spacing violations at the router. The reduced build keeps every unit and every pipeline of the design at one lane each, and the sign-off rules allow reduced sizes past 40,000 cells. The routed netlist is proved equal to the RTL unit by unit: each unit of `mrg_top` (the volatility unit as its four parts) is kept as its own module in synthesis and proved against its RTL at `CFG_PNR`, the top level is proved with the units as boxes, and the routed netlist is proved against the synthesized one register by register. The commands and settings of each step are in [tools/README.rst](tools/README.rst).
 
@@ -94,7 +94,7 @@ Release 1.0 is tagged `v1.0`. Every feature of the first, second and third relea
 
 Release 1.1 adds multi-leg orders to release 1.0: two to four legs on one lane, each checked against its own instrument's band and fat-finger limits, one commit for the group with both exposure sides and `n` throttle tokens, per-leg releases by execution reports, a leg timeout and the outcomes of all legs released back to back. Release 1.1 is marked on the commit that brought the CI run's time down (`v1.1` where tags are kept). Two timing runs of `.ci/run` were started on that commit and neither result was kept, so no full CI pass of the release 1.1 commit is on record. The multi-leg RTL and tests passed it before (`7c5d4a2`), and release 1.2, which contains them, passed it on `368bd42`. The multi-leg figures of synthesis, layout, equivalence, gate level, coverage, formal and mutants were measured on the multi-leg RTL, which that commit does not change. The table above now gives them for release 1.2, with the multi-leg cell count and slack of `make synth` and the thirteen multi-leg tests at gate level kept from release 1.1. The ordering and exposure jobs check groups only as bounded checks, and mutant m49 is open, as the known issues say.
 
-Release 1.2 adds positions across venues to release 1.1: the security of every instrument, a maximum long and a maximum short per security checked for every order, replace and leg in the one commit against the open buy, open sell and position summed over every venue and account, the reasons `POSITION_LONG` and `POSITION_SHORT`, outside fills, the staged share read, and the unit `mrg_pos`. The pass latency stays 20 cycles. The whole CI run passed on commit `368bd42`, and the release is marked on the commit that records its results, which changes documents only (`v1.2` where tags are kept). The full-size synthesis and gate-level figures were measured on commit `54faa93`, whose synthesized RTL is that of the release, and `make pnr` passed as one command on `816fdd1`, which has the release's RTL. Three items of its closure are not met, and the known issues give each with its reason: the CI run misses its time on 8 cores after two attempts, and by its CPU time it cannot fit the two-hour limit on 2 cores, mutant m75 is open, and the share property is checked formally only to 18 cycles in CI and 19 at sign-off, short of the first released share write.
+Release 1.2 adds positions across venues to release 1.1: the security of every instrument, a maximum long and a maximum short per security checked for every order, replace and leg in the one commit against the open buy, open sell and position summed over every venue and account, the reasons `POSITION_LONG` and `POSITION_SHORT`, outside fills, the staged share read, and the unit `mrg_pos`. The pass latency stays 20 cycles. The whole CI run passed on commit `368bd42`, and the release is marked on the commit that records its results, which changes documents only (`v1.2` where tags are kept). The synthesis, layout, equivalence and gate-level figures were measured on commit `816fdd1`, which has the release's RTL, with `make pnr` run as one command. Three items of its closure are not met, and the known issues give each with its reason: the CI run misses its time on 8 cores after two attempts, and by its CPU time it cannot fit the two-hour limit on 2 cores, mutant m75 is open, and the share property is checked formally only to 18 cycles in CI and 19 at sign-off, short of the first released share write.
 
 ## Known issues
 
