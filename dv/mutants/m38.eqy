@@ -31,9 +31,10 @@ group narrow_o
 group wide_o
 
 # Signal correspondence merges the registers that are equal in both designs, and property
-# directed reachability finds the invariant that ties the queue slots to the count
+# directed reachability finds the invariant that ties the queue slots to the count. The
+# proof took 934 s in a CI run on eight busy cores, so its limit is twice the earlier 1,200 s.
 [strategy pdr]
 use sby
 engine abc scorr; orpos; pdr
 depth 20
-timeout 1200
+timeout 2400
