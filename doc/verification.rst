@@ -63,37 +63,37 @@ CI run
    * - ``formal-first``
      - ``dec.groups``, the first task of ``FORMAL_RUNS``, started first
      - 13:32
-     - not timed
+     - 4:37
    * - ``mutant-base``
      - the 27 tests that the mutant rows name, with the rule of ``make test``
      - 2:16
-     - not timed
+     - 8:39
    * - ``mutants``
      - the 86 rows of ``dv/mutants/mutants.tsv``, with the base results taken from ``mutant-base``
      - 18:09
-     - not timed
+     - 66:56
    * - ``coverage``
      - 20 Verilator models, 158 runs and the report
      - 42:10
-     - not timed
+     - 107:52
    * - ``formal``
      - the 18 tasks of ``FORMAL_RUNS`` and the four tasks that must fail
      - 40:03
-     - not timed
+     - not ended (its 22 runs ended by 111:53)
    * - ``lint``
      - Verilator and slang on the library and both builds, the ROM and the test tasks
      - 27:28
-     - not timed
+     - 113:30
    * - ``test``
      - every test of ``TESTS`` and the two checks, 160 in all
      - 41:09
-     - not timed
+     - not ended (74 of 160 run)
    * - ``elab``
      - synthesis lint and the port path check of the library and both builds
      - 42:27
-     - not timed
+     - not started
 
-The 8-core run is of commit ``368bd42`` in a fresh clone with an empty ``HOME``. The 8-core run had the machine to itself and took 42.5 minutes with the package install, and 320 CPU-minutes. The CPU time of each run is given with the whole CI run in ``tools/README.rst``. In the 8-core run every check passed: ``160 passed, 0 failed``, ``formal: 22 passed, 0 failed``, the mutant count of the README and the coverage of its results table.
+Both runs are of commit ``368bd42`` in a fresh clone with an empty ``HOME``. The 8-core run had the machine to itself and took 42.5 minutes with the package install, and 320 CPU-minutes. The 2-core run was pinned to cores 0 and 1 while other work used the rest of the machine, and was stopped after 122 minutes, past the two-hour limit of a CI run, with every goal that had ended passed and no test failed. The runs are also listed with the whole CI run in ``tools/README.rst``. In the 8-core run every check passed: ``160 passed, 0 failed``, ``formal: 22 passed, 0 failed``, the mutant count of the README and the coverage of its results table.
 
 Multi-leg orders in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
