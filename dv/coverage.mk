@@ -33,9 +33,9 @@ COVERAGE_UNIT_OPT ?= -O1
 COVERAGE_VERILATE := --cc --exe --main --timing --assert --coverage-line --coverage-user \
 	--x-initial unique --timescale $(SIM_TIMESCALE) -Wno-fatal -Wno-lint -Wno-style \
 	--output-split-cfuncs 250 --output-split 5000 --prefix Vmodel -o model
-COVERAGE_CXX := OPT_FAST=$(COVERAGE_OPT) OPT_SLOW=$(COVERAGE_COLD_OPT) OPT_GLOBAL=$(COVERAGE_OPT)
-coverage_cxx = OPT_FAST=$(if $(filter top_%,$(1)),$(COVERAGE_OPT),$(COVERAGE_UNIT_OPT)) \
-	OPT_SLOW=$(COVERAGE_COLD_OPT) OPT_GLOBAL=$(COVERAGE_OPT)
+coverage_cxx = OPT_FAST=$(1) OPT_SLOW=$(COVERAGE_COLD_OPT) OPT_GLOBAL=$(COVERAGE_OPT)
+coverage_model_cxx = $(call coverage_cxx,$(if $(filter top_%,$(1)),$(COVERAGE_OPT),$(COVERAGE_UNIT_OPT)))
+COVERAGE_CXX := $(call coverage_cxx,$(COVERAGE_OPT))
 COVERAGE_COLD := dv/scripts/coverage_cold.py
 
 # Files excluded whole are left out of the instrumentation by a Verilator
@@ -109,10 +109,10 @@ $(2)/verilated.stamp: $(COVERAGE_SOURCES) $(COVERAGE_EXCLUSIONS) $(COVERAGE_TB_C
 	@touch $$@
 
 $(2)/model.stamp: $(COVERAGE_RUNTIME)/runtime.stamp $(2)/verilated.stamp
-	@$(PYTHON) $(COVERAGE_RUNTIME_SHARE) take $(COVERAGE_RUNTIME) --model $(2) -- $(call coverage_cxx,$(1)) \
+	@$(PYTHON) $(COVERAGE_RUNTIME_SHARE) take $(COVERAGE_RUNTIME) --model $(2) -- $(call coverage_model_cxx,$(1)) \
 		>> $(2)/build.log 2>&1 || { tail -n 5 $(2)/build.log; \
 		echo "coverage: taking the runtime into $($(1)_TOP) FAILED, log in $(2)/build.log"; exit 1; }
-	+@$(MAKE) --no-print-directory -C $(2) -f Vmodel.mk $(call coverage_cxx,$(1)) >> $(2)/build.log 2>&1 || \
+	+@$(MAKE) --no-print-directory -C $(2) -f Vmodel.mk $(call coverage_model_cxx,$(1)) >> $(2)/build.log 2>&1 || \
 		{ tail -n 30 $(2)/build.log; \
 		echo "coverage: compile of $($(1)_TOP) FAILED, log in $(2)/build.log"; exit 1; }
 	@echo "coverage: built $($(1)_TOP) for $(1) in $$$$(( $$$$(date +%s) - $$$$(cat $(2)/start) )) s"

@@ -10,14 +10,15 @@ import sys
 # in the task's name
 TEST_COROUTINE = re.compile(r"^VlCoroutine \w+::__VnoInFunc_\w+__DOT__test_\w+\(", re.M)
 LIST_START = re.compile(r"^(VM_CLASSES_FAST|VM_CLASSES_SLOW) \+= \\$")
+ANY_LIST = re.compile(r"^(VM_\w+) \+= \\$")
 
 
 def read_lists(lines):
-    # Find each class list and the names in it
+    # Find each list of Verilator's class makefile and the names in it
     lists = {}
     index = 0
     while index < len(lines):
-        match = LIST_START.match(lines[index])
+        match = ANY_LIST.match(lines[index])
         index += 1
         if not match:
             continue

@@ -3,30 +3,19 @@
 
 import argparse
 import os
-import re
 import shutil
 import subprocess
 import sys
 
-GLOBAL_LIST = re.compile(r"^VM_GLOBAL_(FAST|SLOW) \+= \\$")
+from coverage_cold import read_lists
 
 
 def global_classes(model, prefix):
     # Read the run-time classes that the model's makefile compiles
     path = os.path.join(model, f"{prefix}_classes.mk")
     with open(path, encoding="utf-8") as handle:
-        lines = handle.read().splitlines()
-    names = []
-    index = 0
-    while index < len(lines):
-        match = GLOBAL_LIST.match(lines[index])
-        index += 1
-        if not match:
-            continue
-        while index < len(lines) and lines[index].startswith("  "):
-            names.append(lines[index].strip().rstrip("\\").strip())
-            index += 1
-    return names
+        lists = read_lists(handle.read().splitlines())
+    return lists.get("VM_GLOBAL_FAST", []) + lists.get("VM_GLOBAL_SLOW", [])
 
 
 def compile_command(folder, prefix, name, make_args):
