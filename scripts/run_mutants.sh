@@ -67,7 +67,8 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd)
 
 # Read the waivers, each with a reason. A reason that starts with the path of
-# an eqy job is a proof of equivalence, and the job runs again on every run.
+# an eqy job, or of a SymbiYosys job on a miter of both designs, is a proof of
+# equivalence, and the job runs again on every run.
 # At most two waivers may rest on a reason alone.
 declare -A waived=() proof=()
 plain=0
@@ -80,7 +81,7 @@ if [ -f "$waivers" ]; then
     fi
     waived[$id]=$reason
     job=${reason%%[: ]*}
-    if [[ $job == *.eqy ]]; then
+    if [[ $job == *.eqy || $job == *.sby ]]; then
       if [ ! -f "$job" ]; then
         echo "mutants: waiver $id cites $job, which does not exist" >&2
         exit 1
@@ -293,7 +294,7 @@ done
 #   writes place, line and result to ID/result
 run_row() {
   local id=$1 file=${row_file[$1]} line=${row_line[$1]} test=${row_test[$1]}
-  local tree=$out/$1 place=ok found limit result seconds run taken start proof_pid=
+  local tree=$out/$1 place=ok found limit result seconds run taken start proof_pid= proof_log=
   mkdir -p "$tree"
 
   found=$(OLD=${row_old[$id]} awk -v want="$line" '
@@ -339,8 +340,15 @@ run_row() {
   start=$SECONDS
   if [ -n "${proof[$id]:-}" ]; then
     ln -s "$root" "$tree/gold"
-    (cd "$tree" && exec timeout --kill-after=30 "$proof_limit" \
-      eqy -f -j "$proof_jobs" -d eqy "$root/${proof[$id]}" >eqy.log 2>&1) &
+    if [[ ${proof[$id]} == *.sby ]]; then
+      proof_log=sby.log
+      (cd "$tree" && exec timeout --kill-after=30 "$proof_limit" \
+        sby -f -d sby "$root/${proof[$id]}" >sby.log 2>&1) &
+    else
+      proof_log=eqy.log
+      (cd "$tree" && exec timeout --kill-after=30 "$proof_limit" \
+        eqy -f -j "$proof_jobs" -d eqy "$root/${proof[$id]}" >eqy.log 2>&1) &
+    fi
     proof_pid=$!
   fi
 
@@ -360,7 +368,7 @@ run_row() {
     elif wait "$proof_pid"; then
       result=equivalent
     else
-      result="survived, proof failed (log in $tree/eqy.log)"
+      result="survived, proof failed (log in $tree/$proof_log)"
     fi
   fi
   seconds=$((SECONDS - start))
