@@ -86,6 +86,7 @@ TB_TESTS := \
 	legs_release_limits.1 \
 	legs_group_replace.1 \
 	legs_report_commit.1 \
+	legs_report_race.1 \
 	legs_sequence_four.1 \
 	legs_timeout_paused.1 \
 	legs_kill_middle.1 \
@@ -110,6 +111,7 @@ TB_TESTS := \
 	legs_release_limits_large.1 \
 	legs_group_replace_large.1 \
 	legs_report_commit_large.1 \
+	legs_report_race_large.1 \
 	legs_sequence_four_large.1 \
 	legs_timeout_paused_large.1 \
 	legs_kill_middle_large.1 \

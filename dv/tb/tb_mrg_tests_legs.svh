@@ -1472,7 +1472,7 @@
         "legs_reset", "legs_throttle", "legs_random", "legs_leg_checks", "legs_release_limits",
         "legs_group_replace", "legs_report_commit", "legs_sequence_four", "legs_timeout_paused",
         "legs_kill_middle", "legs_rate", "legs_timeout_exact", "legs_group_full",
-        "legs_reset_records", "legs_init", "legs_stray"
+        "legs_reset_records", "legs_init", "legs_stray", "legs_report_race"
     };
     string large_only[] = '{"legs_lanes_large", "legs_throughput_large"};
     string base = base_name(name);
@@ -1504,6 +1504,7 @@
       "legs_release_limits": test_legs_release_limits();
       "legs_group_replace": test_legs_group_replace();
       "legs_report_commit": test_legs_report_commit();
+      "legs_report_race": test_legs_report_race();
       "legs_sequence_four": test_legs_sequence_four();
       "legs_timeout_paused": test_legs_timeout_paused();
       "legs_kill_middle": test_legs_kill_middle();
@@ -2061,6 +2062,320 @@
       counter_read_expect(CntRptUnknown, "fills on every report lane");
       counter_read_expect(CntRptApplied, "fills on every report lane");
     end
+  endtask
+
+  // Report races on one ID: a report around the commit of the group or order that opens under
+  // the ID, with the ID fresh or left by a group or an order that another report closes
+  localparam int RaceAccount = 40;
+  localparam longint RaceLimit = 100_000_000;
+  localparam int RaceKinds = 5;
+
+  int race_ins[3];
+  int race_security[3];
+  longint race_targets[4][3];
+  longint race_crossed[4];
+  longint race_offsets[int];
+  longint race_cases;
+
+  function automatic string race_kind_name(int kind);
+    case (kind)
+      0: return "acknowledged";
+      1: return "partial fill of 60 on leg 1";
+      2: return "full fill of 10 on leg 0";
+      3: return "cancelled";
+      default: return "rejected new";
+    endcase
+  endfunction
+
+  function automatic msg_t race_report(int kind, longint unsigned id);
+    bit [7:0] types[RaceKinds] = '{RptAck, RptPartial, RptFull, RptCancelled, RptRejected};
+    int legs[RaceKinds] = '{0, 1, 0, 0, 0};
+    int unsigned qtys[RaceKinds] = '{0, 60, 10, 0, 0};
+    msg_t m = report_of(types[kind], id, qtys[kind] != 0 ? 1000 : 0, qtys[kind],
+                        kind == 4 ? 8'd1 : 8'd0);
+    m[23:16] = 8'(legs[kind]);
+    return m;
+  endfunction
+
+  // Buy leg on the first race instrument (tick 1), sell leg on the second (tick 2)
+  function automatic mrg_tb_group race_group(longint unsigned id, int account, int unsigned buy_qty,
+                                             int unsigned sell_qty);
+    mrg_tb_group g = group_of(id, 2, account);
+    set_leg(g, 0, 0, race_ins[0], 1000, buy_qty);
+    set_leg(g, 1, 1, race_ins[1], 1000, sell_qty);
+    return g;
+  endfunction
+
+  // Commits in the specification's order, reports ahead of the unit in one cycle. The race report
+  // finds target 0 (nothing), 1 (the old occupant) or 2 (the new unit). History 0 has no old
+  // occupant, 2 an old single order, 3 a new single order.
+  function automatic void race_expect(int history, int kind, longint race_commit,
+                                      longint release_commit, longint unit_commit,
+                                      output int target, output int applied, output int unknown,
+                                      output bit accepted);
+    int open = history == 0 ? 0 : 1;
+    longint first = race_commit < unit_commit ? race_commit : unit_commit;
+    longint last = race_commit > unit_commit ? race_commit : unit_commit;
+    if (history != 0 && release_commit < first) first = release_commit;
+    if (history != 0 && release_commit > last) last = release_commit;
+    target = 0;
+    applied = 0;
+    unknown = 0;
+    accepted = 0;
+    for (longint t = first; t <= last; t++) begin
+      if (t == race_commit) begin
+        target = open;
+        if (open == 0) unknown++;
+        else begin
+          bit group = open == 1 ? history != 2 : history != 3;
+          applied++;
+          if (kind == 3 || kind == 4 || (kind == 2 && !group)) open = 0;
+        end
+      end
+      if (history != 0 && t == release_commit) begin
+        if (open == 0) unknown++;
+        else begin
+          applied++;
+          open = 0;
+        end
+      end
+      if (t == unit_commit) begin
+        accepted = open == 0;
+        if (accepted) open = 2;
+      end
+    end
+  endfunction
+
+  // Orders at 1,000 a unit against the long and short limits that the account's open buy, open
+  // sell and position leave: the room is accepted and one unit more refused, then cancelled
+  task automatic race_probes(int account, string what);
+    longint buy_room = (RaceLimit - mrg_model_position(account) - mrg_model_open_buy(account)) / 1000;
+    longint sell_room = (RaceLimit - mrg_model_open_sell(account) + mrg_model_position(account)) /
+        1000;
+    longint unsigned buy_id = new_id();
+    longint unsigned sell_id = new_id();
+    mrg_tb_sent probes[4];
+    probes[0] = submit(plain_new(new_id(), account, 0, uint_t'(buy_room + 1), 1000, race_ins[2]));
+    probes[1] = submit(plain_new(buy_id, account, 0, uint_t'(buy_room), 1000, race_ins[2]));
+    probes[2] = submit(plain_new(new_id(), account, 1, uint_t'(sell_room + 1), 1000, race_ins[2]));
+    probes[3] = submit(plain_new(sell_id, account, 1, uint_t'(sell_room), 1000, race_ins[2]));
+    expect_outcome(probes[0], ReasonLong, {what, ": buy one unit over the long limit"});
+    expect_outcome(probes[1], 0, {what, ": buy up to the long limit"});
+    expect_outcome(probes[2], ReasonShort, {what, ": sell one unit over the short limit"});
+    expect_outcome(probes[3], 0, {what, ": sell up to the short limit"});
+    send_report(report_of(RptCancelled, buy_id));
+    send_report(report_of(RptCancelled, sell_id));
+  endtask
+
+  // One case: the old occupant, the new unit with both reports around its commit, the checks
+  task automatic race_case(int history, int kind, int offset, int closing, int index);
+    string histories[4] = '{
+        "group on a fresh ID", "group on the ID of a closing group",
+        "group on the ID of a closing order", "order on the ID of a closing group"
+    };
+    string what = $sformatf("%s, %s at A %s %0d", histories[history], race_kind_name(kind),
+                            offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+    longint unsigned id = new_id();
+    int account = RaceAccount + history;
+    int lane = index % Lanes;
+    int race_lane = index % ReportLanes;
+    int release_lane = (index + 1) % ReportLanes;
+    mrg_tb_group g;
+    mrg_tb_sent unit[$];
+    mrg_tb_outcome o;
+    mrg_tb_axil_op free_reads[$];
+    longint previous[3];
+    longint start;
+    longint planned;
+    longint arrival;
+    longint race_at;
+    longint release_at;
+    longint race_merge;
+    longint release_merge = 0;
+    int target;
+    int applied;
+    int unknown;
+    bit accepted;
+    int waited = 0;
+
+    if (history != 0)
+      what = $sformatf("%s, cancel of the old one at A %s %0d", what, closing < 0 ? "-" : "+",
+                       closing < 0 ? -closing : closing);
+
+    // Old occupant of the ID
+    if (history == 1 || history == 3) begin
+      g = race_group(id, account, 70, 90);
+      send_group(g, 0, lane);
+      expect_group(g, 0, {what, ": old group"});
+    end else if (history == 2) begin
+      mrg_tb_sent old = submit(plain_new(id, account, 0, 80, 1000, race_ins[0]), 0, lane);
+      expect_outcome(old, 0, {what, ": old order"});
+    end
+    wait_cycles(20);
+    previous[0] = mrg_model_counter(CntRptApplied);
+    previous[1] = mrg_model_counter(CntRptUnknown);
+    previous[2] = mrg_model_counter(CntRptUnexpected);
+
+    // Let the lane's outputs drain first, so that its egress credit does not hold the new unit
+    while (expected[2*lane].size() + expected[2*lane+1].size() > 1 && waited < 4000) begin
+      @(negedge clk);
+      waited++;
+    end
+    waited = 0;
+
+    // New unit with its last message in A, the cancel of the old one and the race report
+    start = cycle + 30;
+    planned = start + 7;
+    if (history == 3) begin
+      unit.push_back(submit(plain_new(id, account, 0, 40, 1000, race_ins[0]), start + 4, lane));
+    end else begin
+      g = race_group(id, account, 30, 50);
+      send_group(g, start, lane);
+      unit = g.sent;
+    end
+    race_at = planned + offset;
+    release_at = planned + closing;
+    if (history != 0 && release_at <= race_at)
+      leg_report(RptCancelled, id, 0, 0, 0, 0, release_at - 3, release_lane);
+    send_report(race_report(kind, id), race_at - 3, race_lane);
+    if (history != 0 && release_at > race_at)
+      leg_report(RptCancelled, id, 0, 0, 0, 0, release_at - 3, release_lane);
+    // LEG_FREE in the commit and when the old group's record is first free again
+    if ((history == 1 || history == 3) && release_at + 14 < planned + 11)
+      free_reads.push_back(reg_read_nb(RegLegFree, release_at + 14));
+    free_reads.push_back(reg_read_nb(RegLegFree, planned + 11));
+    if ((history == 1 || history == 3) && release_at + 14 > planned + 11)
+      free_reads.push_back(reg_read_nb(RegLegFree, release_at + 14));
+
+    // Outcome of the new unit
+    while (outcome_rec(unit[unit.size()-1]) == null && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    o = outcome_rec(unit[0]);
+    if (o == null) begin
+      fail("intent", {what, ": no outcome for the new unit"});
+      return;
+    end
+    arrival = o.unit_arrival;
+    wait_until((race_at > release_at ? race_at : release_at) + 30);
+
+    // Merges in arrival and lane order
+    if (history != 0 && (release_at < race_at || (release_at == race_at && release_lane < race_lane)))
+    begin
+      release_merge = release_at + 2;
+      race_merge = race_at + 2 > release_merge + 1 ? race_at + 2 : release_merge + 1;
+    end else begin
+      race_merge = race_at + 2;
+      if (history != 0)
+        release_merge = release_at + 2 > race_merge + 1 ? release_at + 2 : race_merge + 1;
+    end
+    race_expect(history, kind, race_merge + 9, release_merge + 9, arrival + 11, target, applied,
+                unknown, accepted);
+    race_targets[history][target]++;
+    if (target == 2 && history != 0 && race_merge + 3 < release_merge + 9) race_crossed[history]++;
+    if (race_offsets.exists(int'(race_at - arrival))) race_offsets[int'(race_at - arrival)]++;
+    else race_offsets[int'(race_at - arrival)] = 1;
+    race_cases++;
+
+    // The model against the specification's order of commits
+    foreach (unit[j]) begin
+      mrg_tb_outcome u = outcome_rec(unit[j]);
+      int reason = u == null ? -1 : u.stream == StreamOrd ? 0 : msg_reason(u.beats);
+      if (reason != (accepted ? 0 : ReasonDuplicate))
+        fail("intent", $sformatf("%s: model gives %s for message %0d of the new unit (A=%0d), the case needs %s",
+                                 what, reason_name(reason), j, arrival,
+                                 reason_name(accepted ? 0 : ReasonDuplicate)));
+    end
+    counter_delta_expect(CntRptApplied, previous[0], applied, what);
+    counter_delta_expect(CntRptUnknown, previous[1], unknown, what);
+    counter_delta_expect(CntRptUnexpected, previous[2], 0, what);
+    $display("cycle %0d: %s: A=%0d, race report merged in %0d, cancel in %0d, unit %s, target %0d",
+             cycle, what, arrival, race_merge, release_merge, accepted ? "accepted" : "DUPLICATE",
+             target);
+
+    // The design against the model: counters, free records, shares and account exposure
+    counter_read_expect(CntRptApplied, what);
+    counter_read_expect(CntRptUnknown, what);
+    counter_read_expect(CntRptUnexpected, what);
+    foreach (free_reads[i]) begin
+      int model;
+      wait_op(free_reads[i]);
+      model = mrg_model_leg_free(free_reads[i].accept_cycle);
+      if (free_reads[i].rdata != uint_t'(model))
+        fail("register", $sformatf("%s: LEG_FREE read %0d in %0d, model %0d", what,
+                                   free_reads[i].rdata, free_reads[i].accept_cycle, model));
+    end
+    sec_snapshot(race_security[0], what);
+    sec_snapshot(race_security[1], what);
+    race_probes(account, what);
+
+    // Close what is left open under the ID
+    if (mrg_model_is_open(id)) send_report(report_of(RptCancelled, id));
+    wait_cycles(30);
+  endtask
+
+  // legs_report_race: every report kind from three cycles before to ten after the commit of a
+  // group or order under its ID, with output backpressure off and then on
+  task automatic test_legs_report_race();
+    /*verilator no_inline_task*/
+    int releases[] = '{-6, -2, 0, 1};
+    int index = 0;
+    string line;
+
+    legs_boot(2_000_000);
+    for (int i = 0; i < 3; i++) begin
+      race_ins[i] = scaled(47 + i);
+      race_security[i] = 300 + i;
+      config_instrument(race_ins[i], 1, 0, 2, i == 1 ? 2 : 1, 1_000_000, 64'd1 << 50,
+                        race_security[i]);
+      repeat (3) trade_and_wait(race_ins[i], 1000);
+    end
+    for (int h = 0; h < 4; h++)
+      config_account(RaceAccount + h, 64'd1 << 50, 64'd1 << 50, RaceLimit, RaceLimit);
+
+    for (int pass = 0; pass < 2; pass++) begin
+      if (pass == 1) begin
+        $display("cycle %0d: output backpressure on", cycle);
+        strict_latency = 0;
+        foreach (ord_ready[l]) begin
+          ord_ready[l].ready_pct = 15;
+          rej_ready[l].ready_pct = 15;
+        end
+      end
+      race_offsets.delete();
+      for (int history = 0; history < 4; history++)
+      for (int kind = 0; kind < RaceKinds; kind++)
+      for (int offset = -3; offset <= 10; offset++)
+      foreach (releases[r]) begin
+        if (history == 0 && r != 0) continue;
+
+        // One report lane takes a message every four cycles
+        if (history != 0 && ReportLanes == 1 && releases[r] - offset < 4 && offset - releases[r] < 4)
+          continue;
+        race_case(history, kind, offset, releases[r], index++);
+      end
+      check_counters();
+
+      // Offsets as they fell, every planned one at least once
+      line = "";
+      foreach (race_offsets[d]) line = {line, $sformatf(" %0d:%0d", d, race_offsets[d])};
+      $display("Pass %0d, race reports by arrival less the unit's arrival (cycles:cases):%s", pass,
+               line);
+      for (int offset = -3; offset <= 10; offset++)
+        if (!race_offsets.exists(offset))
+          fail("intent", $sformatf("pass %0d: no race report at A %s %0d", pass,
+                                   offset < 0 ? "-" : "+", offset < 0 ? -offset : offset));
+    end
+
+    for (int h = 0; h < 4; h++)
+      $display("History %0d: race report found nothing in %0d, the old occupant in %0d, the new unit in %0d (%0d of them behind a lookup that still saw the old one)",
+               h, race_targets[h][0], race_targets[h][1], race_targets[h][2], race_crossed[h]);
+    for (int h = 0; h < 4; h++)
+      if (race_targets[h][2] == 0 || (h == 0 && race_targets[h][0] == 0) ||
+          (h != 0 && (race_targets[h][1] == 0 || race_crossed[h] == 0)))
+        fail("intent", $sformatf("history %0d: a race target was never reached", h));
+    $display("cycle %0d: %0d race cases", cycle, race_cases);
   endtask
 
   // legs_sequence_four: breaks at every leg of a four-leg group, the strays after them, and the
