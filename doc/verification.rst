@@ -462,6 +462,10 @@ Every directed group case states its outcome per the specification. ``expect_gro
      - ``legs_report_commit``
      - ``legs_report_commit_large``
      -
+   * - Reports arriving from ``A - 3`` to ``A + 10`` of the last message of a group or order that opens under their ID (acknowledged, partial fill, full fill of a leg, cancelled and rejected new), with the ID fresh, left by a group or by a single order, the cancel of the old occupant committing from ``C - 6`` to ``C + 1``, and output backpressure off and then on. After each case the report counters and ``LEG_FREE`` are read from the design, both legs' securities are read with ``SEC_READ``, and orders at the long and short limits probe the account's open buy, open sell and position. On the small build's one report lane, only cancels at least four cycles from the race report are sent.
+     - ``legs_report_race``
+     - ``legs_report_race_large``
+     -
    * - Thirteen ways to break a four-leg group at legs 1, 2 and 3, each stray that follows at its planned arrival, strays of every index on an idle lane, and the fields that a leg may change freely
      - ``legs_sequence_four``
      - ``legs_sequence_four_large``
