@@ -109,7 +109,6 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 - Multi-leg groups are checked formally only to a bound, with two-leg groups at the jobs' small sizes. The ordering properties hold with groups to 29 cycles from reset (`make formal-dec.groups`), which reaches the second-leg push of the earliest groups only, and the group induction (`make formal-dec.group_prove`) was not decided: at depth 8 its base case passed and its induction step was stopped after 22 minutes, and it still needs a lemma on the serializer queue. The exposure sum holds with groups to 24 cycles from reset (`make formal-expo.groups`, part of `make formal-signoff`, with 18 cycles in `make formal`) and its invariants in every cycle to 18 (`make formal-expo.groups_invariants`). At 24 cycles no quiescent cycle follows a report that releases from a group with nonzero amounts, so the released totals that such reports write are checked in simulation only. The 26-cycle check with groups gave no answer in 34 minutes. The covers of both jobs reach accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled.
 - The CI run misses its time targets in two attempts. The first attempt ordered the goals, moved the test tasks out of line and compiled the coverage models' cold code at `-O0`. The second ran three bounded formal checks at a lower depth in CI with their full depths in `make formal-signoff`, gave one coverage model behavioural RAMs, compiled the simulator's run-time library once for all coverage models and the unit models at `-O1`. The best figures are those of commit `368bd42`: 42.5 minutes on 8 cores against the aim of half an hour, with 320 CPU-minutes in all. Pinned to two cores (`taskset -c 0,1`) beside other work, the same commit's run was stopped after 122 minutes: the mutants had ended 67 minutes in, coverage 108, lint 114 and every formal run by 112, and 74 of the 160 tests had run, none failed. The critical path on 8 cores is the two top-level coverage models, which took 1,678 s and 1,859 s to build beside the other jobs, and then the 139 top-level runs on them. A two-core machine needs at least 160 minutes for 320 CPU-minutes, so the run passes the two-hour limit there, and the mutant proofs (about 29 CPU-minutes) and the double run of every test, once in the simulator and once in its coverage model, are the parts left to cut.
 - Mutant m49 of the third draw survives and is listed as open in `dv/mutants/open.tsv`. It changes a field of the leg unit's report response that differs only for reports whose record names no group, and `mrg_oid` reads that response only when its own view at the commit is a group entry. No test can show it, and a proof needs `mrg_leg` and `mrg_oid` together from reset: with both units at the exposure job's sizes the proof had not reached its search after 15 minutes, and a proof of `mrg_leg` alone, with the condition rebuilt from its inputs, gave a false counterexample because a memory write enable shares its net with the group accept. It runs in every `make mutants` and is reported as open without failing it.
-- Mutant m75 of the fourth draw survives and is listed as open in `dv/mutants/open.tsv`. It sets the reservation terms of an outside fill's result to ones instead of zeros in `mrg_exec`, which leaves them equal before and after the fill, so the release and the share change stay zero and no port of `mrg_exec` changes. A proof needs the two chains of part products of the amount unit in both designs in one partition, and no engine tried has decided it (see [dv/mutants/README.rst](dv/mutants/README.rst)). It runs in every `make mutants` and is reported as open without failing it.
 - Three line and branch points of `rtl/` are never reached: the default arm of the report-outcome case in `mrg_cfg`, the saturation of a queued message's age in `mrg_dec`, and the overflow arm of the market-data merge in `mrg_vol_merge`.
 - The proof of mutant m13 rests on the merge's own outputs. That `mrg_oid` takes a merged report only together with its valid flag is read from the RTL, not proved. The proofs of m38 and m46 likewise assume what their neighbours do, read from the RTL and not proved: for m38 that the leg, open-order, throttle and exposure units and the counters act on an issue record only with its valid flag, and for m46 that `mrg_oid` reads the free-list head only at a group commit (see [dv/mutants/README.rst](dv/mutants/README.rst)).
 - `make synth` on the full large build meets the clock by the synthesis estimate (+23 ps on the positions RTL), not after layout. The small and large builds cannot be laid out with this router, because the 128x64 register file leaves M4 end-to-end spacing violations, so the layout runs on the reduced build.
