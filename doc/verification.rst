@@ -58,42 +58,51 @@ CI run
 
    * - Goal
      - What runs in CI
-     - Ended after, 8 cores
-     - Ended after, 2 cores
+     - Ended after, 8 cores, ``98340d1``
+     - Ended after, 8 cores, ``368bd42``
+     - Ended after, 2 cores, ``368bd42``
    * - ``formal-first``
      - ``dec.groups``, the first task of ``FORMAL_RUNS``, started first
+     - 11:34
      - 13:32
      - 4:37
    * - ``mutant-base``
-     - the 27 tests that the mutant rows name, with the rule of ``make test``
+     - the 28 tests that the mutant rows name, with the rule of ``make test`` (27 on ``368bd42``)
+     - 2:05
      - 2:16
      - 8:39
    * - ``mutants``
-     - the 86 rows of ``dv/mutants/mutants.tsv``, with the base results taken from ``mutant-base``
+     - the 94 rows of ``dv/mutants/mutants.tsv`` (86 on ``368bd42``), with the base results taken from ``mutant-base``
+     - 24:08
      - 18:09
      - 66:56
    * - ``coverage``
-     - 20 Verilator models, 158 runs and the report
+     - 20 Verilator models, 160 runs and the report (158 runs on ``368bd42``)
+     - 41:44
      - 42:10
      - 107:52
    * - ``formal``
      - the 18 tasks of ``FORMAL_RUNS`` and the four tasks that must fail
+     - 38:36
      - 40:03
      - not ended (its 22 runs ended by 111:53)
    * - ``lint``
      - Verilator and slang on the library and both builds, the ROM and the test tasks
+     - 27:37
      - 27:28
      - 113:30
    * - ``test``
-     - every test of ``TESTS`` and the two checks, 160 in all
+     - every test of ``TESTS`` and the two checks, 162 in all (160 on ``368bd42``)
+     - 39:45
      - 41:09
      - not ended (74 of 160 run)
    * - ``elab``
      - synthesis lint and the port path check of the library and both builds
+     - 38:39
      - 42:27
      - not started
 
-Both runs are of commit ``368bd42`` in a fresh clone with an empty ``HOME``. The 8-core run had the machine to itself and took 42.5 minutes with the package install, and 320 CPU-minutes. The 2-core run was pinned to cores 0 and 1 while other work used the rest of the machine, and was stopped after 122 minutes, past the two-hour limit of a CI run, with every goal that had ended passed and no test failed. The runs are also listed with the whole CI run in ``tools/README.rst``. In the 8-core run every check passed: ``160 passed, 0 failed``, ``formal: 22 passed, 0 failed``, the mutant count of the README and the coverage of its results table.
+Every run was made in a fresh clone with an empty ``HOME``. The run of commit ``98340d1``, which proves every surviving mutant and adds ``legs_report_race``, took 41.8 minutes on 8 cores with the package install, and 306 CPU-minutes. One proof job of other work ran on one core during its first 13 minutes. Every check passed: ``162 passed, 0 failed``, ``formal: 22 passed, 0 failed``, ``mutants: 94 rows, 79 killed, 15 proved equivalent, 0 waived, 0 survived, 0 open`` and the coverage of the README's results table. The mutants ended six minutes later than on ``368bd42``, because four more proofs run, the longest (m49) for 666 s, but they did not lie on the critical path. The 8-core run of ``368bd42`` had the machine to itself and took 42.5 minutes with the package install, and 320 CPU-minutes. The 2-core run was pinned to cores 0 and 1 while other work used the rest of the machine, and was stopped after 122 minutes, past the two-hour limit of a CI run, with every goal that had ended passed and no test failed. The runs are also listed with the whole CI run in ``tools/README.rst``. In the 8-core run every check passed: ``160 passed, 0 failed``, ``formal: 22 passed, 0 failed``, the mutant count of the README and the coverage of its results table.
 
 Multi-leg orders in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

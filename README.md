@@ -76,13 +76,13 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Sigma against double precision after warm-up | within 1% or one tick | worst case 0.4% of the allowance over 2,773 trades | `make test` (`vol_numpy`) |
 | Floor square root | r^2 <= x < (r+1)^2 | 22,291 values, boundary sweep and random, none outside | `make test` (`tb_mrg_band_sqrt`, `vol_numpy`) |
 | Open-order table fill | committed count with random IDs, no set-full reject | 8,192 random IDs, no `TABLE_FULL` | `make test` (`tb_mrg_oid`) |
-| Line and branch coverage of `rtl/`, and the testbench's cover points, over every unit and top-level run under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.7% of line points (781 of 783) and 99.9% of branch points (847 of 848) in total on commit `368bd42`, every unit at least 98.6% (`pos` 100% of 121 line and 56 branch points), 120 of 120 cover points hit | `make coverage` |
-| Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band proved by k-induction, reserved exposure equal to the sum over open orders to a bound of 24 cycles from reset in CI and 26 at sign-off, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 18 cycles from reset in CI and 24 at sign-off (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled. Per security and side, reserved less released shares equal to the share reservations of the open entries in every cycle to 18 cycles from reset in CI and 19 at sign-off, with its cover reaching a share reject and a fill and a cancel that release shares. `make formal` passed with 22 of 22 runs in the CI run of `368bd42`, and `make formal-signoff` with 3 of 3 on `9326df4`, which changes no formal file | `make formal`, `make formal-signoff` |
-| Mutants | every row killed or proved equivalent, at most two waived | of the 86 rows, in the CI run of `368bd42`: 71 killed by their tests, 11 proved equivalent by eqy, m08 and m23 waived with their reasons, and m49 and m75 open (see the known issues) | `make mutants` |
+| Line and branch coverage of `rtl/`, and the testbench's cover points, over every unit and top-level run under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.7% of line points (781 of 783) and 99.9% of branch points (847 of 848) in total on commit `98340d1`, as on `368bd42`, every unit at least 98.6% (`pos` 100% of 121 line and 56 branch points), 120 of 120 cover points hit | `make coverage` |
+| Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band proved by k-induction, reserved exposure equal to the sum over open orders to a bound of 24 cycles from reset in CI and 26 at sign-off, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 18 cycles from reset in CI and 24 at sign-off (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled. Per security and side, reserved less released shares equal to the share reservations of the open entries in every cycle to 18 cycles from reset in CI and 19 at sign-off, with its cover reaching a share reject and a fill and a cancel that release shares. `make formal` passed with 22 of 22 runs in the CI runs of `368bd42` and `98340d1`, and `make formal-signoff` with 3 of 3 on `9326df4`, which changes no formal file | `make formal`, `make formal-signoff` |
+| Mutants | every row killed or proved equivalent, at most two waived | of the 94 rows, in the CI run of `98340d1`: 79 killed by their tests and 15 proved equivalent (13 by eqy, m49 and m75 by SymbiYosys on a miter of both designs), none waived and none open | `make mutants` |
 | Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on commit `816fdd1`, which has the RTL of `368bd42`, 1,009,847 cells (113,421 registers) and 21,072 register-file macros, +23 ps by the synthesis estimate of the layout (the same on `54faa93`), worst path from `u_top.u_exec.u_amt.before_part_q` to `before_over_q` of the same unit. On the multi-leg RTL 805,457 cells and +63 ps | `make synth` |
 | Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on commit `816fdd1`, 444,958 cells after synthesis and 594,169 after layout, 471 register-file macros, 585,459 of 585,459 nets routed, 0 violations, setup slack +126.6 ps (slow) and +1,043.7 ps (fast), hold slack +36.0 ps (slow) and +17.0 ps (fast), 2,422 s on three cores. The same figures on `54faa93` | `make pnr-layout` |
 | Equivalence of the routed reduced build with its RTL | every proof passes | on commit `816fdd1`, in one `make -j3 pnr` of 42.5 minutes: the seventeen unit modules (the volatility unit as its four parts, the leg table and its lane part each as its own, and `mrg_pos`) and the top level proved against the RTL at `CFG_PNR`, the longest (`mrg_pos`) in 320 s, and the routed netlist proved against the synthesized one register by register in 32 s | `make pnr` |
-| CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within the two-hour limit on 2 cores | 42.5 minutes on 8 cores on commit `368bd42` (320 CPU-minutes), passing with `160 passed, 0 failed`. On 2 cores (`taskset -c 0,1`, other work on the other six) the run of the same commit was stopped after 122 minutes, past the two-hour limit, with the mutants, coverage, lint and every formal run passed and 74 of the 160 tests run, none failed (see the known issues and [tools/README.rst](tools/README.rst)) | `.ci/run` |
+| CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within the two-hour limit on 2 cores | 41.8 minutes on 8 cores on commit `98340d1` (306 CPU-minutes), passing with `162 passed, 0 failed`, and 42.5 minutes on `368bd42`. On 2 cores (`taskset -c 0,1`, other work on the other six) the run of the same commit was stopped after 122 minutes, past the two-hour limit, with the mutants, coverage, lint and every formal run passed and 74 of the 160 tests run, none failed (see the known issues and [tools/README.rst](tools/README.rst)) | `.ci/run` |
 | Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on commit `816fdd1`. On the netlist of an earlier multi-leg commit (before the last assertions and the removal of unread lane flops), the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
 | Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on commit `816fdd1`, the small build's netlist and the reduced build's synthesized and routed netlists: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles (small) and 67 cycles (reduced), `STATUS` reads initialization done | `make gl-xstart` |
 
@@ -107,7 +107,7 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 - In the top-level tests the design answered `SEC_READ` at `W = T + 5`, `T + 6` or `T + 7` (461, 3 and 7 reads in the CI run of commit `368bd42`), so the upper end of the bound `T + 5 <= W <= T + 10` is met only in `tb_mrg_cfg`, which checks a response at every delay from five to ten cycles.
 - The serializer order is proved unbounded with two lanes. A four-lane induction at depth 24 ran out of its 15-minute limit in its base case (step 15 of 24), so four lanes are reached by a cover task only.
 - Multi-leg groups are checked formally only to a bound, with two-leg groups at the jobs' small sizes. The ordering properties hold with groups to 29 cycles from reset (`make formal-dec.groups`), which reaches the second-leg push of the earliest groups only, and the group induction (`make formal-dec.group_prove`) was not decided: at depth 8 its base case passed and its induction step was stopped after 22 minutes, and it still needs a lemma on the serializer queue. The exposure sum holds with groups to 24 cycles from reset (`make formal-expo.groups`, part of `make formal-signoff`, with 18 cycles in `make formal`) and its invariants in every cycle to 18 (`make formal-expo.groups_invariants`). At 24 cycles no quiescent cycle follows a report that releases from a group with nonzero amounts, so the released totals that such reports write are checked in simulation only. The 26-cycle check with groups gave no answer in 34 minutes. The covers of both jobs reach accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled.
-- The CI run misses its time targets in two attempts. The first attempt ordered the goals, moved the test tasks out of line and compiled the coverage models' cold code at `-O0`. The second ran three bounded formal checks at a lower depth in CI with their full depths in `make formal-signoff`, gave one coverage model behavioural RAMs, compiled the simulator's run-time library once for all coverage models and the unit models at `-O1`. The best figures are those of commit `368bd42`: 42.5 minutes on 8 cores against the aim of half an hour, with 320 CPU-minutes in all. Pinned to two cores (`taskset -c 0,1`) beside other work, the same commit's run was stopped after 122 minutes: the mutants had ended 67 minutes in, coverage 108, lint 114 and every formal run by 112, and 74 of the 160 tests had run, none failed. The critical path on 8 cores is the two top-level coverage models, which took 1,678 s and 1,859 s to build beside the other jobs, and then the 139 top-level runs on them. A two-core machine needs at least 160 minutes for 320 CPU-minutes, so the run passes the two-hour limit there, and the mutant proofs (about 29 CPU-minutes) and the double run of every test, once in the simulator and once in its coverage model, are the parts left to cut.
+- The CI run misses its time targets in two attempts. The first attempt ordered the goals, moved the test tasks out of line and compiled the coverage models' cold code at `-O0`. The second ran three bounded formal checks at a lower depth in CI with their full depths in `make formal-signoff`, gave one coverage model behavioural RAMs, compiled the simulator's run-time library once for all coverage models and the unit models at `-O1`. The best figures are 41.8 minutes on 8 cores against the aim of half an hour, with 306 CPU-minutes in all, on commit `98340d1`, and 42.5 minutes with 320 CPU-minutes on `368bd42`. Pinned to two cores (`taskset -c 0,1`) beside other work, the same commit's run was stopped after 122 minutes: the mutants had ended 67 minutes in, coverage 108, lint 114 and every formal run by 112, and 74 of the 160 tests had run, none failed. The critical path on 8 cores is the two top-level coverage models, which took 1,678 s and 1,859 s to build beside the other jobs, and then the 139 top-level runs on them. A two-core machine needs at least 160 minutes for 320 CPU-minutes, so the run passes the two-hour limit there, and the mutant proofs (about 29 CPU-minutes) and the double run of every test, once in the simulator and once in its coverage model, are the parts left to cut.
 - Three line and branch points of `rtl/` are never reached: the default arm of the report-outcome case in `mrg_cfg`, the saturation of a queued message's age in `mrg_dec`, and the overflow arm of the market-data merge in `mrg_vol_merge`.
 - The proof of mutant m13 rests on the merge's own outputs. That `mrg_oid` takes a merged report only together with its valid flag is read from the RTL, not proved. The proofs of m08, m23, m38, m46 and m49 likewise assume what their neighbours do, read from the RTL and not proved: for m08 and m38 that the leg, open-order, throttle and exposure units and the counters act on an issue record only with its valid flag, for m23 that `mrg_vol` takes the class only in the cycle after a class read, for m46 that `mrg_oid` reads the free-list head only at a group commit, and for m49 that no new order or replace reaches `mrg_oid` with a zero quantity, which `mrg_ord_rx` does not assert (see [dv/mutants/README.rst](dv/mutants/README.rst)).
 - The proof of mutant m75 holds the small build's report path with one lane, so the large build's four-lane receiver and merge are not part of it. The proof of m49 took 489 s of its 1,500 s limit on one quiet core, so on a busy machine it may run out of time, which fails `make mutants`.
