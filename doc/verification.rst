@@ -765,7 +765,7 @@ The exposure checker ``mrg_sva_expo``, bound into every top-level test, also che
 
 The formal ``share`` job (``dv/formal/mrg_fv_share.sby`` with the wrapper ``mrg_fv_share.sv``) reads the design of the exposure job with ``mrg_pos`` in place of ``mrg_expo`` and ``mrg_exec_amt`` presenting the share amounts, at small sizes with four securities. The wrapper drives new orders, replaces and cancels with free share terms (security, ``ENABLE`` and a small limit) and the reports of the exposure job. It checks the same equality as ``a_share_total`` at quiescent cycles (``a_share_open``), the same less the releases in flight in every cycle (``a_share_flight``), and that open entries keep the narrow quantities and securities that the sums rely on (``a_share_narrow``). The bounded tasks hold every ``ENABLE`` clear, so the share check itself is reached only by the cover task, which shows a reservation, a share reject, and a fill and a cancel that release shares. The group tasks add two-leg groups with a security per leg. Outside fills, positions and the share read are not in the job. ``dv/formal/README.rst`` (Share reservation) gives the depth of each task, the tasks that ``make formal`` runs and the results recorded for them.
 
-Mutant draw 4 took its 24 rows (m71 to m94) from the lines added or changed for share limits, 13 of them in the share unit, and each row names the unit testbench of its file (``tb_mrg_pos``, ``tb_mrg_cfg``, ``tb_mrg_exec``, ``tb_mrg_exec_amt``, ``tb_mrg_ref``, ``tb_mrg_leg``, ``tb_mrg_leg_lane`` or ``tb_mrg_oid``). ``dv/mutants/README.rst`` (Draw 4) records the run of the rows committed in ``9b97c1a`` with ``make mutants MUTANT_ROWS="m71 ... m94"``: 21 rows were killed, m74 was proved equivalent by ``m74.eqy``, and m75 and m78 survived. m78 was then killed by a check of ``tb_mrg_leg`` on the securities of legs past the group's count, which ``doc/design.rst`` now defines as zero, and m75 is open. It also records the rerun of the 38 earlier rows on the files that share limits changed.
+Mutant draw 4 took its 24 rows (m71 to m94) from the lines added or changed for share limits, 13 of them in the share unit, and each row names the unit testbench of its file (``tb_mrg_pos``, ``tb_mrg_cfg``, ``tb_mrg_exec``, ``tb_mrg_exec_amt``, ``tb_mrg_ref``, ``tb_mrg_leg``, ``tb_mrg_leg_lane`` or ``tb_mrg_oid``). ``dv/mutants/README.rst`` (Draw 4) records the run of the rows committed in ``9b97c1a`` with ``make mutants MUTANT_ROWS="m71 ... m94"``: 21 rows were killed, m74 was proved equivalent by ``m74.eqy``, and m75 and m78 survived. m78 was then killed by a check of ``tb_mrg_leg`` on the securities of legs past the group's count, which ``doc/design.rst`` now defines as zero, and m75 was open until ``m75.sby`` proved it equivalent. It also records the rerun of the 38 earlier rows on the files that share limits changed, the eight rows of the first draw that came back as m95 to m102 (all killed), and the proofs of m08, m23, m49 and m75 that leave no row waived or open.
 
 Runs of the share tests with the checkers bound are recorded in ``dv/formal/README.rst``. This guide gives no other results for share limits.
 
