@@ -3,20 +3,20 @@
 # The age default reaches only queue slots past the count.
 
 [gold]
-read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL --top mrg_dec_short_proof gold/rtl/mrg_pkg.sv gold/rtl/lib/mrg_fifo.sv gold/rtl/lib/mrg_ram_1r1w.sv gold/rtl/mrg_dec_egress.sv gold/rtl/mrg_dec.sv dv/mutants/mrg_dec_proof.sv dv/mutants/mrg_dec_short_proof.sv
-prep -top mrg_dec_short_proof
+read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL --top mrg_dec_proof gold/rtl/mrg_pkg.sv gold/rtl/lib/mrg_fifo.sv gold/rtl/lib/mrg_ram_1r1w.sv gold/rtl/mrg_dec_egress.sv gold/rtl/mrg_dec.sv dv/mutants/mrg_dec_proof.sv
+prep -top mrg_dec_proof
 flatten
 memory_map
 opt_clean
 
 [gate]
-read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL --top mrg_dec_short_proof rtl/mrg_pkg.sv rtl/lib/mrg_fifo.sv rtl/lib/mrg_ram_1r1w.sv rtl/mrg_dec_egress.sv rtl/mrg_dec.sv dv/mutants/mrg_dec_proof.sv dv/mutants/mrg_dec_short_proof.sv
-prep -top mrg_dec_short_proof
+read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL --top mrg_dec_proof rtl/mrg_pkg.sv rtl/lib/mrg_fifo.sv rtl/lib/mrg_ram_1r1w.sv rtl/mrg_dec_egress.sv rtl/mrg_dec.sv dv/mutants/mrg_dec_proof.sv
+prep -top mrg_dec_proof
 flatten
 memory_map
 opt_clean
 
-[match mrg_dec_short_proof]
+[match mrg_dec_proof]
 nodefault
 gold-match clk
 gold-match rst_n
@@ -26,7 +26,7 @@ gold-match narrow_o
 gold-match wide_o
 
 # Prove each unit's result as one partition
-[collect mrg_dec_short_proof]
+[collect mrg_dec_proof]
 group narrow_o
 group wide_o
 

@@ -1,8 +1,8 @@
 // Decision unit proof wrapper
 
-// Short records for the four-lane unit. mrg_dec looks at no field of the issue record but its
-// kind, and at no field of the lane result but its reason, and it never looks inside the group
-// part of the lane result or the share terms, so one bit stands for each other field.
+// Short records for both units. mrg_dec looks at no field of the issue record but its kind
+// and lane, and at no field of the lane result but its reason, and it never looks inside the
+// group part of the lane result or the share terms, so one bit stands for each other field.
 package mrg_dec_proof_pkg;
 
   import mrg_pkg::*;
@@ -194,16 +194,15 @@ module mrg_dec_proof_unit
 
 endmodule
 
+// Both units carry the short records of mrg_dec_proof_pkg. mrg_dec reads only the kind of the
+// issue record and the reason of the lane result, and it never looks inside the group part of
+// the lane result or the share terms, so a short record passes every field the unit decides on.
 module mrg_dec_proof
   import mrg_pkg::*;
   import mrg_dec_proof_pkg::*;
 #(
-    localparam int unsigned NarrowWidth = result_width(
-        1, $bits(ord_iss_t), $bits(lane_res_t), $bits(grp_lane_t), $bits(pos_lane_t)
-    ),
-    localparam int unsigned WideWidth = result_width(
-        4, $bits(short_iss_t), $bits(short_res_t), $bits(short_grp_t), $bits(short_pos_t)
-    )
+    localparam int unsigned NarrowWidth = result_width(1),
+    localparam int unsigned WideWidth = result_width(4)
 ) (
     input logic clk,
     input logic rst_n,
@@ -214,41 +213,40 @@ module mrg_dec_proof
     input logic [ReasonWidth-1:0] leg_reason_i,
     input logic [ReasonWidth-1:0] pos_reason_i,
 
-    input  logic      [0:0]             narrow_msg_valid_i,
-    input  ord_msg_t  [0:0]             narrow_msg_i,
-    input  logic      [0:0]             narrow_res_valid_i,
-    input  lane_res_t [0:0]             narrow_res_i,
-    input  logic      [0:0]             narrow_unit_valid_i,
-    input  leg_unit_t [0:0]             narrow_unit_i,
-    input  logic      [0:0]             narrow_bank_i,
-    input  grp_lane_t [0:0]             narrow_grp_i,
-    input  logic      [0:0]             narrow_pos_valid_i,
-    input  pos_lane_t [0:0]             narrow_pos_i,
-    input  logic      [0:0]             narrow_ord_tready_i,
-    input  logic      [0:0]             narrow_rej_tready_i,
-    output logic      [NarrowWidth-1:0] narrow_o,
+    input  logic       [0:0]             narrow_msg_valid_i,
+    input  ord_msg_t   [0:0]             narrow_msg_i,
+    input  logic       [0:0]             narrow_res_valid_i,
+    input  short_res_t [0:0]             narrow_res_i,
+    input  logic       [0:0]             narrow_unit_valid_i,
+    input  leg_unit_t  [0:0]             narrow_unit_i,
+    input  logic       [0:0]             narrow_bank_i,
+    input  short_grp_t [0:0]             narrow_grp_i,
+    input  logic       [0:0]             narrow_pos_valid_i,
+    input  short_pos_t [0:0]             narrow_pos_i,
+    input  logic       [0:0]             narrow_ord_tready_i,
+    input  logic       [0:0]             narrow_rej_tready_i,
+    output logic       [NarrowWidth-1:0] narrow_o,
 
-    input  logic      [3:0]           wide_msg_valid_i,
-    input  ord_msg_t  [3:0]           wide_msg_i,
-    input  logic      [3:0]           wide_res_valid_i,
-    input  short_res_t [3:0]          wide_res_i,
-    input  logic      [3:0]           wide_unit_valid_i,
-    input  leg_unit_t [3:0]           wide_unit_i,
-    input  logic      [3:0]           wide_bank_i,
-    input  short_grp_t [3:0]          wide_grp_i,
-    input  logic      [3:0]           wide_pos_valid_i,
-    input  short_pos_t [3:0]          wide_pos_i,
-    input  logic      [3:0]           wide_ord_tready_i,
-    input  logic      [3:0]           wide_rej_tready_i,
-    output logic      [WideWidth-1:0] wide_o
+    input  logic       [3:0]           wide_msg_valid_i,
+    input  ord_msg_t   [3:0]           wide_msg_i,
+    input  logic       [3:0]           wide_res_valid_i,
+    input  short_res_t [3:0]           wide_res_i,
+    input  logic       [3:0]           wide_unit_valid_i,
+    input  leg_unit_t  [3:0]           wide_unit_i,
+    input  logic       [3:0]           wide_bank_i,
+    input  short_grp_t [3:0]           wide_grp_i,
+    input  logic       [3:0]           wide_pos_valid_i,
+    input  short_pos_t [3:0]           wide_pos_i,
+    input  logic       [3:0]           wide_ord_tready_i,
+    input  logic       [3:0]           wide_rej_tready_i,
+    output logic       [WideWidth-1:0] wide_o
 );
 
-  // Width of the result of one unit with a given lane count. The pad entry and the raw slot of
-  // mrg_dec take three bits each.
-  function automatic int unsigned result_width(input int unsigned lanes, iss_bits, res_bits,
-                                               grp_bits, pos_bits);
-    return 1 + iss_bits + $bits(grp_iss_t) + 1 + res_bits + grp_bits + 1 + pos_bits + 2 + 1 +
-        ReasonWidth + $bits(cnt_grp_ev_t) + lanes + 3 + 1 + ReasonWidth + 3 + LegCountWidth;
+  // Width of the result of one unit with a given lane count
+  function automatic int unsigned result_width(input int unsigned lanes);
+    return 1 + $bits(short_iss_t) + $bits(grp_iss_t) + 1 + $bits(short_res_t) +
+        $bits(short_grp_t) + 1 + $bits(short_pos_t) + 2 + 1 + ReasonWidth + $bits(cnt_grp_ev_t) +
+        lanes + 3 + 1 + ReasonWidth + 3 + LegCountWidth;
   endfunction
 
   logic started = 1'b0;
@@ -262,6 +260,10 @@ module mrg_dec_proof
   // One unit as in the small build, one as in the large build
   mrg_dec_proof_unit #(
       .CFG(CFG_SMALL),
+      .iss_t(short_iss_t),
+      .res_t(short_res_t),
+      .grp_t(short_grp_t),
+      .pos_t(short_pos_t),
       .ResultWidth(NarrowWidth)
   ) u_narrow (
       .clk          (clk),
