@@ -295,6 +295,7 @@ done
 run_row() {
   local id=$1 file=${row_file[$1]} line=${row_line[$1]} test=${row_test[$1]}
   local tree=$out/$1 place=ok found limit result seconds run taken start proof_pid= proof_log=
+  local -a proof_cmd
   mkdir -p "$tree"
 
   found=$(OLD=${row_old[$id]} awk -v want="$line" '
@@ -341,14 +342,12 @@ run_row() {
   if [ -n "${proof[$id]:-}" ]; then
     ln -s "$root" "$tree/gold"
     if [[ ${proof[$id]} == *.sby ]]; then
-      proof_log=sby.log
-      (cd "$tree" && exec timeout --kill-after=30 "$proof_limit" \
-        sby -f -d sby "$root/${proof[$id]}" >sby.log 2>&1) &
+      proof_log=sby.log proof_cmd=(sby -f -d sby)
     else
-      proof_log=eqy.log
-      (cd "$tree" && exec timeout --kill-after=30 "$proof_limit" \
-        eqy -f -j "$proof_jobs" -d eqy "$root/${proof[$id]}" >eqy.log 2>&1) &
+      proof_log=eqy.log proof_cmd=(eqy -f -j "$proof_jobs" -d eqy)
     fi
+    (cd "$tree" && exec timeout --kill-after=30 "$proof_limit" \
+      "${proof_cmd[@]}" "$root/${proof[$id]}" >"$proof_log" 2>&1) &
     proof_pid=$!
   fi
 
