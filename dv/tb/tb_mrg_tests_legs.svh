@@ -114,14 +114,20 @@
     wait_op(op);
   endtask
 
+  // Check a finished LEG_FREE read against the model, and give the model's value
+  function automatic int leg_free_check(mrg_tb_axil_op op, string what);
+    int model = mrg_model_leg_free(op.accept_cycle);
+    if (op.rdata != uint_t'(model))
+      fail("register", $sformatf("%s: LEG_FREE read %0d in %0d, model %0d", what, op.rdata,
+                                 op.accept_cycle, model));
+    return model;
+  endfunction
+
   task automatic leg_free_expect(longint at, int expected, string what);
     mrg_tb_axil_op op;
     int model;
     read_at(RegLegFree, at, op);
-    model = mrg_model_leg_free(op.accept_cycle);
-    if (op.rdata != uint_t'(model))
-      fail("register", $sformatf("%s: LEG_FREE read %0d in %0d, model %0d", what, op.rdata,
-                                 op.accept_cycle, model));
+    model = leg_free_check(op, what);
     if (expected >= 0 && model != expected)
       fail("intent", $sformatf("%s: model gives LEG_FREE %0d in %0d, the case needs %0d", what,
                                model, op.accept_cycle, expected));
@@ -2299,12 +2305,8 @@
     counter_read_expect(CntRptUnknown, what);
     counter_read_expect(CntRptUnexpected, what);
     foreach (free_reads[i]) begin
-      int model;
       wait_op(free_reads[i]);
-      model = mrg_model_leg_free(free_reads[i].accept_cycle);
-      if (free_reads[i].rdata != uint_t'(model))
-        fail("register", $sformatf("%s: LEG_FREE read %0d in %0d, model %0d", what,
-                                   free_reads[i].rdata, free_reads[i].accept_cycle, model));
+      void'(leg_free_check(free_reads[i], what));
     end
     sec_snapshot(race_security[0], what);
     sec_snapshot(race_security[1], what);
