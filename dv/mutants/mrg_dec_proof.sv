@@ -194,9 +194,6 @@ module mrg_dec_proof_unit
 
 endmodule
 
-// Both units carry the short records of mrg_dec_proof_pkg. mrg_dec reads only the kind of the
-// issue record and the reason of the lane result, and it never looks inside the group part of
-// the lane result or the share terms, so a short record passes every field the unit decides on.
 module mrg_dec_proof
   import mrg_pkg::*;
   import mrg_dec_proof_pkg::*;
@@ -242,7 +239,8 @@ module mrg_dec_proof
     output logic       [WideWidth-1:0] wide_o
 );
 
-  // Width of the result of one unit with a given lane count
+  // Width of the result of one unit with a given lane count. The pad entry and the raw slot of
+  // mrg_dec take three bits each.
   function automatic int unsigned result_width(input int unsigned lanes);
     return 1 + $bits(short_iss_t) + $bits(grp_iss_t) + 1 + $bits(short_res_t) +
         $bits(short_grp_t) + 1 + $bits(short_pos_t) + 2 + 1 + ReasonWidth + $bits(cnt_grp_ev_t) +
