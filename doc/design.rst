@@ -21,6 +21,7 @@ The gate is a single-clock pipeline at 390.625 MHz (2.56 ns). A lane carries a 3
    rpt_in[j] -> mrg_exec deframe -> merge R -> mrg_oid report port (+ mrg_leg record) -> mrg_exec amounts -> mrg_expo report side
 
    md_in[m]  -> mrg_vol deframe -> merge U -> state read-modify-write -> variance -> mrg_band -> mrg_ref bands
+                                           +-> mrg_luld status table -> collar -> mrg_ref plan entries
 
    s_axil    -> mrg_cfg -> instrument, account, session and class commits, kill, counters
 
@@ -66,6 +67,9 @@ Units
    * - ``mrg_band``
      - shared
      - Square root, class scaling, clamp, band write
+   * - ``mrg_luld``
+     - shared
+     - Status table, auction collar, plan entry write
    * - ``mrg_cfg``
      - shared
      - AXI4-Lite registers, staged commits, counters, status
@@ -650,3 +654,50 @@ Market data
      - Band write to every replica after a pad
 
 The class table from ``mrg_cfg`` passes two registers inside ``mrg_vol``, so an operation uses the class records committed with ``W <= U - 3``. The re-band sweep count loads in ``W + 2`` and takes idle merge cycles from ``W + 3``. Re-band operations do not write the state memory.
+
+Limit-up and limit-down plan
+----------------------------
+
+``mrg_luld`` sits beside ``mrg_vol`` and ``mrg_band`` and sees every merged operation. It keeps the last status of each instrument (state, ``P`` and ``e``, 38 bits) in a status table that only status operations write. The table is written in ``U``, the cycle in which a re-band operation reads it, so with one operation per cycle in merge order a re-band operation always reads the status of every earlier operation and no forwarding is needed. The initialization clears the table to ``UNKNOWN`` in ``instruments`` cycles, beside the other tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Cycle
+     - Content
+   * - ``luld_op``
+     - ``mrg_vol`` to ``mrg_luld``
+     - ``U``
+     - Instrument, status flag, re-band flag and the decoded status fields of the merged operation
+   * - ``luld_class``
+     - ``mrg_vol`` to ``mrg_luld``
+     - ``U + 1``
+     - Class record of the operation's instrument, as for the band
+   * - ``plan_wr``
+     - ``mrg_luld`` to ``mrg_ref``
+     - ``U + 34``
+     - Plan entry written at the edge that ends ``U + 34``, in the band write's cycle
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``mrg_luld``
+   * - ``U``
+     - Status table read for a re-band operation, write for a status operation
+   * - ``U + 1``
+     - Select the message's fields or the table's, fraction ``a + e * s`` as one carry-save sum and one addition, saturation
+   * - ``U + 2``
+     - Two partial products of ``P * f``, and ``P - m`` and ``P + m`` beside them
+   * - ``U + 3``
+     - Sum of the partial products with the rounding half, ``r``
+   * - ``U + 4``
+     - ``P - r`` and ``P + r`` beside the compare of ``r`` with ``m``, then the select and the saturation
+   * - ``U + 5`` to ``U + 34``
+     - Pad, then the plan entry write to every order-lane replica
+
+No stage holds two carry chains in series. The compare that picks ``m`` runs beside the two sums that use ``r``, and the two sums that use ``m`` were formed a cycle earlier, so the last stage is one 33-bit carry chain and a select.
+
+``mrg_ref`` keeps the plan entry (state, low and high, 67 bits) in one more table per order lane, cleared at initialization and read with the band in ``A + 1``. ``mrg_collar`` checks it beside the band, and ranks ``HALTED``, ``LIMIT_UP`` and ``LIMIT_DOWN`` after ``MAX_NOTIONAL``, so the lowest code still wins. A status operation goes through the read-modify-write pipeline of ``mrg_vol`` to set or clear the gap flag, with the same forwarding as every other field, and leaves no result for ``mrg_band``.

@@ -107,7 +107,7 @@ There is one clock and one reset. All ports are synchronous to ``clk``. Lane por
    * - ``md_in_tvalid``, ``md_in_tready``, ``md_in_tlast``
      - in, out, in
      - ``M``
-     - Trade and quote updates, AXI4-Stream slave
+     - Trade, quote and status updates, AXI4-Stream slave
    * - ``md_in_tdata``, ``md_in_tkeep``
      - in
      - ``M`` x 64, ``M`` x 8
@@ -348,22 +348,36 @@ Market-data input
      - Field
    * - 0
      - 7:0
-     - Type: ``0x30`` trade, ``0x31`` quote
+     - Type: ``0x30`` trade, ``0x31`` quote, ``0x32`` status
    * - 0
      - 47:8
-     - Ignored
+     - Ignored for a trade or quote. For a status, see below.
    * - 0
      - 63:48
      - Instrument
    * - 1
      - 31:0
-     - Trade price, or bid for a quote, in ticks
+     - Trade price, or bid for a quote, in ticks. For a status, the published low edge.
    * - 1
      - 63:32
-     - Trade size (ignored), or ask for a quote
+     - Trade size (ignored), or ask for a quote. For a status, the published high edge.
    * - 2, 3
      - 63:0
      - Ignored
+
+A status message carries the listing's trading state under a limit-up and limit-down plan (see Limit-up and limit-down plan). Its beat 0 has these fields besides the type and the instrument:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 11:8
+     - State: 1 ``NONE``, 2 ``CONTINUOUS``, 3 ``AUCTION``, 4 ``HALTED``
+   * - 15:12
+     - Extension count ``e`` of the auction, 0 to 7
+   * - 47:16
+     - Auction reference price ``P`` in ticks
 
 Order checks
 ------------
@@ -480,10 +494,22 @@ Reject reasons
      - ``POSITION_SHORT``
      - new (sell), replace (sell), group with a sell leg
      - The maximum short of a security would be exceeded.
+   * - 26
+     - ``HALTED``
+     - new, replace, leg
+     - The instrument's plan state is ``HALTED``, or ``UNKNOWN`` while its ``PLAN_REQUIRED`` flag is set (see Limit-up and limit-down plan).
+   * - 27
+     - ``LIMIT_UP``
+     - new (buy), replace (buy), leg (buy)
+     - The plan state is ``CONTINUOUS`` or ``AUCTION`` and the price is above the plan's high edge.
+   * - 28
+     - ``LIMIT_DOWN``
+     - new (sell), replace (sell), leg (sell)
+     - The plan state is ``CONTINUOUS`` or ``AUCTION`` and the price is below the plan's low edge.
 
-A cancel is checked only for ``MALFORMED``, ``FIELD``, ``UNKNOWN_ORDER`` and ``PENDING``. Cancels pass the kill switch and are never throttled. A replace whose target is a multi-leg order is not checked for ``MISMATCH``, ``PENDING``, ``BUSY`` or exposure, so its reason is the lowest of ``MALFORMED``, ``FIELD``, ``KILL``, ``INSTRUMENT``, ``RESTRICTED``, ``PRICE_BAND``, ``MAX_QTY``, ``MAX_NOTIONAL``, ``THR_SESSION``, ``THR_ACCOUNT`` and ``GROUP_REPLACE`` that fail.
+A cancel is checked only for ``MALFORMED``, ``FIELD``, ``UNKNOWN_ORDER`` and ``PENDING``. Cancels pass the kill switch and are never throttled. A replace whose target is a multi-leg order is not checked for ``MISMATCH``, ``PENDING``, ``BUSY`` or exposure, so its reason is the lowest of ``MALFORMED``, ``FIELD``, ``KILL``, ``INSTRUMENT``, ``RESTRICTED``, ``PRICE_BAND``, ``MAX_QTY``, ``MAX_NOTIONAL``, ``THR_SESSION``, ``THR_ACCOUNT``, ``GROUP_REPLACE``, ``HALTED``, ``LIMIT_UP`` and ``LIMIT_DOWN`` that fail.
 
-A group is checked as a whole. Its reason is the lowest code among the lane reasons of all its legs (``MALFORMED`` to ``RESTRICTED`` and ``PRICE_BAND`` to ``MAX_NOTIONAL``, each leg on its own instrument) and the group checks at its commit (``DUPLICATE``, ``MAX_NOTIONAL`` on its totals, ``THR_SESSION``, ``THR_ACCOUNT``, ``OPEN_BUY`` to ``SHORT``, ``TABLE_FULL``, ``GROUP_FULL``, ``POSITION_LONG`` and ``POSITION_SHORT``). Every leg of a rejected group carries that reason. ``LEG_SEQUENCE`` is not ranked with the others: the messages of a broken sequence are not checked, and every one of them carries ``LEG_SEQUENCE``. The full order of precedence is therefore the code order from 1 to 20, then ``GROUP_FULL``, ``GROUP_REPLACE``, ``POSITION_LONG`` and ``POSITION_SHORT``, with ``LEG_SEQUENCE`` replacing every other reason in the units where it applies. A replace whose target is a multi-leg order gets no share check.
+A group is checked as a whole. Its reason is the lowest code among the lane reasons of all its legs (``MALFORMED`` to ``RESTRICTED``, ``PRICE_BAND`` to ``MAX_NOTIONAL`` and ``HALTED`` to ``LIMIT_DOWN``, each leg on its own instrument) and the group checks at its commit (``DUPLICATE``, ``MAX_NOTIONAL`` on its totals, ``THR_SESSION``, ``THR_ACCOUNT``, ``OPEN_BUY`` to ``SHORT``, ``TABLE_FULL``, ``GROUP_FULL``, ``POSITION_LONG`` and ``POSITION_SHORT``). Every leg of a rejected group carries that reason. ``LEG_SEQUENCE`` is not ranked with the others: the messages of a broken sequence are not checked, and every one of them carries ``LEG_SEQUENCE``. The full order of precedence is therefore the code order from 1 to 20, then ``GROUP_FULL``, ``GROUP_REPLACE``, ``POSITION_LONG``, ``POSITION_SHORT``, ``HALTED``, ``LIMIT_UP`` and ``LIMIT_DOWN``, with ``LEG_SEQUENCE`` replacing every other reason in the units where it applies. A replace whose target is a multi-leg order gets no share check.
 
 Serial order and commit
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -494,7 +520,7 @@ Messages from all order lanes are processed in units as if one unit at a time, i
 
 The commit cycle is ``C = I + 9``. At the commit, every check is evaluated against the state left by every earlier commit, of orders and of execution reports (see Execution reports for their commit cycle). If every check passes, the message or group is accepted and its updates (open-order table, leg record, throttles, exposure, share reservations) are applied at once. A rejected unit changes no state, and a unit of a broken sequence is always rejected.
 
-The instrument record, the band and the security limits that a new order, replace or leg is checked against are those in force in its own arrival cycle (see Visibility). Account limits and throttle parameters are those in force in the unit's issue cycle.
+The instrument record, the band, the plan entry and the security limits that a new order, replace or leg is checked against are those in force in its own arrival cycle (see Visibility). Account limits and throttle parameters are those in force in the unit's issue cycle.
 
 Pass latency
 ~~~~~~~~~~~~
@@ -797,12 +823,12 @@ A write of ``SEC_READ`` takes a snapshot of the position, open buy and open sell
 Volatility band
 ---------------
 
-Every well-formed market-data message updates its instrument's volatility state and writes a new band for it. A message is malformed when it does not have exactly four beats, ``tkeep`` is not all ones on a beat, the type is not ``0x30`` or ``0x31``, the instrument is not below the build's count, a trade price is zero, or a quote has a zero bid or ask or a bid above the ask. Malformed messages are dropped and counted. The instrument's valid flag is not checked on this path.
+Every well-formed trade or quote updates its instrument's volatility state and writes a new band for it. A well-formed status updates only the gap flag of the state and writes the plan entry (see Limit-up and limit-down plan). A message is malformed when it does not have exactly four beats, ``tkeep`` is not all ones on a beat, the type is not ``0x30``, ``0x31`` or ``0x32``, the instrument is not below the build's count, a trade price is zero, a quote has a zero bid or ask or a bid above the ask, or a status breaks a rule of Status message. Malformed messages are dropped and counted. The instrument's valid flag is not checked on this path.
 
 Merge
 ~~~~~
 
-Well-formed updates from all market-data lanes merge into one stream in order of arrival cycle and, within a cycle, of lane index. The merge cycle of each update is ``U(k) = max(A(k) + 2, U(k-1) + 1)``.
+Well-formed messages (trades, quotes and statuses) from all market-data lanes merge into one stream in order of arrival cycle and, within a cycle, of lane index. The merge cycle of each update is ``U(k) = max(A(k) + 2, U(k-1) + 1)``.
 
 State
 ~~~~~
@@ -836,6 +862,9 @@ Each instrument keeps the following, all zero after reset:
    * - ``m2``
      - 48
      - Warm-up: sum of squared tick changes. Weighted form: mean square, 16 fraction bits.
+   * - ``gap``
+     - 1
+     - The listing is in an auction or halted, so trades do not enter the variance
 
 Updates
 ~~~~~~~
@@ -844,6 +873,7 @@ The effective exponent ``k`` of a class is its ``K`` field clamped to 4 to 10. S
 
 A trade at price ``p``:
 
+0. If ``gap`` is set, it sets ``last = p``, ``ref = p`` and ``ref_valid``, leaves ``last_valid`` clear, and changes nothing else.
 1. If ``last_valid`` is clear, it sets ``last = p``, ``last_valid``, ``ref = p`` and ``ref_valid``, and nothing else.
 2. Otherwise the tick change is ``d = p - last``, saturated to the signed 16-bit range. It sets ``last = p``, ``ref = p`` and ``ref_valid``.
 3. If ``ew`` is clear, the cumulative form is updated. When ``n = 0``, ``kw`` is set to the class's ``k``. Then ``n = n + 1``, ``m1 = m1 + d`` and ``m2 = m2 + d*d``. If the new ``n`` equals ``2^kw``, the state converts to the weighted form in the same update: ``m1 = m1 << (16 - kw)``, ``m2 = m2 << (16 - kw)`` and ``ew`` is set.
@@ -853,10 +883,12 @@ The cumulative form gives the same mean and variance as Welford's update in exac
 
 A quote with bid ``b`` and ask ``a`` sets ``ref = (b + a) >> 1`` (sum taken in 33 bits) and ``ref_valid``, and changes nothing else.
 
+A status of ``AUCTION`` or ``HALTED`` sets ``gap`` and clears ``last_valid``. A status of ``NONE`` or ``CONTINUOUS`` clears ``gap``. A status changes nothing else in the state and writes no band. Trades printed during an auction or a halt, and the reopening print, therefore never enter the variance: after ``gap`` clears, the next trade only sets the last price, as the first trade after reset does.
+
 Variance and band
 ~~~~~~~~~~~~~~~~~
 
-After each update, and for each re-band operation, the band is computed from the new state. ``RECIP[n] = floor(2^24 / n)``.
+After each trade or quote, and for each re-band operation, the band is computed from the new state. ``RECIP[n] = floor(2^24 / n)``.
 
 1. The variance is defined when ``ew`` is set or ``n >= 2``.
 2. With ``ew`` set, ``mean = m1`` and ``msq = m2``. Otherwise ``mean = (m1 * RECIP[n]) >>> 8`` and ``msq = (m2 * RECIP[n]) >> 8``.
@@ -870,7 +902,66 @@ The class parameters and the instrument's class used are those in force in the u
 Re-band sweep
 ~~~~~~~~~~~~~
 
-A class commit or an instrument commit starts a re-band sweep, which rewrites bands that no market data may touch soon. The sweep keeps a position ``s`` and a count ``r``, both zero after reset. A commit in cycle ``W`` sets ``r`` to the number of instruments at the start of cycle ``W + 3``. In every cycle with ``r > 0`` in which no market-data update has its merge cycle, a re-band operation for instrument ``s`` takes that cycle as its merge cycle, ``s`` advances by one (wrapping to 0 after the last instrument) and ``r`` decrements. A re-band operation changes no state. It writes the band computed from the state and the parameters in force, exactly as an update does. At full market-data rate a sweep completes within ``2 * instruments + 40`` cycles of its commit.
+A class commit or an instrument commit starts a re-band sweep, which rewrites bands that no market data may touch soon. The sweep keeps a position ``s`` and a count ``r``, both zero after reset. A commit in cycle ``W`` sets ``r`` to the number of instruments at the start of cycle ``W + 3``. In every cycle with ``r > 0`` in which no market-data update has its merge cycle, a re-band operation for instrument ``s`` takes that cycle as its merge cycle, ``s`` advances by one (wrapping to 0 after the last instrument) and ``r`` decrements. A re-band operation changes no state. It writes the band computed from the state and the parameters in force, exactly as an update does, and for an instrument whose last status is ``AUCTION`` it also writes the plan entry, with the collar computed from that status and the class parameters in force (see Limit-up and limit-down plan). At full market-data rate a sweep completes within ``2 * instruments + 40`` cycles of its commit, so a class commit re-collars every instrument in an auction within that bound.
+
+Limit-up and limit-down plan
+----------------------------
+
+A listing is in one trading state at a time. In continuous trading under a limit-up and limit-down plan, the exchange publishes a band of prices, and the gate takes its edges as they are. In an auction (the open, a reopening after a pause, the close), orders are collared around the auction's reference price instead, and the gate computes the collar itself from per-class parameters. The collar widens at every extension of the auction. While a listing is halted, the gate takes no new order on it.
+
+Status message
+~~~~~~~~~~~~~~
+
+The feed handler sends a status message whenever a listing changes state, extends its auction or publishes new edges. ``P`` and ``e`` are used in ``AUCTION``, and the low and high edges in ``CONTINUOUS``. Fields that the state does not use are ignored. A status is malformed, and dropped and counted as other market data is, when its framing is wrong, its instrument is not below the build's count, its state is not 1 to 4, its extension count is above 7, it is an ``AUCTION`` with ``P = 0``, or it is a ``CONTINUOUS`` with a high edge of zero or a low edge above the high edge. A well-formed status takes one merge slot, exactly as a trade does.
+
+States
+~~~~~~
+
+Each instrument keeps the state, ``P`` and ``e`` of its last well-formed status. The initialization sets every instrument's state to ``UNKNOWN``, a fifth state that no message carries. An instrument commit leaves the state as it is, as it leaves the volatility state.
+
+The instrument record has a ``PLAN_REQUIRED`` flag (``INS_FLAGS`` bit 2). An instrument with the flag set and the state ``UNKNOWN`` rejects new orders, replaces and legs with ``HALTED`` until its first status, so a reset in mid-session fails closed. With the flag clear, ``UNKNOWN`` acts as ``NONE``. After every initialization of the gate, the feed handler must send the status of every listing that trades under a plan again, because the gate keeps none across a reset.
+
+Edges
+~~~~~
+
+The plan entry of an instrument is its state with a low and a high edge, 32 bits each. A status writes it as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Low edge
+     - High edge
+   * - ``NONE``, ``HALTED``
+     - 0
+     - 0
+   * - ``CONTINUOUS``
+     - published low
+     - published high
+   * - ``AUCTION``
+     - ``P - w``, or 0 if ``w > P``
+     - ``P + w``, or ``2^32 - 1`` if the sum does not fit in 32 bits
+
+The collar half-width ``w`` of an auction uses the class's auction fraction ``a`` and auction step ``s`` (unsigned Q0.16, ``CLS_AUC_FRACTION`` and ``CLS_AUC_STEP``) and minimum collar width ``m`` in ticks (``CLS_AUC_MIN``):
+
+1. ``f = min(a + e * s, 2^16 - 1)``, with the sum taken exactly.
+2. ``r = (P * f + 2^15) >> 16``, the product taken exactly in 48 bits, so ``P * f / 2^16`` is rounded to the nearest tick with halves rounded up.
+3. ``w = max(r, m)``.
+
+For example, ``P = 1000``, ``a = 0x0CCD`` (5%), ``s = 0x0290`` and ``e = 2`` give ``f = 0x11ED``, ``P * f = 4,589,000``, ``r = 70`` and the edges 930 and 1070.
+
+The class parameters and the instrument's class are those in force in the status's merge cycle, as for a band. A re-band operation of an instrument whose last status is ``AUCTION`` writes the plan entry again, from that status's ``P`` and ``e`` and the class parameters in force in its own merge cycle. Trades, quotes and re-band operations of instruments in any other state do not write the plan entry.
+
+Check
+~~~~~
+
+Every new order, replace and leg is checked against the plan entry and the ``PLAN_REQUIRED`` flag in force in its arrival cycle:
+
+* ``HALTED``, or ``UNKNOWN`` with the flag set, fails ``HALTED``.
+* In ``CONTINUOUS`` and ``AUCTION``, a buy priced above the high edge fails ``LIMIT_UP``, and a sell priced below the low edge fails ``LIMIT_DOWN``. A price equal to an edge passes.
+* ``NONE``, and ``UNKNOWN`` with the flag clear, are not checked.
+
+The volatility band is checked in every state, ``AUCTION`` included, so an order inside the auction collar and outside the band fails ``PRICE_BAND``. Cancels are never checked for the plan. A group takes the lowest reason over all its legs and its own checks, as for every reason.
 
 Visibility
 ----------
@@ -882,6 +973,8 @@ Visibility
      - Seen by
    * - Band written by an update or re-band operation with merge cycle ``U``
      - New orders and replaces with ``A >= U + 34``
+   * - Plan entry written by a status or re-band operation with merge cycle ``U``
+     - New orders, replaces and legs with ``A >= U + 34``
    * - Commit of an instrument record in cycle ``W``
      - Orders with ``A >= W + 3``, and market-data operations with ``U >= W + 3``
    * - Commit of a class in cycle ``W``
@@ -909,7 +1002,7 @@ Visibility
    * - Execution report or outside fill with merge cycle ``R`` (share releases and positions)
      - Orders with ``I >= R + 16``
 
-A market-data update is therefore seen by every order that arrives 37 or more cycles after the update's last beat (``U <= A_md + 3``), within the 41-cycle bound.
+A market-data update or status is therefore seen by every order that arrives 37 or more cycles after its last beat (``U <= A_md + 3``), within the 41-cycle bound.
 
 Registers
 ---------
@@ -934,7 +1027,7 @@ An access to an unmapped address, a write to a read-only register and a read of 
    * - ``0x0004``
      - ``VERSION``
      - RO
-     - ``0x00010200``
+     - ``0x00010300``
      - Interface version
    * - ``0x0008``
      - ``BUILD``
@@ -995,7 +1088,7 @@ An access to an unmapped address, a write to a read-only register and a read of 
      - ``INS_FLAGS``
      - RW
      - 0
-     - 0 ``VALID``, 1 ``RESTRICTED``, 7:4 ``CLASS``
+     - 0 ``VALID``, 1 ``RESTRICTED``, 2 ``PLAN_REQUIRED``, 7:4 ``CLASS``
    * - ``0x0108``
      - ``INS_TICK``
      - RW
@@ -1091,6 +1184,21 @@ An access to an unmapped address, a write to a read-only register and a read of 
      - WO
      -
      - Any write commits the staged class
+   * - ``0x0318``
+     - ``CLS_AUC_FRACTION``
+     - RW
+     - 0
+     - 15:0 auction fraction ``a``, Q0.16
+   * - ``0x031C``
+     - ``CLS_AUC_STEP``
+     - RW
+     - 0
+     - 15:0 auction step ``s`` per extension, Q0.16
+   * - ``0x0320``
+     - ``CLS_AUC_MIN``
+     - RW
+     - 0
+     - Minimum auction collar half-width ``m`` in ticks
    * - ``0x0400``
      - ``SES_INDEX``
      - RW
@@ -1164,7 +1272,7 @@ An access to an unmapped address, a write to a read-only register and a read of 
 
 ``STATUS`` and ``LEG_FREE`` return the state in the cycle in which the read address is accepted. The share snapshots return what the last ``SEC_READ`` loaded. ``LEG_FREE`` reads 0 while ``INIT_DONE`` is clear. ``INIT_DONE`` covers the leg records, which the initialization frees, so ``LEG_FREE`` reads the build's count once ``INIT_DONE`` is set and no group has been accepted.
 
-Bits not listed read as zero and are ignored on writes. An index at or above the build's count is accepted, and its commit changes nothing and starts no re-band sweep. The staging registers keep their values after a commit. Each commit writes its record to every copy of its table in one cycle, so an order sees either the old record or the new one, never a mix. Class records reset to zero (``K`` then takes effect as 4, and the band is 0 ticks wide).
+Bits not listed read as zero and are ignored on writes. An index at or above the build's count is accepted, and its commit changes nothing and starts no re-band sweep. The staging registers keep their values after a commit. Each commit writes its record to every copy of its table in one cycle, so an order sees either the old record or the new one, never a mix. Class records reset to zero (``K`` then takes effect as 4, and the band and the auction collar are 0 ticks wide).
 
 Counters
 ~~~~~~~~
@@ -1197,10 +1305,10 @@ Counters are 64 bits wide, wrap to zero after 2^64 - 1 and are cleared only by r
      - Execution reports dropped as unexpected
    * - 6
      - ``MD_APPLIED``
-     - Market-data updates applied (re-band operations are not counted)
+     - Market-data messages applied, statuses included (re-band operations are not counted)
    * - 7
      - ``MD_MALFORMED``
-     - Market-data messages dropped as malformed
+     - Market-data messages dropped as malformed, statuses included
    * - 8
      - ``GRP_ACCEPTED``
      - Groups accepted
@@ -1219,9 +1327,15 @@ Counters are 64 bits wide, wrap to zero after 2^64 - 1 and are cleared only by r
    * - 13
      - ``OUT_DROPPED``
      - Outside fills dropped because their instrument is not valid
+   * - 14
+     - ``ST_APPLIED``
+     - Status messages applied
+   * - 15
+     - ``ST_MALFORMED``
+     - Market-data messages dropped as malformed whose first beat has type ``0x32``
    * - ``32 + c``
      - ``REJECT_c``
-     - Rejected messages with reason code ``c`` (1 to 25), each leg counted
+     - Rejected messages with reason code ``c`` (1 to 28), each leg counted
 
 An order outcome is counted at its commit, a report or outside fill at its commit or, when malformed, at its ``tlast``, and a market-data message at its merge or, when malformed, at its ``tlast``. The outcomes of a unit and its group counter are counted together at the unit's commit, so ``ORD_ACCEPTED``, ``ORD_REJECTED`` and ``REJECT_c`` can grow by up to four in one cycle. A report is counted once whether it names a single order or a group.
 
@@ -1232,7 +1346,7 @@ Reset
 
 The AXI4-Lite readies are low in reset and in the first cycle after the block leaves reset, and rise at the end of that cycle, so an access presented in the first cycle is taken in the second. A reset drops any AXI4-Lite access in progress, including an address or data taken without its partner and a commit waiting for the initialization, so the AXI4-Lite master must be reset with the block. The tables held in memory are then cleared by an initialization that takes at most ``instruments + 64`` cycles. Until it ends, ``STATUS.INIT_DONE`` is clear and ``ord_in_tready``, ``rpt_in_tready`` and ``md_in_tready`` are low. A commit written during the initialization waits for its end: its ``bvalid`` is held until the record has been written, and no further write is accepted before that.
 
-After the initialization, every instrument record is not valid and names security 0, every band is not valid, every account limit and throttle parameter is zero, every security limits record is zero with ``ENABLE`` clear, every open buy, open sell and position of a security is zero, every share snapshot is zero, the open-order table is empty, every leg record is free, no group is open and every volatility state is zero. A new order is then rejected until its instrument, its account and a band are set up.
+After the initialization, every instrument record is not valid and names security 0, every band is not valid, every account limit and throttle parameter is zero, every security limits record is zero with ``ENABLE`` clear, every open buy, open sell and position of a security is zero, every share snapshot is zero, the open-order table is empty, every leg record is free, no group is open, every volatility state is zero, and every plan state is ``UNKNOWN`` with both edges zero. A new order is then rejected until its instrument, its account and a band are set up.
 
 Appendix: open-order hash masks
 -------------------------------

@@ -128,6 +128,19 @@ package mrg_pkg;
   localparam int unsigned KMin = 4;
   localparam int unsigned KMax = 10;
 
+  // Limit-up and limit-down plan. A status message carries the state in beat 0
+  // bits 11:8, the extension count in bits 15:12 and the auction reference price
+  // in bits 47:16, and the published low and high edges in beat 1.
+  localparam int unsigned PlanStateWidth = 3;
+  localparam int unsigned ExtWidth = 3;
+  localparam int unsigned ExtMax = 7;
+  localparam int unsigned FractionWidth = 16;
+  localparam int unsigned StatusStateLsb = 8;
+  localparam int unsigned StatusStateWidth = 4;
+  localparam int unsigned StatusExtLsb = 12;
+  localparam int unsigned StatusExtWidth = 4;
+  localparam int unsigned StatusPriceLsb = 16;
+
   // Pipeline and visibility constants, in cycles
   localparam int unsigned PassLatency = 20;
   localparam int unsigned SerialEntry = 2;
@@ -177,9 +190,20 @@ package mrg_pkg;
 
   // Market-data types
   typedef enum logic [7:0] {
-    MD_TRADE = 8'h30,
-    MD_QUOTE = 8'h31
+    MD_TRADE  = 8'h30,
+    MD_QUOTE  = 8'h31,
+    MD_STATUS = 8'h32
   } md_type_e;
+
+  // Trading states. A status message carries codes 1 to 4, and zero is the state
+  // that the initialization leaves, which no message carries.
+  typedef enum logic [PlanStateWidth-1:0] {
+    PLAN_UNKNOWN    = 3'd0,
+    PLAN_NONE       = 3'd1,
+    PLAN_CONTINUOUS = 3'd2,
+    PLAN_AUCTION    = 3'd3,
+    PLAN_HALTED     = 3'd4
+  } plan_state_e;
 
   // Reject reasons, lowest code wins
   typedef enum logic [ReasonWidth-1:0] {
@@ -208,14 +232,18 @@ package mrg_pkg;
     RSN_GROUP_FULL    = 8'd22,
     RSN_GROUP_REPLACE = 8'd23,
     RSN_POSITION_LONG = 8'd24,
-    RSN_POSITION_SHORT = 8'd25
+    RSN_POSITION_SHORT = 8'd25,
+    RSN_HALTED        = 8'd26,
+    RSN_LIMIT_UP      = 8'd27,
+    RSN_LIMIT_DOWN    = 8'd28
   } reason_e;
 
-  // Reject counters of the single-order set, of the set with multi-leg orders
-  // and of the set with share limits
+  // Reject counters of the single-order set, of the set with multi-leg orders,
+  // of the set with share limits and of the set with the plan reasons
   localparam int unsigned ReasonCount = 21;
   localparam int unsigned GroupReasonCount = 24;
   localparam int unsigned PosReasonCount = 26;
+  localparam int unsigned PlanReasonCount = 29;
 
   // Order kinds inside the pipeline
   typedef enum logic [1:0] {
@@ -264,6 +292,7 @@ package mrg_pkg;
     logic [QtyWidth-1:0]    max_qty;
     logic [AmountWidth-1:0] max_notional;
     logic [SecWidth-1:0]    security;
+    logic                   plan_required;
   } instr_rec_t;
 
   // Committed band
@@ -273,12 +302,26 @@ package mrg_pkg;
     logic [PriceWidth-1:0] high;
   } band_rec_t;
 
+  // Plan entry: the state and edges in force for orders, one replica per order
+  // lane in mrg_ref. The edges are zero in every state but CONTINUOUS and AUCTION.
+  typedef struct packed {
+    plan_state_e           state;
+    logic [PriceWidth-1:0] low;
+    logic [PriceWidth-1:0] high;
+  } plan_rec_t;
+
+  typedef struct packed {
+    logic [InstrWidth-1:0] instrument;
+    plan_rec_t             plan;
+  } plan_wr_t;
+
   // Instrument table requests and responses
   typedef struct packed {logic [InstrWidth-1:0] instrument;} ref_req_t;
 
   typedef struct packed {
     instr_rec_t instr;
     band_rec_t  band;
+    plan_rec_t  plan;
   } ref_rsp_t;
 
   typedef struct packed {
@@ -390,13 +433,36 @@ package mrg_pkg;
     thr_par_t             thr;
   } sess_wr_t;
 
-  // Class parameters
+  // Class parameters. The auction fraction and step are unsigned Q0.16, and the
+  // minimum collar width is in ticks.
   typedef struct packed {
-    logic [KWidth-1:0]      k;
-    logic [FactorWidth-1:0] factor;
-    logic [WidthWidth-1:0]  min_width;
-    logic [WidthWidth-1:0]  max_width;
+    logic [KWidth-1:0]        k;
+    logic [FactorWidth-1:0]   factor;
+    logic [WidthWidth-1:0]    min_width;
+    logic [WidthWidth-1:0]    max_width;
+    logic [FractionWidth-1:0] auc_fraction;
+    logic [FractionWidth-1:0] auc_step;
+    logic [PriceWidth-1:0]    auc_min;
   } class_rec_t;
+
+  // Status fields of a market-data message, decoded by the lane
+  typedef struct packed {
+    plan_state_e           state;
+    logic [ExtWidth-1:0]   extension;
+    logic [PriceWidth-1:0] auction_price;
+    logic [PriceWidth-1:0] low;
+    logic [PriceWidth-1:0] high;
+  } md_status_t;
+
+  // Merged market-data operation, from mrg_vol to mrg_luld in U. Status is set
+  // for a status message and reband for a re-band operation of the sweep, and
+  // both are clear for a trade or a quote.
+  typedef struct packed {
+    logic                  status;
+    logic                  reband;
+    logic [InstrWidth-1:0] instrument;
+    md_status_t            fields;
+  } luld_op_t;
 
   // Volatility result for one operation, to the band stage
   typedef struct packed {
@@ -632,6 +698,8 @@ package mrg_pkg;
     logic [3:0]             rpt_malformed;
     logic                   md_applied;
     logic [1:0]             md_malformed;
+    logic                   st_applied;
+    logic [1:0]             st_malformed;
   } cnt_ev_t;
 
   // Open-order hash masks, generated by scripts/gen_hash_masks.py
