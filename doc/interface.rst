@@ -662,7 +662,7 @@ The kill state in cycle ``n`` is ``kill_i`` sampled in cycle ``n`` ORed with ``C
 Multi-leg orders
 ----------------
 
-A multi-leg order, or group, is two to four legs that must reach the exchange together or not at all. Its legs are sent back to back on one lane. Each leg is checked in the lane as a new order at its own arrival (``FIELD``, ``KILL``, ``INSTRUMENT``, ``RESTRICTED``, ``PRICE_BAND``, ``MAX_QTY`` and ``MAX_NOTIONAL`` on its own instrument), and the lane holds legs 0 to ``n - 2`` with their results. The group then takes one place in the serial order at the arrival of its last leg, with one issue and one commit in which its ID, leg record, throttles and exposure are checked, and its ``n`` outcomes leave back to back on one output.
+A multi-leg order, or group, is two to four legs that must reach the exchange together or not at all. Its legs are sent back to back on one lane. Each leg is checked in the lane as a new order at its own arrival (``FIELD``, ``KILL``, ``INSTRUMENT``, ``RESTRICTED``, ``PRICE_BAND``, ``MAX_QTY``, ``MAX_NOTIONAL``, ``HALTED``, ``LIMIT_UP`` and ``LIMIT_DOWN`` on its own instrument), and the lane holds legs 0 to ``n - 2`` with their results. The group then takes one place in the serial order at the arrival of its last leg, with one issue and one commit in which its ID, leg record, throttles and exposure are checked, and its ``n`` outcomes leave back to back on one output.
 
 Lane sequence
 ~~~~~~~~~~~~~
@@ -744,7 +744,7 @@ Timing of a group
    * - Cycle
      - Event
    * - ``Aj``, arrival of leg ``j``
-     - Instrument record, band and kill state of leg ``j``
+     - Instrument record (with ``PLAN_REQUIRED``), band, plan entry and kill state of leg ``j``
    * - ``A``, arrival of the last leg
      - ``time_ns`` of the group
    * - ``I = max(A + 2, I_prev + 1)``
@@ -912,7 +912,7 @@ A listing is in one trading state at a time. In continuous trading under a limit
 Status message
 ~~~~~~~~~~~~~~
 
-The feed handler sends a status message whenever a listing changes state, extends its auction or publishes new edges. ``P`` and ``e`` are used in ``AUCTION``, and the low and high edges in ``CONTINUOUS``. Fields that the state does not use are ignored. A status is malformed, and dropped and counted as other market data is, when its framing is wrong, its instrument is not below the build's count, its state is not 1 to 4, its extension count is above 7, it is an ``AUCTION`` with ``P = 0``, or it is a ``CONTINUOUS`` with a high edge of zero or a low edge above the high edge. A well-formed status takes one merge slot, exactly as a trade does.
+The feed handler sends a status message whenever a listing changes state, extends its auction or publishes new edges. ``P`` and ``e`` are used in ``AUCTION``, and the low and high edges in ``CONTINUOUS``. Fields that the state does not use are ignored. A status is malformed, and dropped and counted as other market data is, when its framing is wrong, its instrument is not below the build's count, its state is not 1 to 4, its extension count is above 7 (in any state), it is an ``AUCTION`` with ``P = 0``, or it is a ``CONTINUOUS`` with a high edge of zero or a low edge above the high edge. A well-formed status takes one merge slot, exactly as a trade does.
 
 States
 ~~~~~~
@@ -1198,7 +1198,7 @@ An access to an unmapped address, a write to a read-only register and a read of 
      - ``CLS_AUC_MIN``
      - RW
      - 0
-     - Minimum auction collar half-width ``m`` in ticks
+     - 31:0 minimum auction collar half-width ``m`` in ticks
    * - ``0x0400``
      - ``SES_INDEX``
      - RW
