@@ -786,4 +786,46 @@ package mrg_pkg;
     else clamp_k = k;
   endfunction
 
+  // Share totals in carry-save form
+  typedef struct packed {
+    logic [ShareWidth-1:0] sum;
+    logic [ShareWidth-1:0] carry;
+  } pos_carry_save_t;
+
+  // Negation of the two inverted released words
+  localparam logic [ShareWidth-1:0] PosOpenCorrection = ShareWidth'(2);
+
+  // Fold one row into sum and carry words, dropping the carry out of the top
+  // bit because the totals wrap
+  function automatic pos_carry_save_t pos_fold(input pos_carry_save_t words,
+                                               input logic [ShareWidth-1:0] row);
+    pos_carry_save_t folded;
+    folded.sum   = words.sum ^ words.carry ^ row;
+    folded.carry = ((words.sum & words.carry) | (words.sum & row) | (words.carry & row)) << 1;
+    return folded;
+  endfunction
+
+  // Reduce rows to sum and carry words
+  function automatic pos_carry_save_t pos_reduce(input logic [LegMax-1:0][ShareWidth-1:0] rows);
+    pos_carry_save_t words;
+    words.sum   = rows[0];
+    words.carry = rows[1];
+    for (int index = 2; index < LegMax; index++) begin
+      words = pos_fold(words, rows[index]);
+    end
+    return words;
+  endfunction
+
+  // Reserved less released totals in carry-save form. The released words are
+  // inverted, and PosOpenCorrection completes their negation.
+  function automatic pos_carry_save_t pos_reduce_open(
+      input logic [LegMax-1:0][ShareWidth-1:0] reserved,
+      input logic [LegMax-1:0][ShareWidth-1:0] released);
+    pos_carry_save_t reserved_words;
+    pos_carry_save_t released_words;
+    reserved_words = pos_reduce(reserved);
+    released_words = pos_reduce(released);
+    return pos_fold(pos_fold(reserved_words, ~released_words.sum), ~released_words.carry);
+  endfunction
+
 endpackage

@@ -88,14 +88,6 @@ module mrg_pos_ord
   typedef logic signed [HeadWidth-1:0] head_t;
   typedef logic [ShareWidth-1:0] share_t;
 
-  typedef struct packed {
-    share_t sum;
-    share_t carry;
-  } carry_save_t;
-
-  // Negation of the two inverted released words
-  localparam share_t OpenCorrection = ShareWidth'(2);
-
   // Pipeline control
   logic [StageCommit:1] valid_q;
   ord_kind_e kind_q[1:StageDiff];
@@ -120,8 +112,8 @@ module mrg_pos_ord
   // Table reads on each leg's side, reduced to carry-save form
   logic [LegMax-1:0][ShareWidth-1:0] reserved_side[LegMax];
   logic [LegMax-1:0][ShareWidth-1:0] released_side[LegMax];
-  carry_save_t open_words[LegMax];
-  carry_save_t open_words_q[LegMax];
+  pos_carry_save_t open_words[LegMax];
+  pos_carry_save_t open_words_q[LegMax];
   share_t position_q[LegMax];
 
   // Open totals and headroom
@@ -194,37 +186,6 @@ module mrg_pos_ord
         (y[HeadWidth-2:0] & z[HeadWidth-2:0]);
     diff_out = sum + {majority, 1'b1} + HeadWidth'(1);
     return diff_out[HeadWidth-1];
-  endfunction
-
-  // Fold one row into sum and carry words, dropping the carry out of the top
-  // bit because the totals wrap
-  function automatic carry_save_t fold(input carry_save_t words, input share_t row);
-    carry_save_t folded;
-    folded.sum   = words.sum ^ words.carry ^ row;
-    folded.carry = ((words.sum & words.carry) | (words.sum & row) | (words.carry & row)) << 1;
-    return folded;
-  endfunction
-
-  // Reduce rows to sum and carry words
-  function automatic carry_save_t reduce(input logic [LegMax-1:0][ShareWidth-1:0] rows);
-    carry_save_t words;
-    words.sum   = rows[0];
-    words.carry = rows[1];
-    for (int index = 2; index < LegMax; index++) begin
-      words = fold(words, rows[index]);
-    end
-    return words;
-  endfunction
-
-  // Reserved less released totals in carry-save form. The released words are
-  // inverted, and OpenCorrection completes their negation.
-  function automatic carry_save_t reduce_open(input logic [LegMax-1:0][ShareWidth-1:0] reserved,
-                                              input logic [LegMax-1:0][ShareWidth-1:0] released);
-    carry_save_t reserved_words;
-    carry_save_t released_words;
-    reserved_words = reduce(reserved);
-    released_words = reduce(released);
-    return fold(fold(reserved_words, ~released_words.sum), ~released_words.carry);
   endfunction
 
   // Shift control along the pipeline
@@ -321,7 +282,7 @@ module mrg_pos_ord
         reserved_side[leg][leg_table] = reserved_rd_i[leg][leg_table][sell_q[StageData][leg]];
         released_side[leg][leg_table] = released_rd_i[leg][leg_table][sell_q[StageData][leg]];
       end
-      open_words[leg] = reduce_open(reserved_side[leg], released_side[leg]);
+      open_words[leg] = pos_reduce_open(reserved_side[leg], released_side[leg]);
     end
   end
 
@@ -339,7 +300,7 @@ module mrg_pos_ord
   // Open total and the signed position term of the leg's side. The open
   // total is exact modulo 2^64 and below 2^62, so it is taken unsigned.
   for (genvar leg = 0; leg < LegMax; leg++) begin : g_open
-    assign open[leg] = open_words_q[leg].sum + open_words_q[leg].carry + OpenCorrection;
+    assign open[leg] = open_words_q[leg].sum + open_words_q[leg].carry + PosOpenCorrection;
   end
 
   always_ff @(posedge clk) begin

@@ -68,14 +68,6 @@ module mrg_pos_rpt
   typedef logic [Sides-1:0][ShareWidth-1:0] row_t;
   typedef logic signed [PositionSumWidth-1:0] position_sum_t;
 
-  typedef struct packed {
-    share_t sum;
-    share_t carry;
-  } carry_save_t;
-
-  // Negation of the two inverted released words
-  localparam share_t OpenCorrection = ShareWidth'(2);
-
   localparam position_sum_t PositionMax = (position_sum_t'(1) <<< (ShareWidth - 1)) -
       position_sum_t'(1);
   localparam position_sum_t PositionMin = -PositionMax;
@@ -127,41 +119,10 @@ module mrg_pos_rpt
   logic snap_add_q;
   logic [LegMax-1:0][ShareWidth-1:0] snap_reserved[Sides];
   logic [LegMax-1:0][ShareWidth-1:0] snap_released[Sides];
-  carry_save_t snap_words[Sides];
-  carry_save_t snap_words_q[Sides];
+  pos_carry_save_t snap_words[Sides];
+  pos_carry_save_t snap_words_q[Sides];
   share_t snap_open[Sides];
   share_t snap_position_q;
-
-  // Fold one row into sum and carry words, dropping the carry out of the top
-  // bit because the totals wrap
-  function automatic carry_save_t fold(input carry_save_t words, input share_t row);
-    carry_save_t folded;
-    folded.sum   = words.sum ^ words.carry ^ row;
-    folded.carry = ((words.sum & words.carry) | (words.sum & row) | (words.carry & row)) << 1;
-    return folded;
-  endfunction
-
-  // Reduce rows to sum and carry words
-  function automatic carry_save_t reduce(input logic [LegMax-1:0][ShareWidth-1:0] rows);
-    carry_save_t words;
-    words.sum   = rows[0];
-    words.carry = rows[1];
-    for (int index = 2; index < LegMax; index++) begin
-      words = fold(words, rows[index]);
-    end
-    return words;
-  endfunction
-
-  // Reserved less released totals in carry-save form. The released words are
-  // inverted, and OpenCorrection completes their negation.
-  function automatic carry_save_t reduce_open(input logic [LegMax-1:0][ShareWidth-1:0] reserved,
-                                              input logic [LegMax-1:0][ShareWidth-1:0] released);
-    carry_save_t reserved_words;
-    carry_save_t released_words;
-    reserved_words = reduce(reserved);
-    released_words = reduce(released);
-    return fold(fold(reserved_words, ~released_words.sum), ~released_words.carry);
-  endfunction
 
   // Released rows. A read misses the writes of the two reports before on its
   // row, which are taken from the write registers instead, matched one cycle
@@ -326,12 +287,12 @@ module mrg_pos_rpt
         snap_reserved[side][leg_table] = snap_reserved_rd_i[leg_table][side];
         snap_released[side][leg_table] = snap_released_rd_i[leg_table][side];
       end
-      snap_words[side] = reduce_open(snap_reserved[side], snap_released[side]);
+      snap_words[side] = pos_reduce_open(snap_reserved[side], snap_released[side]);
     end
   end
 
   for (genvar side = 0; side < Sides; side++) begin : g_snap_open
-    assign snap_open[side] = snap_words_q[side].sum + snap_words_q[side].carry + OpenCorrection;
+    assign snap_open[side] = snap_words_q[side].sum + snap_words_q[side].carry + PosOpenCorrection;
   end
 
   always_ff @(posedge clk) begin
