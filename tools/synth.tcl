@@ -25,8 +25,11 @@ set top [dict get $settings top]
 set out [dict get $settings out]
 set netlist $out/$top.v
 
-# Expand a file list, nested lists relative to the current folder
+# Expand a file list, nested lists and include folders relative to the
+# current folder
+set include_dirs {}
 proc read_file_list {path} {
+  global include_dirs
   set files {}
   set channel [open $path r]
   set text [read $channel]
@@ -41,6 +44,12 @@ proc read_file_list {path} {
     if {$word eq "-f"} {
       incr i
       lappend files {*}[read_file_list [lindex $words $i]]
+    } elseif {[string match +incdir+* $word]} {
+      foreach dir [lrange [split $word +] 2 end] {
+        if {$dir ne {} && $dir ni $include_dirs} {
+          lappend include_dirs $dir
+        }
+      }
     } elseif {[string match -* $word] || [string match +* $word]} {
       error "synth.tcl: option $word in $path is not handled"
     } else {
@@ -70,6 +79,9 @@ foreach param [dict get $settings param] {
 }
 foreach module [dict get $settings blackbox] {
   lappend options -blackbox $module
+}
+foreach dir $include_dirs {
+  lappend options -include $dir
 }
 read_rtl -top $top {*}$options $sources
 if {[llength [dict get $settings keep]] > 0} {
