@@ -1,3 +1,4 @@
 // Large build
++incdir+rtl
 -f rtl/core.f
 rtl/mrg_large.sv

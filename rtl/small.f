@@ -1,3 +1,4 @@
 // Small build
++incdir+rtl
 -f rtl/core.f
 rtl/mrg_small.sv
