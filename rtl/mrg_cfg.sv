@@ -65,7 +65,7 @@ module mrg_cfg
 );
 
   localparam logic [31:0] IdValue = 32'h4D52_4750;
-  localparam logic [31:0] VersionValue = 32'h0001_0200;
+  localparam logic [31:0] VersionValue = 32'h0001_0300;
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
@@ -85,8 +85,10 @@ module mrg_cfg
   localparam int unsigned CntGrpTimeout = 11;
   localparam int unsigned CntOutApplied = 12;
   localparam int unsigned CntOutDropped = 13;
+  localparam int unsigned CntStApplied = 14;
+  localparam int unsigned CntStMalformed = 15;
   localparam int unsigned CntRejectBase = 32;
-  localparam int unsigned CounterCount = CntRejectBase + PosReasonCount;
+  localparam int unsigned CounterCount = CntRejectBase + PlanReasonCount;
   localparam int unsigned CounterIndexWidth = 7;
   localparam int unsigned CounterSlots = 1 << $clog2(CounterCount);
 
@@ -213,9 +215,10 @@ module mrg_cfg
           AddrInsMaxNotionalHi, AddrInsSecurity, AddrAccIndex, AddrAccOpenBuyLo, AddrAccOpenBuyHi,
           AddrAccOpenSellLo, AddrAccOpenSellHi, AddrAccLongLo, AddrAccLongHi, AddrAccShortLo,
           AddrAccShortHi, AddrAccThrInterval, AddrAccThrBurst, AddrClsIndex, AddrClsK,
-          AddrClsFactor, AddrClsMinWidth, AddrClsMaxWidth, AddrSesIndex, AddrSesThrInterval,
-          AddrSesThrBurst, AddrSecIndex, AddrSecFlags, AddrSecMaxLongLo, AddrSecMaxLongHi,
-          AddrSecMaxShortLo, AddrSecMaxShortHi: begin
+          AddrClsFactor, AddrClsMinWidth, AddrClsMaxWidth, AddrClsAucFraction, AddrClsAucStep,
+          AddrClsAucMin, AddrSesIndex, AddrSesThrInterval, AddrSesThrBurst, AddrSecIndex,
+          AddrSecFlags, AddrSecMaxLongLo, AddrSecMaxLongHi, AddrSecMaxShortLo,
+          AddrSecMaxShortHi: begin
       end
       AddrInsCommit: begin
         wr_is_commit   = 1'b1;
@@ -365,7 +368,7 @@ module mrg_cfg
         end
       end
 
-      for (int rsn = 1; rsn < PosReasonCount; rsn++) begin
+      for (int rsn = 1; rsn < PlanReasonCount; rsn++) begin
         if (cnt_ev_q.ord_valid && cnt_ev_q.ord_reason == ReasonWidth'(rsn)) begin
           counter[CntRejectBase+rsn] <= counter[CntRejectBase+rsn] + outcomes;
         end
@@ -412,6 +415,13 @@ module mrg_cfg
       end
 
       counter[CntMdMalformed] <= counter[CntMdMalformed] + 64'($countones(cnt_ev_q.md_malformed));
+
+      // Count statuses on their own as well
+      if (cnt_ev_q.st_applied) begin
+        counter[CntStApplied] <= counter[CntStApplied] + 64'd1;
+      end
+
+      counter[CntStMalformed] <= counter[CntStMalformed] + 64'($countones(cnt_ev_q.st_malformed));
     end
   end
 
@@ -446,8 +456,12 @@ module mrg_cfg
       AddrLegTimeout: rd_value = 32'(staged.leg_timeout);
       AddrLegFree: rd_value = init_done_i ? 32'(leg_free_i) : '0;
       AddrInsIndex: rd_value = 32'(staged.ins_index);
-      AddrInsFlags:
-      rd_value = {24'd0, staged.ins_class, 2'd0, staged.ins_restricted, staged.ins_valid};
+      AddrInsFlags: begin
+        rd_value[0]   = staged.ins_valid;
+        rd_value[1]   = staged.ins_restricted;
+        rd_value[2]   = staged.ins_needs_plan;
+        rd_value[7:4] = staged.ins_class;
+      end
       AddrInsTick: rd_value = 32'(staged.ins_tick);
       AddrInsMaxQty: rd_value = staged.ins_max_qty;
       AddrInsMaxNotionalLo: rd_value = staged.ins_max_notional[31:0];
@@ -469,6 +483,9 @@ module mrg_cfg
       AddrClsFactor: rd_value = 32'(staged.cls_staged.factor);
       AddrClsMinWidth: rd_value = 32'(staged.cls_staged.min_width);
       AddrClsMaxWidth: rd_value = 32'(staged.cls_staged.max_width);
+      AddrClsAucFraction: rd_value = 32'(staged.cls_staged.auc_fraction);
+      AddrClsAucStep: rd_value = 32'(staged.cls_staged.auc_step);
+      AddrClsAucMin: rd_value = staged.cls_staged.auc_min;
       AddrSesIndex: rd_value = 32'(staged.ses_index);
       AddrSesThrInterval: rd_value = staged.ses_thr.interval;
       AddrSesThrBurst: rd_value = staged.ses_thr.burst;
@@ -635,6 +652,14 @@ module mrg_cfg
       cnt_ev_q.rpt_valid && cnt_ev_q.rpt_outside |->
       cnt_ev_q.rpt_outcome inside {RPT_OUT_APPLIED, RPT_OUT_UNKNOWN})
   else $error("outside fill counted with outcome %0d", cnt_ev_q.rpt_outcome);
+
+  // A status is also a market-data message, applied or malformed
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_ev_q.st_applied |-> cnt_ev_q.md_applied)
+  else $error("status counted without its market-data message");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cnt_ev_q.st_malformed & ~cnt_ev_q.md_malformed) == '0)
+  else $error("malformed status not counted as market data, lanes %b", cnt_ev_q.st_malformed);
 
   // Count the cycles of a share read from its request, which the response must end in time
   localparam int unsigned SnapFirst = SnapReadToRsp + 2;

@@ -52,6 +52,7 @@ module mrg_cfg_stage
       staged_q.ins_index        <= '0;
       staged_q.ins_valid        <= 1'b0;
       staged_q.ins_restricted   <= 1'b0;
+      staged_q.ins_needs_plan   <= 1'b0;
       staged_q.ins_class        <= '0;
       staged_q.ins_tick         <= '0;
       staged_q.ins_max_qty      <= '0;
@@ -74,6 +75,7 @@ module mrg_cfg_stage
         AddrInsFlags: begin
           staged_q.ins_valid      <= wr_data_i[0];
           staged_q.ins_restricted <= wr_data_i[1];
+          staged_q.ins_needs_plan <= wr_data_i[2];
           staged_q.ins_class      <= wr_data_i[7:4];
         end
         AddrInsTick:          staged_q.ins_tick <= wr_data_i[TickWidth-1:0];
@@ -97,6 +99,9 @@ module mrg_cfg_stage
         AddrClsFactor:        staged_q.cls_staged.factor <= wr_data_i[FactorWidth-1:0];
         AddrClsMinWidth:      staged_q.cls_staged.min_width <= wr_data_i[WidthWidth-1:0];
         AddrClsMaxWidth:      staged_q.cls_staged.max_width <= wr_data_i[WidthWidth-1:0];
+        AddrClsAucFraction:   staged_q.cls_staged.auc_fraction <= wr_data_i[FractionWidth-1:0];
+        AddrClsAucStep:       staged_q.cls_staged.auc_step <= wr_data_i[FractionWidth-1:0];
+        AddrClsAucMin:        staged_q.cls_staged.auc_min <= wr_data_i[PriceWidth-1:0];
         AddrSesIndex:         staged_q.ses_index <= wr_data_i[SessWidth-1:0];
         AddrSesThrInterval:   staged_q.ses_thr.interval <= wr_data_i;
         AddrSesThrBurst:      staged_q.ses_thr.burst <= wr_data_i;
@@ -162,6 +167,7 @@ module mrg_cfg_stage
       ins_wr_o.instr.max_qty <= staged_q.ins_max_qty;
       ins_wr_o.instr.max_notional <= staged_q.ins_max_notional;
       ins_wr_o.instr.security <= staged_q.ins_security;
+      ins_wr_o.instr.plan_required <= staged_q.ins_needs_plan;
       acct_wr_o.account <= staged_q.acc_index;
       acct_wr_o.limits <= staged_q.acc_limits;
       acct_wr_o.thr <= staged_q.acc_thr;

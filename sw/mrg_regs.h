@@ -20,7 +20,7 @@
 #define MRG_LEG_FREE                0x002Cu
 
 #define MRG_ID_VALUE                0x4D524750u
-#define MRG_VERSION_VALUE           0x00010200u
+#define MRG_VERSION_VALUE           0x00010300u
 #define MRG_CTRL_KILL               (1u << 0)
 #define MRG_STATUS_INIT_DONE        (1u << 0)
 #define MRG_STATUS_KILL_ACTIVE      (1u << 1)
@@ -47,6 +47,7 @@
 
 #define MRG_INS_FLAGS_VALID         (1u << 0)
 #define MRG_INS_FLAGS_RESTRICTED    (1u << 1)
+#define MRG_INS_FLAGS_PLAN_REQUIRED (1u << 2)
 #define MRG_INS_FLAGS_CLASS(c)      (((uint32_t)(c) & 0xFu) << 4)
 #define MRG_INS_SECURITY_MASK       0xFFFFu
 
@@ -71,6 +72,12 @@
 #define MRG_CLS_MIN_WIDTH           0x030Cu
 #define MRG_CLS_MAX_WIDTH           0x0310u
 #define MRG_CLS_COMMIT              0x0314u
+#define MRG_CLS_AUC_FRACTION        0x0318u
+#define MRG_CLS_AUC_STEP            0x031Cu
+#define MRG_CLS_AUC_MIN             0x0320u
+
+#define MRG_CLS_AUC_FRACTION_MASK   0xFFFFu
+#define MRG_CLS_AUC_STEP_MASK       0xFFFFu
 
 /* Session staging */
 #define MRG_SES_INDEX               0x0400u
@@ -115,6 +122,8 @@
 #define MRG_CNT_GRP_TIMEOUT         11u
 #define MRG_CNT_OUT_APPLIED         12u
 #define MRG_CNT_OUT_DROPPED         13u
+#define MRG_CNT_ST_APPLIED          14u
+#define MRG_CNT_ST_MALFORMED        15u
 #define MRG_CNT_REJECT(reason)      (32u + (uint32_t)(reason))
 
 /* Reject reasons, carried in byte 3 of a reject message */
@@ -143,7 +152,10 @@ enum mrg_reason {
   MRG_RSN_GROUP_FULL = 22,
   MRG_RSN_GROUP_REPLACE = 23,
   MRG_RSN_POSITION_LONG = 24,
-  MRG_RSN_POSITION_SHORT = 25
+  MRG_RSN_POSITION_SHORT = 25,
+  MRG_RSN_HALTED = 26,
+  MRG_RSN_LIMIT_UP = 27,
+  MRG_RSN_LIMIT_DOWN = 28
 };
 
 /* Message types */
@@ -161,6 +173,7 @@ enum mrg_reason {
 #define MRG_RPT_OUTSIDE_FILL        0x26u
 #define MRG_MD_TRADE                0x30u
 #define MRG_MD_QUOTE                0x31u
+#define MRG_MD_STATUS               0x32u
 
 /* Leg fields of order beat 0, and the filled leg of report beat 0 */
 #define MRG_LEG_SELL                (1u << 8)
@@ -172,5 +185,20 @@ enum mrg_reason {
 
 /* Side of an outside fill, report beat 0 */
 #define MRG_RPT_OUTSIDE_SELL        (1u << 8)
+
+/* Status fields of market-data beat 0; the published low and high edges are
+   bits 31:0 and 63:32 of beat 1 */
+#define MRG_STATUS_STATE(s)         (((uint64_t)(s) & 0xFu) << 8)
+#define MRG_STATUS_EXTENSION(e)     (((uint64_t)(e) & 0xFu) << 12)
+#define MRG_STATUS_PRICE(p)         (((uint64_t)(p) & 0xFFFFFFFFu) << 16)
+#define MRG_STATUS_EXTENSION_MAX    7u
+
+/* Trading states of a status message */
+enum mrg_plan_state {
+  MRG_STATE_NONE = 1,
+  MRG_STATE_CONTINUOUS = 2,
+  MRG_STATE_AUCTION = 3,
+  MRG_STATE_HALTED = 4
+};
 
 #endif
