@@ -17,8 +17,19 @@ module tb_mrg_cfg;
   localparam logic [15:0] RegVersion = 16'h0004;
   localparam logic [15:0] RegSecurities = 16'h001C;
   localparam logic [15:0] RegInsIndex = 16'h0100;
+  localparam logic [15:0] RegInsFlags = 16'h0104;
   localparam logic [15:0] RegInsCommit = 16'h0118;
   localparam logic [15:0] RegInsSecurity = 16'h011C;
+  localparam logic [15:0] RegClsIndex = 16'h0300;
+  localparam logic [15:0] RegClsK = 16'h0304;
+  localparam logic [15:0] RegClsFactor = 16'h0308;
+  localparam logic [15:0] RegClsMinWidth = 16'h030C;
+  localparam logic [15:0] RegClsMaxWidth = 16'h0310;
+  localparam logic [15:0] RegClsCommit = 16'h0314;
+  localparam logic [15:0] RegClsAucFraction = 16'h0318;
+  localparam logic [15:0] RegClsAucStep = 16'h031C;
+  localparam logic [15:0] RegClsAucMin = 16'h0320;
+  localparam logic [15:0] RegClsUnmapped = 16'h0324;
   localparam logic [15:0] RegSecIndex = 16'h0500;
   localparam logic [15:0] RegSecFlags = 16'h0504;
   localparam logic [15:0] RegSecMaxLongLo = 16'h0508;
@@ -37,6 +48,10 @@ module tb_mrg_cfg;
   localparam int unsigned CntRptUnknown = 4;
   localparam int unsigned CntOutApplied = 12;
   localparam int unsigned CntOutDropped = 13;
+  localparam int unsigned CntMdApplied = 6;
+  localparam int unsigned CntMdMalformed = 7;
+  localparam int unsigned CntStApplied = 14;
+  localparam int unsigned CntStMalformed = 15;
   localparam int unsigned CntRejectBase = 32;
 
   tb_mrg_rng rng = new(0);
@@ -159,6 +174,7 @@ module tb_mrg_cfg;
   sec_wr_t sec_wr_seen;
   int unsigned ins_wr_cycle;
   instr_wr_t ins_wr_seen;
+  int unsigned sweep_count;
   int unsigned bvalid_cycle;
   bit write_ready_in_read;
 
@@ -186,6 +202,7 @@ module tb_mrg_cfg;
     snap_rsp = '0;
     snap_req_count = 0;
     sec_wr_count = 0;
+    sweep_count = 0;
     write_ready_in_read = 1'b0;
     forever begin
       @(posedge clk);
@@ -206,6 +223,7 @@ module tb_mrg_cfg;
         ins_wr_cycle = cycle;
         ins_wr_seen  = ins_wr;
       end
+      if (sweep_trigger) sweep_count++;
       if (bvalid && bready) bvalid_cycle = cycle;
       if (snap_pending && (awready || wready)) write_ready_in_read = 1'b1;
       #0.2;
@@ -364,6 +382,9 @@ module tb_mrg_cfg;
     longint unsigned value;
     int unsigned security;
     cnt_ev_t ev;
+    class_rec_t [CFG.classes-1:0] classes_before;
+    class_rec_t expected_class;
+    int unsigned class_index;
 
     $display("tb_mrg_cfg: seed %0d", plusarg_seed());
     checks = 0;
@@ -401,7 +422,7 @@ module tb_mrg_cfg;
 
     // Identification and sizes
     $display("[%0d] version, counts and staging registers", cycle);
-    read_expect(RegVersion, 32'h0001_0200);
+    read_expect(RegVersion, 32'h0001_0300);
     read_expect(RegSecurities, CFG.securities);
 
     // Staging registers read back with their listed bits only
@@ -452,6 +473,76 @@ module tb_mrg_cfg;
           ins_wr_seen.instr.security == 16'hBEEF,
         "instrument commit with its security");
 
+    // Plan flag of the instrument record
+    $display("[%0d] instrument plan flag and class auction fields", cycle);
+    write_ok(RegInsFlags, 32'hFFFF_FFFF);
+    read_expect(RegInsFlags, 32'h0000_00F7);
+    axi_write(RegInsCommit, '0, resp, accepted, response);
+    check(
+        ins_wr_cycle == response && ins_wr_seen.instr.plan_required &&
+          ins_wr_seen.instr.valid && ins_wr_seen.instr.restricted && ins_wr_seen.instr.iclass == 4'hF,
+        "instrument commit with PLAN_REQUIRED set");
+    write_ok(RegInsFlags, 32'h0000_0031);
+    read_expect(RegInsFlags, 32'h0000_0031);
+    axi_write(RegInsCommit, '0, resp, accepted, response);
+    check(
+        ins_wr_cycle == response && !ins_wr_seen.instr.plan_required &&
+          ins_wr_seen.instr.valid && !ins_wr_seen.instr.restricted && ins_wr_seen.instr.iclass == 4'h3,
+        "instrument commit with PLAN_REQUIRED clear");
+    write_ok(RegInsFlags, 32'h0000_0004);
+    read_expect(RegInsFlags, 32'h0000_0004);
+
+    // Auction fields read back with their listed bits only
+    write_ok(RegClsAucFraction, 32'hFFFF_FFFF);
+    read_expect(RegClsAucFraction, 32'h0000_FFFF);
+    write_ok(RegClsAucStep, 32'hFFFF_FFFF);
+    read_expect(RegClsAucStep, 32'h0000_FFFF);
+    write_ok(RegClsAucMin, 32'hFFFF_FFFF);
+    read_expect(RegClsAucMin, 32'hFFFF_FFFF);
+    read_expect(RegClsUnmapped, '0, RespSlvErr);
+    axi_write(RegClsUnmapped, 32'h1, resp, accepted, response);
+    check(resp == RespSlvErr, "write of 0x0324 accepted");
+    read_expect(RegClsAucMin, 32'hFFFF_FFFF);
+
+    // Class commits carry the auction fields with the rest of the record
+    for (int k = 0; k < 8; k++) begin
+      class_index = (k == 0) ? CFG.classes - 1 : rng.range(0, CFG.classes - 1);
+      expected_class.k = 4'(rng.next32());
+      expected_class.factor = 12'(rng.next32());
+      expected_class.min_width = 24'(rng.next32());
+      expected_class.max_width = 24'(rng.next32());
+      expected_class.auc_fraction = 16'(rng.next32());
+      expected_class.auc_step = 16'(rng.next32());
+      expected_class.auc_min = rng.next32();
+      write_ok(RegClsIndex, class_index);
+      write_ok(RegClsK, {28'hABCDEF0, expected_class.k});
+      write_ok(RegClsFactor, {20'hFFFFF, expected_class.factor});
+      write_ok(RegClsMinWidth, {8'h5A, expected_class.min_width});
+      write_ok(RegClsMaxWidth, {8'hA5, expected_class.max_width});
+      write_ok(RegClsAucFraction, {16'hDEAD, expected_class.auc_fraction});
+      write_ok(RegClsAucStep, {16'hBEEF, expected_class.auc_step});
+      write_ok(RegClsAucMin, expected_class.auc_min);
+      read_expect(RegClsAucFraction, 32'(expected_class.auc_fraction));
+      read_expect(RegClsAucStep, 32'(expected_class.auc_step));
+      read_expect(RegClsAucMin, expected_class.auc_min);
+      classes_before = class_tab;
+      value = sweep_count;
+      axi_write(RegClsCommit, rng.next32(), resp, accepted, response);
+      check(resp == RespOkay, "CLS_COMMIT answered with an error");
+      repeat (3) @(posedge clk);
+      check(sweep_count == value + 1, $sformatf(
+            "class commit gave %0d sweep triggers", sweep_count - value));
+      for (int cls = 0; cls < CFG.classes; cls++) begin
+        if (cls == class_index) begin
+          check(class_tab[cls] == expected_class, $sformatf(
+                "class %0d committed as %h, expected %h", cls, class_tab[cls], expected_class));
+        end else begin
+          check(class_tab[cls] == classes_before[cls], $sformatf(
+                "class %0d changed by a commit of class %0d", cls, class_index));
+        end
+      end
+    end
+
     // Share reads at every delay the specification allows, and past the count
     $display("[%0d] share reads, responses %0d to %0d cycles after the write", cycle,
              SnapReadToRsp + 2, SnapBound);
@@ -486,6 +577,29 @@ module tb_mrg_cfg;
     count_event(ev, 3);
     ev.ord_reason = RSN_POSITION_SHORT;
     count_event(ev, 2);
+    ev.ord_reason = RSN_HALTED;
+    count_event(ev, 4);
+    count_event(ev, 1);
+    ev.ord_reason = RSN_LIMIT_UP;
+    count_event(ev, 2);
+    ev.ord_reason = RSN_LIMIT_DOWN;
+    count_event(ev, 3);
+
+    // Statuses count as market data and on their own
+    ev = '0;
+    ev.md_applied = 1'b1;
+    repeat (2) count_event(ev, 1);
+    ev.st_applied = 1'b1;
+    repeat (3) count_event(ev, 1);
+    ev = '0;
+    ev.md_malformed = 2'b11;
+    ev.st_malformed = 2'b10;
+    count_event(ev, 1);
+    ev.st_malformed = 2'b11;
+    count_event(ev, 1);
+    ev.md_malformed = 2'b01;
+    ev.st_malformed = 2'b00;
+    count_event(ev, 1);
     repeat (2) @(posedge clk);
     read_counter(CntOutApplied, value);
     check(value == 3, $sformatf("OUT_APPLIED %0d, expected 3", value));
@@ -499,6 +613,22 @@ module tb_mrg_cfg;
     check(value == 3, $sformatf("REJECT_24 %0d, expected 3", value));
     read_counter(CntRejectBase + RSN_POSITION_SHORT, value);
     check(value == 2, $sformatf("REJECT_25 %0d, expected 2", value));
+    read_counter(CntRejectBase + RSN_HALTED, value);
+    check(value == 5, $sformatf("REJECT_26 %0d, expected 5", value));
+    read_counter(CntRejectBase + RSN_LIMIT_UP, value);
+    check(value == 2, $sformatf("REJECT_27 %0d, expected 2", value));
+    read_counter(CntRejectBase + RSN_LIMIT_DOWN, value);
+    check(value == 3, $sformatf("REJECT_28 %0d, expected 3", value));
+    read_counter(CntRejectBase + 29, value);
+    check(value == 0, $sformatf("counter 61 %0d, expected 0", value));
+    read_counter(CntMdApplied, value);
+    check(value == 5, $sformatf("MD_APPLIED %0d, expected 5", value));
+    read_counter(CntStApplied, value);
+    check(value == 3, $sformatf("ST_APPLIED %0d, expected 3", value));
+    read_counter(CntMdMalformed, value);
+    check(value == 5, $sformatf("MD_MALFORMED %0d, expected 5", value));
+    read_counter(CntStMalformed, value);
+    check(value == 3, $sformatf("ST_MALFORMED %0d, expected 3", value));
 
     // Reset clears the snapshot
     $display("[%0d] reset", cycle);
@@ -510,6 +640,9 @@ module tb_mrg_cfg;
     read_expect(RegSecPositionLo, '0);
     read_expect(RegSecOpenSellHi, '0);
     read_expect(RegSecFlags, '0);
+    read_expect(RegInsFlags, '0);
+    read_expect(RegClsAucFraction, '0);
+    read_expect(RegClsAucMin, '0);
 
     $display("tb_mrg_cfg: %0d share requests", snap_req_count);
     $display("tb_mrg_cfg: %0d checks, %0d errors", checks, errors);
