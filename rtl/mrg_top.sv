@@ -95,38 +95,38 @@ module mrg_top
       vol_init_done & leg_init_done & pos_init_done;
 
   // Configuration commits
-  logic                              ins_wr_valid;
-  instr_wr_t                         ins_wr;
-  logic                              acct_wr_valid;
-  acct_wr_t                          acct_wr;
-  logic                              sess_wr_valid;
-  sess_wr_t                          sess_wr;
-  class_rec_t  [    CFG.classes-1:0] class_tab;
-  logic                              sweep_trigger;
-  logic                              sweep_busy;
-  logic                              kill_reg;
-  logic                              kill_reg_q1;
-  logic                              kill_reg_q2;
-  logic                              kill_state;
-  cnt_ev_t                           cnt_ev;
-  cnt_grp_ev_t                       cnt_grp_ev;
-  logic                              group_open;
-  logic        [LegRecordWidthMax:0] leg_free;
-  logic        [LegTimeoutWidth-1:0] leg_timeout;
+  logic                                ins_wr_valid;
+  instr_wr_t                           ins_wr;
+  logic                                acct_wr_valid;
+  acct_wr_t                            acct_wr;
+  logic                                sess_wr_valid;
+  sess_wr_t                            sess_wr;
+  class_rec_t    [    CFG.classes-1:0] class_tab;
+  logic                                sweep_trigger;
+  logic                                sweep_busy;
+  logic                                kill_reg;
+  logic                                kill_reg_q1;
+  logic                                kill_reg_q2;
+  logic                                kill_state;
+  cnt_ev_t                             cnt_ev;
+  cnt_grp_ev_t                         cnt_grp_ev;
+  logic                                group_open;
+  logic          [LegRecordWidthMax:0] leg_free;
+  logic          [LegTimeoutWidth-1:0] leg_timeout;
 
   // Share tables, outside fills and security commits
-  logic                         sec_wr_valid;
-  sec_wr_t                      sec_wr;
-  logic                         rpt_ins_rd_valid;
-  logic        [InstrWidth-1:0] rpt_ins_rd_instrument;
-  ins_rpt_t                     rpt_ins;
+  logic                                sec_wr_valid;
+  sec_wr_t                             sec_wr;
+  logic                                rpt_ins_rd_valid;
+  logic          [     InstrWidth-1:0] rpt_ins_rd_instrument;
+  ins_rpt_t                            rpt_ins;
 
-  logic                         pos_amt_valid;
-  pos_amt_t                     pos_amt;
-  logic                         snap_req_valid;
-  pos_snap_req_t                snap_req;
-  logic                         snap_rsp_valid;
-  pos_snap_rsp_t                snap_rsp;
+  logic                                pos_amt_valid;
+  pos_amt_t                            pos_amt;
+  logic                                snap_req_valid;
+  pos_snap_req_t                       snap_req;
+  logic                                snap_rsp_valid;
+  pos_snap_rsp_t                       snap_rsp;
 
 
   // Delay the kill bit so it takes effect three cycles after its write
@@ -288,25 +288,25 @@ module mrg_top
       .sec_wr_t (sec_wr_t),
       .rpt_ins_t(ins_rpt_t)
   ) u_ref (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .init_done_o        (ref_init_done),
-      .ins_wr_valid_i     (ins_wr_valid),
-      .ins_wr_i           (ins_wr),
-      .band_wr_valid_i    (band_wr_valid),
-      .band_wr_i          (band_wr),
-      .rd_valid_i         (msg_valid),
-      .rd_req_i           (ref_req),
-      .rd_rsp_o           (ref_rsp),
-      .cls_rd_valid_i     (cls_rd_valid),
-      .cls_rd_instrument_i(cls_rd_instrument),
-      .cls_rd_class_o     (cls_rd_class),
-      .sec_wr_valid_i     (sec_wr_valid),
-      .sec_wr_i           (sec_wr),
-      .sec_rsp_o          (sec_rsp),
-      .rpt_ins_rd_valid_i (rpt_ins_rd_valid),
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .init_done_o            (ref_init_done),
+      .ins_wr_valid_i         (ins_wr_valid),
+      .ins_wr_i               (ins_wr),
+      .band_wr_valid_i        (band_wr_valid),
+      .band_wr_i              (band_wr),
+      .rd_valid_i             (msg_valid),
+      .rd_req_i               (ref_req),
+      .rd_rsp_o               (ref_rsp),
+      .cls_rd_valid_i         (cls_rd_valid),
+      .cls_rd_instrument_i    (cls_rd_instrument),
+      .cls_rd_class_o         (cls_rd_class),
+      .sec_wr_valid_i         (sec_wr_valid),
+      .sec_wr_i               (sec_wr),
+      .sec_rsp_o              (sec_rsp),
+      .rpt_ins_rd_valid_i     (rpt_ins_rd_valid),
       .rpt_ins_rd_instrument_i(rpt_ins_rd_instrument),
-      .rpt_ins_o          (rpt_ins)
+      .rpt_ins_o              (rpt_ins)
   );
 
   // Decision, serializer and egress
@@ -496,33 +496,33 @@ module mrg_top
       .ins_rpt_t(ins_rpt_t),
       .pos_amt_t(pos_amt_t)
   ) u_exec (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .init_done_i    (init_done),
-      .s_tvalid_i     (rpt_in_tvalid),
-      .s_tready_o     (rpt_in_tready),
-      .s_tdata_i      (rpt_in_tdata),
-      .s_tkeep_i      (rpt_in_tkeep),
-      .s_tlast_i      (rpt_in_tlast),
-      .rpt_valid_o    (rpt_valid),
-      .rpt_o          (rpt),
-      .rpt_leg_o      (rpt_leg),
-      .rpt_ins_rd_valid_o(rpt_ins_rd_valid),
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .init_done_i            (init_done),
+      .s_tvalid_i             (rpt_in_tvalid),
+      .s_tready_o             (rpt_in_tready),
+      .s_tdata_i              (rpt_in_tdata),
+      .s_tkeep_i              (rpt_in_tkeep),
+      .s_tlast_i              (rpt_in_tlast),
+      .rpt_valid_o            (rpt_valid),
+      .rpt_o                  (rpt),
+      .rpt_leg_o              (rpt_leg),
+      .rpt_ins_rd_valid_o     (rpt_ins_rd_valid),
       .rpt_ins_rd_instrument_o(rpt_ins_rd_instrument),
-      .rpt_ins_i      (rpt_ins),
-      .rpt_res_valid_i(rpt_res_valid),
-      .rpt_res_i      (rpt_res),
-      .grp_rpt_res_i  (grp_rpt_res),
-      .amt_valid_o    (amt_valid),
-      .amt_o          (amt),
-      .grp_amt_valid_o(grp_amt_valid),
-      .grp_amt_o      (grp_amt),
-      .pos_amt_valid_o(pos_amt_valid),
-      .pos_amt_o      (pos_amt),
-      .cnt_valid_o    (cnt_ev.rpt_valid),
-      .cnt_outcome_o  (cnt_ev.rpt_outcome),
-      .cnt_outside_o  (cnt_ev.rpt_outside),
-      .cnt_malformed_o(cnt_ev.rpt_malformed[P-1:0])
+      .rpt_ins_i              (rpt_ins),
+      .rpt_res_valid_i        (rpt_res_valid),
+      .rpt_res_i              (rpt_res),
+      .grp_rpt_res_i          (grp_rpt_res),
+      .amt_valid_o            (amt_valid),
+      .amt_o                  (amt),
+      .grp_amt_valid_o        (grp_amt_valid),
+      .grp_amt_o              (grp_amt),
+      .pos_amt_valid_o        (pos_amt_valid),
+      .pos_amt_o              (pos_amt),
+      .cnt_valid_o            (cnt_ev.rpt_valid),
+      .cnt_outcome_o          (cnt_ev.rpt_outcome),
+      .cnt_outside_o          (cnt_ev.rpt_outside),
+      .cnt_malformed_o        (cnt_ev.rpt_malformed[P-1:0])
   );
 
   if (P < 4) begin : g_rpt_cnt_pad
@@ -597,25 +597,25 @@ module mrg_top
       .snap_req_t(pos_snap_req_t),
       .snap_rsp_t(pos_snap_rsp_t)
   ) u_pos (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .init_done_o   (pos_init_done),
-      .iss_valid_i   (iss_valid),
-      .iss_i         (iss),
-      .grp_iss_i     (grp_iss),
-      .pos_valid_i   (iss_pos_valid),
-      .pos_i         (iss_pos),
-      .look_valid_i  (look_valid),
-      .look_i        (look),
-      .reason_o      (pos_reason),
-      .commit_valid_i(commit_valid),
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .init_done_o    (pos_init_done),
+      .iss_valid_i    (iss_valid),
+      .iss_i          (iss),
+      .grp_iss_i      (grp_iss),
+      .pos_valid_i    (iss_pos_valid),
+      .pos_i          (iss_pos),
+      .look_valid_i   (look_valid),
+      .look_i         (look),
+      .reason_o       (pos_reason),
+      .commit_valid_i (commit_valid),
       .commit_accept_i(commit_accept),
-      .amt_valid_i   (pos_amt_valid),
-      .amt_i         (pos_amt),
-      .snap_valid_i  (snap_req_valid),
-      .snap_i        (snap_req),
-      .snap_valid_o  (snap_rsp_valid),
-      .snap_o        (snap_rsp)
+      .amt_valid_i    (pos_amt_valid),
+      .amt_i          (pos_amt),
+      .snap_valid_i   (snap_req_valid),
+      .snap_i         (snap_req),
+      .snap_valid_o   (snap_rsp_valid),
+      .snap_o         (snap_rsp)
   );
 
   // Volatility and band
