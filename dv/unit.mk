@@ -144,3 +144,16 @@ TESTS += tb_mrg_leg_top
 tb_mrg_leg_top_TOP := tb_mrg_leg_top
 tb_mrg_leg_top_LISTS := dv/unit/tb_mrg_leg_top.f
 tb_mrg_leg_top_SEED := 1
+
+TESTS += tb_mrg_luld tb_mrg_luld_large
+
+tb_mrg_luld_TOP := tb_mrg_luld
+tb_mrg_luld_LISTS := dv/unit/tb_mrg_luld.f
+tb_mrg_luld_SEED := 1
+tb_mrg_luld_OPTIONS := +SEED=$(tb_mrg_luld_SEED)
+
+tb_mrg_luld_large_TOP := tb_mrg_luld
+tb_mrg_luld_large_LISTS := $(tb_mrg_luld_LISTS)
+tb_mrg_luld_large_SEED := 2
+tb_mrg_luld_large_DEFINES := MRG_TB_LARGE
+tb_mrg_luld_large_OPTIONS := +SEED=$(tb_mrg_luld_large_SEED)
