@@ -55,14 +55,14 @@ module mrg_luld
   } status_t;
 
   typedef struct packed {
-    logic                 status;
-    logic [AddrWidth-1:0] instrument;
-    status_t              message;
+    logic                  status;
+    logic [AddrWidth-1:0]  instrument;
+    status_t               message;
     logic [PriceWidth-1:0] low;
     logic [PriceWidth-1:0] high;
   } op_fields_t;
 
-  // Entry fields carried beside the collar arithmetic
+  // Entry carried beside the collar arithmetic
   typedef struct packed {
     logic [AddrWidth-1:0] instrument;
     plan_rec_t            plan;
@@ -70,7 +70,7 @@ module mrg_luld
 
   localparam int unsigned StatusWidth = $bits(status_t);
 
-  // Initialization clears every status to UNKNOWN
+  // Clear every status to UNKNOWN after reset
   logic                 init_busy_q;
   logic [AddrWidth-1:0] init_addr_q;
 
@@ -88,14 +88,14 @@ module mrg_luld
 
   assign init_done_o = !init_busy_q;
 
-  // U: status table write for a status, read for a re-band operation
-  logic                   op_used;
-  logic                   table_rd_en;
-  logic                   table_wr_en;
-  logic [  AddrWidth-1:0] table_wr_addr;
-  status_t                table_wr_word;
-  logic [StatusWidth-1:0] table_rd_data;
-  op_fields_t             op_fields;
+  // U: write the table for a status, read it for a re-band operation
+  logic                         op_used;
+  logic                         table_rd_en;
+  logic                         table_wr_en;
+  logic       [  AddrWidth-1:0] table_wr_addr;
+  status_t                      table_wr_word;
+  logic       [StatusWidth-1:0] table_rd_data;
+  op_fields_t                   op_fields;
 
   assign op_used = op_valid_i && (op_i.status || op_i.reband);
   assign table_rd_en = op_valid_i && op_i.reband;
@@ -147,12 +147,12 @@ module mrg_luld
   end
 
   // U + 1: pick the message's status or the table's, and form the fraction
-  status_t                         table_word;
-  status_t                         selected;
-  logic                            write1;
-  logic   [FractionSumWidth-1:0]   fraction_sum;
-  logic   [   FractionWidth-1:0]   fraction;
-  entry_t                          entry1;
+  status_t                        table_word;
+  status_t                        selected;
+  logic                           write1;
+  logic    [FractionSumWidth-1:0] fraction_sum;
+  logic    [   FractionWidth-1:0] fraction;
+  entry_t                         entry1;
 
   assign table_word = table_rd_data;
   assign selected = op1_q.status ? op1_q.message : table_word;
@@ -169,8 +169,7 @@ module mrg_luld
   always_comb begin
     term[0] = FractionSumWidth'(class_i.auc_fraction);
     for (int unsigned index = 0; index < ExtWidth; index++) begin
-      term[index+1] = selected.extension[index] ?
-          FractionSumWidth'(class_i.auc_step) << index : '0;
+      term[index+1] = selected.extension[index] ? FractionSumWidth'(class_i.auc_step) << index : '0;
     end
 
     save_sum = term[0] ^ term[1] ^ term[2];
@@ -183,7 +182,7 @@ module mrg_luld
         fraction_sum[FractionWidth-1:0];
   end
 
-  // Published edges in CONTINUOUS, zero edges in every other state
+  // Take the published edges in CONTINUOUS and zero in every other state
   always_comb begin
     entry1.instrument = op1_q.instrument;
     entry1.plan.state = selected.state;
@@ -195,11 +194,11 @@ module mrg_luld
     end
   end
 
-  logic                     valid2_q;
-  entry_t                   entry2_q;
-  logic [   PriceWidth-1:0] price2_q;
-  logic [   PriceWidth-1:0] minimum2_q;
-  logic [FractionWidth-1:0] fraction2_q;
+  logic                       valid2_q;
+  entry_t                     entry2_q;
+  logic   [   PriceWidth-1:0] price2_q;
+  logic   [   PriceWidth-1:0] minimum2_q;
+  logic   [FractionWidth-1:0] fraction2_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -216,7 +215,7 @@ module mrg_luld
     fraction2_q <= fraction;
   end
 
-  // U + 2: partial products of P * f, and the edges at the minimum width
+  // U + 2: form the partial products of P * f and the edges at the minimum width
   logic [PartialWidth-1:0] partial_low;
   logic [PartialWidth-1:0] partial_high;
   logic [   EdgeWidth-1:0] low_at_minimum;
@@ -228,14 +227,14 @@ module mrg_luld
   assign low_at_minimum = EdgeWidth'(price2_q) - EdgeWidth'(minimum2_q);
   assign high_at_minimum = EdgeWidth'(price2_q) + EdgeWidth'(minimum2_q);
 
-  logic                    valid3_q;
-  entry_t                  entry3_q;
-  logic [  PriceWidth-1:0] price3_q;
-  logic [  PriceWidth-1:0] minimum3_q;
-  logic [PartialWidth-1:0] partial_low3_q;
-  logic [PartialWidth-1:0] partial_high3_q;
-  logic [   EdgeWidth-1:0] low_at_minimum3_q;
-  logic [   EdgeWidth-1:0] high_at_minimum3_q;
+  logic                      valid3_q;
+  entry_t                    entry3_q;
+  logic   [  PriceWidth-1:0] price3_q;
+  logic   [  PriceWidth-1:0] minimum3_q;
+  logic   [PartialWidth-1:0] partial_low3_q;
+  logic   [PartialWidth-1:0] partial_high3_q;
+  logic   [   EdgeWidth-1:0] low_at_minimum3_q;
+  logic   [   EdgeWidth-1:0] high_at_minimum3_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,13 +263,13 @@ module mrg_luld
   assign rounded = {partial_high3_q, RoundHalf} + ProductWidth'(partial_low3_q);
   assign collar  = PriceWidth'(rounded >> FractionWidth);
 
-  logic                  valid4_q;
-  entry_t                entry4_q;
-  logic [PriceWidth-1:0] price4_q;
-  logic [PriceWidth-1:0] minimum4_q;
-  logic [PriceWidth-1:0] collar4_q;
-  logic [ EdgeWidth-1:0] low_at_minimum4_q;
-  logic [ EdgeWidth-1:0] high_at_minimum4_q;
+  logic                    valid4_q;
+  entry_t                  entry4_q;
+  logic   [PriceWidth-1:0] price4_q;
+  logic   [PriceWidth-1:0] minimum4_q;
+  logic   [PriceWidth-1:0] collar4_q;
+  logic   [ EdgeWidth-1:0] low_at_minimum4_q;
+  logic   [ EdgeWidth-1:0] high_at_minimum4_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,7 +288,7 @@ module mrg_luld
     high_at_minimum4_q <= high_at_minimum3_q;
   end
 
-  // U + 4: edges at r beside the compare with m, then select and saturate
+  // U + 4: form the edges at r beside the compare with m, then select and saturate
   logic   [EdgeWidth-1:0] low_at_collar;
   logic   [EdgeWidth-1:0] high_at_collar;
   logic                   collar_wins;
@@ -373,7 +372,7 @@ module mrg_luld
     end
   end
 
-  // Write history from U, with the fields that the entry was formed from from U + 1
+  // Expected writes from U, and the fields of each entry from U + 1
   typedef struct packed {
     logic [AddrWidth-1:0]  instrument;
     plan_state_e           state;
@@ -385,10 +384,10 @@ module mrg_luld
 
   localparam int unsigned ProbeDepth = MdVisible - 1;
 
-  logic   [MdVisible-1:0] history_valid_q;
-  probe_t                 history_q      [ProbeDepth];
-  probe_t                 past;
-  logic                   expects_write;
+  logic   [ MdVisible-1:0] history_valid_q;
+  probe_t                  history_q       [ProbeDepth];
+  probe_t                  past;
+  logic                    expects_write;
   logic   [PriceWidth-1:0] width_low;
   logic   [PriceWidth-1:0] width_high;
 
@@ -404,8 +403,14 @@ module mrg_luld
   end
 
   always_ff @(posedge clk) begin
-    history_q[0] <= '{op1_q.instrument, selected.state, selected.price, class_i.auc_min,
-                      op1_q.low, op1_q.high};
+    history_q[0] <= '{
+        op1_q.instrument,
+        selected.state,
+        selected.price,
+        class_i.auc_min,
+        op1_q.low,
+        op1_q.high
+    };
     for (int unsigned stage = 1; stage < ProbeDepth; stage++) begin
       history_q[stage] <= history_q[stage-1];
     end
@@ -486,8 +491,11 @@ module mrg_luld
   else $error("mrg_luld: status table read and write in one cycle");
 
   // Control outputs known out of reset
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown(plan_wr_valid_o) && !$isunknown(init_done_o))
+  logic [1:0] controls;
+
+  assign controls = {plan_wr_valid_o, init_done_o};
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(controls))
   else $error("mrg_luld: unknown control output");
 `endif
 
