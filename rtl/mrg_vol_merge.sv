@@ -13,25 +13,31 @@ module mrg_vol_merge
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input logic [M-1:0]                 msg_valid_i,
-    input logic [M-1:0]                 msg_trade_i,
-    input logic [M-1:0][InstrWidth-1:0] msg_instrument_i,
-    input logic [M-1:0][PriceWidth-1:0] msg_price_i,
+    input logic       [M-1:0]                 msg_valid_i,
+    input logic       [M-1:0]                 msg_trade_i,
+    input logic       [M-1:0][InstrWidth-1:0] msg_instrument_i,
+    input logic       [M-1:0][PriceWidth-1:0] msg_price_i,
+    input logic       [M-1:0]                 msg_status_i,
+    input md_status_t [M-1:0]                 msg_fields_i,
 
     input  logic sweep_trigger_i,
     output logic sweep_busy_o,
 
-    output logic                  op_valid_o,
-    output logic                  op_update_o,
-    output logic                  op_trade_o,
-    output logic [InstrWidth-1:0] op_instrument_o,
-    output logic [PriceWidth-1:0] op_price_o
+    output logic                        op_valid_o,
+    output logic                        op_update_o,
+    output logic                        op_trade_o,
+    output logic       [InstrWidth-1:0] op_instrument_o,
+    output logic       [PriceWidth-1:0] op_price_o,
+    output logic                        op_status_o,
+    output md_status_t                  op_fields_o
 );
 
   typedef struct packed {
     logic                  trade;
+    logic                  status;
     logic [InstrWidth-1:0] instrument;
     logic [PriceWidth-1:0] price;
+    md_status_t            fields;
   } payload_t;
 
   typedef struct packed {
@@ -64,6 +70,8 @@ module mrg_vol_merge
       arrival.payload.trade      = msg_trade_i[lane];
       arrival.payload.instrument = msg_instrument_i[lane];
       arrival.payload.price      = msg_price_i[lane];
+      arrival.payload.status     = msg_status_i[lane];
+      arrival.payload.fields     = msg_fields_i[lane];
       if (arrival.valid) begin
         if (!take.valid) begin
           take = arrival;
@@ -135,6 +143,8 @@ module mrg_vol_merge
   assign op_trade_o      = merged_q.valid && merged_q.payload.trade;
   assign op_instrument_o = merged_q.valid ? merged_q.payload.instrument : position_q;
   assign op_price_o      = merged_q.payload.price;
+  assign op_status_o     = merged_q.valid && merged_q.payload.status;
+  assign op_fields_o     = merged_q.payload.fields;
 
 `ifndef SYNTHESIS
   // Never more than one update waiting
@@ -158,8 +168,16 @@ module mrg_vol_merge
   assert property (@(posedge clk) disable iff (!rst_n) sweep_held |=> $stable(remaining_q))
   else $error("mrg_vol_merge: sweep advanced under an update");
 
+  // A merged message is a trade, a quote or a status, and a sweep operation none of them
+  assert property (@(posedge clk) disable iff (!rst_n) !(op_trade_o && op_status_o))
+  else $error("mrg_vol_merge: operation both trade and status");
+
+  assert property (@(posedge clk) disable iff (!rst_n) op_status_o |-> op_update_o)
+  else $error("mrg_vol_merge: status outside a merged message");
+
   // Control outputs known out of reset
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({op_valid_o, sweep_busy_o}))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({op_valid_o, sweep_busy_o, op_update_o, op_trade_o, op_status_o}))
   else $error("mrg_vol_merge: unknown operation valid");
 `endif
 

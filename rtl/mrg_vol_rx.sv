@@ -19,12 +19,15 @@ module mrg_vol_rx
     input  logic [          7:0] s_tkeep_i,
     input  logic                 s_tlast_i,
 
-    output logic                  msg_valid_o,
-    output logic                  msg_trade_o,
-    output logic [InstrWidth-1:0] msg_instrument_o,
-    output logic [PriceWidth-1:0] msg_price_o,
+    output logic                        msg_valid_o,
+    output logic                        msg_trade_o,
+    output logic       [InstrWidth-1:0] msg_instrument_o,
+    output logic       [PriceWidth-1:0] msg_price_o,
+    output logic                        msg_status_o,
+    output md_status_t                  msg_fields_o,
 
-    output logic malformed_o
+    output logic malformed_o,
+    output logic status_malformed_o
 );
 
   localparam int unsigned BeatCountWidth = $clog2(MsgBeats);
@@ -58,20 +61,46 @@ module mrg_vol_rx
   assign final_beat = (beat_q == BeatCountWidth'(MsgBeats - 1)) && !long_q;
 
   // Captured fields
-  logic [ TypeWidth-1:0] type_q;
-  logic [InstrWidth-1:0] instrument_q;
-  logic [PriceWidth-1:0] bid_q;
-  logic [PriceWidth-1:0] ask_q;
+  logic        [       TypeWidth-1:0] type_q;
+  logic        [      InstrWidth-1:0] instrument_q;
+  logic        [      PriceWidth-1:0] bid_q;
+  logic        [      PriceWidth-1:0] ask_q;
+  plan_state_e                        state_q;
+  logic        [        ExtWidth-1:0] extension_q;
+  logic        [      PriceWidth-1:0] auction_price_q;
 
   // Check the header beat
-  logic [ TypeWidth-1:0] beat_type;
-  logic [InstrWidth-1:0] beat_instrument;
-  logic                  header_bad;
+  logic        [       TypeWidth-1:0] beat_type;
+  logic        [      InstrWidth-1:0] beat_instrument;
+  logic        [StatusStateWidth-1:0] beat_state;
+  logic        [  StatusExtWidth-1:0] beat_extension;
+  logic        [      PriceWidth-1:0] beat_auction_price;
+  logic                               type_bad;
+  logic                               status_bad;
+  logic                               header_bad;
 
   assign beat_type = s_tdata_i[TypeWidth-1:0];
   assign beat_instrument = s_tdata_i[InstrLow+:InstrWidth];
-  assign header_bad      = ((beat_type != MD_TRADE) && (beat_type != MD_QUOTE)) ||
-      (32'(beat_instrument) >= CFG.instruments);
+  assign beat_state = s_tdata_i[StatusStateLsb+:StatusStateWidth];
+  assign beat_extension = s_tdata_i[StatusExtLsb+:StatusExtWidth];
+  assign beat_auction_price = s_tdata_i[StatusPriceLsb+:PriceWidth];
+
+  assign type_bad = (beat_type != MD_TRADE) && (beat_type != MD_QUOTE) && (beat_type != MD_STATUS);
+
+  // Check the status fields that beat 0 carries
+  always_comb begin
+    status_bad = 1'b0;
+    if (beat_type == MD_STATUS) begin
+      status_bad = (beat_state < StatusStateWidth'(PLAN_NONE)) ||
+          (beat_state > StatusStateWidth'(PLAN_HALTED)) ||
+          (beat_extension > StatusExtWidth'(ExtMax));
+      if (beat_state == StatusStateWidth'(PLAN_AUCTION) && beat_auction_price == '0) begin
+        status_bad = 1'b1;
+      end
+    end
+  end
+
+  assign header_bad = type_bad || status_bad || (32'(beat_instrument) >= CFG.instruments);
 
   // Check the price beat against the type
   logic [PriceWidth-1:0] beat_bid;
@@ -84,6 +113,8 @@ module mrg_vol_rx
   always_comb begin
     if (type_q == MD_TRADE) begin
       price_bad = beat_bid == '0;
+    end else if (type_q == MD_STATUS) begin
+      price_bad = (state_q == PLAN_CONTINUOUS) && ((beat_ask == '0) || (beat_bid > beat_ask));
     end else begin
       price_bad = (beat_bid == '0) || (beat_ask == '0) || (beat_bid > beat_ask);
     end
@@ -112,8 +143,11 @@ module mrg_vol_rx
 
   always_ff @(posedge clk) begin
     if (fire && first_beat) begin
-      type_q       <= beat_type;
-      instrument_q <= beat_instrument;
+      type_q          <= beat_type;
+      instrument_q    <= beat_instrument;
+      state_q         <= plan_state_e'(beat_state[PlanStateWidth-1:0]);
+      extension_q     <= beat_extension[ExtWidth-1:0];
+      auction_price_q <= beat_auction_price;
     end
     if (fire && price_beat) begin
       bid_q <= beat_bid;
@@ -126,6 +160,12 @@ module mrg_vol_rx
 
   assign well_formed = final_beat && !bad_q && !keep_bad;
   assign malformed_o = fire && s_tlast_i && !well_formed;
+
+  // A message that ends on its first beat has not captured its type yet
+  logic message_status;
+
+  assign message_status = first_beat ? (beat_type == MD_STATUS) : (type_q == MD_STATUS);
+  assign status_malformed_o = malformed_o && message_status;
 
   // Present the message in the cycle after its last beat
   logic [SumWidth-1:0] quote_sum;
@@ -142,9 +182,15 @@ module mrg_vol_rx
 
   always_ff @(posedge clk) begin
     if (fire && s_tlast_i) begin
-      msg_trade_o      <= type_q == MD_TRADE;
-      msg_instrument_o <= instrument_q;
-      msg_price_o      <= (type_q == MD_TRADE) ? bid_q : PriceWidth'(quote_sum >> 1);
+      msg_trade_o                <= type_q == MD_TRADE;
+      msg_status_o               <= type_q == MD_STATUS;
+      msg_instrument_o           <= instrument_q;
+      msg_price_o                <= (type_q == MD_QUOTE) ? PriceWidth'(quote_sum >> 1) : bid_q;
+      msg_fields_o.state         <= state_q;
+      msg_fields_o.extension     <= extension_q;
+      msg_fields_o.auction_price <= auction_price_q;
+      msg_fields_o.low           <= bid_q;
+      msg_fields_o.high          <= ask_q;
     end
   end
 
@@ -179,8 +225,31 @@ module mrg_vol_rx
   else $error("mrg_vol_rx: bad instrument %0d delivered", msg_instrument_o);
 
   // Delivered prices are nonzero
-  assert property (@(posedge clk) disable iff (!rst_n) msg_valid_o |-> msg_price_o != '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid_o && !msg_status_o |-> msg_price_o != '0)
   else $error("mrg_vol_rx: zero price delivered");
+
+  // Delivered statuses obey the status rules
+  logic status_ok;
+
+  always_comb begin
+    status_ok = 1'b1;
+    case (msg_fields_o.state)
+      PLAN_NONE, PLAN_HALTED: status_ok = 1'b1;
+      PLAN_AUCTION: status_ok = msg_fields_o.auction_price != '0;
+      PLAN_CONTINUOUS:
+      status_ok = (msg_fields_o.high != '0) && (msg_fields_o.low <= msg_fields_o.high);
+      default: status_ok = 1'b0;
+    endcase
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid_o && msg_status_o |-> status_ok && !msg_trade_o)
+  else $error("mrg_vol_rx: malformed status %0d delivered", msg_fields_o.state);
+
+  // The status strobe is a subset of the malformed strobe
+  assert property (@(posedge clk) disable iff (!rst_n) status_malformed_o |-> malformed_o)
+  else $error("mrg_vol_rx: status counted malformed alone");
 `endif
 
 endmodule

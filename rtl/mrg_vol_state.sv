@@ -19,6 +19,8 @@ module mrg_vol_state
     input logic                  op_trade_i,
     input logic [InstrWidth-1:0] op_instrument_i,
     input logic [PriceWidth-1:0] op_price_i,
+    input logic                  op_status_i,
+    input logic                  op_gap_i,
 
     input class_t params_i,
 
@@ -44,6 +46,7 @@ module mrg_vol_state
 
   // Stored word
   typedef struct packed {
+    logic                  gap;
     logic                  last_valid;
     logic [PriceWidth-1:0] last;
     logic                  ref_valid;
@@ -69,9 +72,14 @@ module mrg_vol_state
     logic    converts;
   } tracked_t;
 
+  // Update is set for every merged message, priced for a trade or a quote, and gap for a
+  // status that opens an auction or a halt
   typedef struct packed {
     logic                  update;
+    logic                  priced;
     logic                  trade;
+    logic                  status;
+    logic                  gap;
     logic [InstrWidth-1:0] instrument;
     logic [PriceWidth-1:0] price;
   } op_t;
@@ -192,7 +200,10 @@ module mrg_vol_state
   logic     [Window-1:0] older_valid;
 
   assign op0.update     = op_update_i;
+  assign op0.priced     = op_update_i && !op_status_i;
   assign op0.trade      = op_trade_i;
+  assign op0.status     = op_status_i;
+  assign op0.gap        = op_status_i && op_gap_i;
   assign op0.instrument = op_instrument_i;
   assign op0.price      = op_price_i;
 
@@ -246,7 +257,12 @@ module mrg_vol_state
   logic [PriceWidth-1:0] last_forward;
   logic                  ref_hit;
   logic [PriceWidth-1:0] ref_forward;
-  op_t                   inflight     [Window];
+  logic                  gap_hit;
+  logic                  gap_forward;
+  logic                  valid_hit;
+  logic                  valid_forward;
+  logic                  valid_from_gap;
+  op_t                   inflight       [Window];
 
   assign inflight[0] = op2_q;
   assign inflight[1] = op3_q;
@@ -254,20 +270,39 @@ module mrg_vol_state
   assign inflight[3] = op5_q;
   assign inflight[4] = op6_q;
 
-  // Scan oldest first, so the youngest match wins
+  // Scan oldest first, so the youngest match wins. A trade sets last_valid to the inverse of
+  // the gap before it, which may still be the stored one, so valid_from_gap defers that case to
+  // the memory word in U + 2.
   always_comb begin
-    last_hit     = 1'b0;
-    last_forward = '0;
-    ref_hit      = 1'b0;
-    ref_forward  = '0;
+    last_hit       = 1'b0;
+    last_forward   = '0;
+    ref_hit        = 1'b0;
+    ref_forward    = '0;
+    gap_hit        = 1'b0;
+    gap_forward    = 1'b0;
+    valid_hit      = 1'b0;
+    valid_forward  = 1'b0;
+    valid_from_gap = 1'b0;
     for (int index = Window - 1; index >= 0; index--) begin
       if (match1_q[index] && inflight[index].trade) begin
-        last_hit     = 1'b1;
-        last_forward = inflight[index].price;
+        last_hit       = 1'b1;
+        last_forward   = inflight[index].price;
+        valid_hit      = 1'b1;
+        valid_forward  = !gap_forward;
+        valid_from_gap = !gap_hit;
       end
-      if (match1_q[index] && inflight[index].update) begin
+      if (match1_q[index] && inflight[index].priced) begin
         ref_hit     = 1'b1;
         ref_forward = inflight[index].price;
+      end
+      if (match1_q[index] && inflight[index].status) begin
+        gap_hit     = 1'b1;
+        gap_forward = inflight[index].gap;
+        if (inflight[index].gap) begin
+          valid_hit      = 1'b1;
+          valid_forward  = 1'b0;
+          valid_from_gap = 1'b0;
+        end
       end
     end
   end
@@ -276,6 +311,11 @@ module mrg_vol_state
   logic     [PriceWidth-1:0] last_forward2_q;
   logic                      ref_hit2_q;
   logic     [PriceWidth-1:0] ref_forward2_q;
+  logic                      gap_hit2_q;
+  logic                      gap_forward2_q;
+  logic                      valid_hit2_q;
+  logic                      valid_forward2_q;
+  logic                      valid_from_gap2_q;
   logic                      moment_hit2_q;
   tracked_t                  moment_forward2_q;
   word_t                     ram2_q;
@@ -286,6 +326,11 @@ module mrg_vol_state
     last_forward2_q   <= last_forward;
     ref_hit2_q        <= ref_hit;
     ref_forward2_q    <= ref_forward;
+    gap_hit2_q        <= gap_hit;
+    gap_forward2_q    <= gap_forward;
+    valid_hit2_q      <= valid_hit;
+    valid_forward2_q  <= valid_forward;
+    valid_from_gap2_q <= valid_from_gap;
     moment_hit2_q     <= match1_q[3] || match1_q[4];
     moment_forward2_q <= match1_q[3] ? tracked5_q : tracked6_q;
     ram2_q            <= rd_data;
@@ -302,23 +347,37 @@ module mrg_vol_state
   tracked_t                  tracked2;
 
   always_comb begin
-    price_before.last_valid = ram2_q.price.last_valid || last_hit2_q;
-    price_before.last       = last_hit2_q ? last_forward2_q : ram2_q.price.last;
-    price_before.ref_valid  = ram2_q.price.ref_valid || ref_hit2_q;
-    price_before.ref_price  = ref_hit2_q ? ref_forward2_q : ram2_q.price.ref_price;
+    price_before.gap = gap_hit2_q ? gap_forward2_q : ram2_q.price.gap;
+    if (!valid_hit2_q) begin
+      price_before.last_valid = ram2_q.price.last_valid;
+    end else if (valid_from_gap2_q) begin
+      price_before.last_valid = !ram2_q.price.gap;
+    end else begin
+      price_before.last_valid = valid_forward2_q;
+    end
+    price_before.last      = last_hit2_q ? last_forward2_q : ram2_q.price.last;
+    price_before.ref_valid = ram2_q.price.ref_valid || ref_hit2_q;
+    price_before.ref_price = ref_hit2_q ? ref_forward2_q : ram2_q.price.ref_price;
 
-    price_after             = price_before;
+    // A trade in a gap leaves last_valid clear, which the gap already implies
+    price_after            = price_before;
     if (op2_q.trade) begin
-      price_after.last_valid = 1'b1;
+      price_after.last_valid = !price_before.gap;
       price_after.last       = op2_q.price;
     end
-    if (op2_q.update) begin
+    if (op2_q.priced) begin
       price_after.ref_valid = 1'b1;
       price_after.ref_price = op2_q.price;
     end
+    if (op2_q.status) begin
+      price_after.gap = op2_q.gap;
+      if (op2_q.gap) begin
+        price_after.last_valid = 1'b0;
+      end
+    end
   end
 
-  assign tick       = op2_q.trade && price_before.last_valid;
+  assign tick       = op2_q.trade && price_before.last_valid && !price_before.gap;
   assign difference = DiffWidth'(op2_q.price) - DiffWidth'(price_before.last);
 
   // Saturate the change to the signed delta range
@@ -512,8 +571,8 @@ module mrg_vol_state
     op6_q <= op5_q;
   end
 
-  // Result in U + 5
-  assign res_valid_o      = valid5_q;
+  // Result in U + 5, none for a status
+  assign res_valid_o      = valid5_q && !op5_q.status;
   assign res_instrument_o = op5_q.instrument;
   assign res_ref_valid_o  = price5_q.ref_valid;
   assign res_ref_o        = price5_q.ref_price;
@@ -547,12 +606,20 @@ module mrg_vol_state
 
     expected_after = expected_before.price;
     if (op4_q.trade) begin
-      expected_after.last_valid = 1'b1;
-      expected_after.last       = op4_q.price;
+      expected_after.last = op4_q.price;
+      if (!expected_before.price.gap) begin
+        expected_after.last_valid = 1'b1;
+      end
     end
-    if (op4_q.update) begin
+    if (op4_q.update && !op4_q.status) begin
       expected_after.ref_valid = 1'b1;
       expected_after.ref_price = op4_q.price;
+    end
+    if (op4_q.status) begin
+      expected_after.gap = op4_q.gap;
+      if (op4_q.gap) begin
+        expected_after.last_valid = 1'b0;
+      end
     end
 
     expected_converts = converts_next(expected_before.moment.count, expected_before.moment.kw,
@@ -565,9 +632,29 @@ module mrg_vol_state
   else $error("mrg_vol_state: stale moments forwarded for instrument %0d", op4_q.instrument);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid4_q |-> price4_q == expected_after &&
-                      tick4_q == (op4_q.trade && expected_before.price.last_valid))
+      valid4_q |-> price4_q == expected_after && tick4_q == (op4_q.trade &&
+          expected_before.price.last_valid && !expected_before.price.gap))
   else $error("mrg_vol_state: stale prices forwarded for instrument %0d", op4_q.instrument);
+
+  // A status or a trade in a gap leaves the moments as they were
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid4_q && (op4_q.status || expected_before.price.gap) |-> updated.moment == state.moment)
+  else $error("mrg_vol_state: moments changed in a gap for instrument %0d", op4_q.instrument);
+
+  // Every stored word in a gap has last_valid clear
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_en |-> !(wr_word.price.gap && wr_word.price.last_valid))
+  else $error("mrg_vol_state: last trade valid in a gap for instrument %0d", wr_addr);
+
+  // A status writes no result
+  assert property (@(posedge clk) disable iff (!rst_n) valid5_q && op5_q.status |-> !res_valid_o)
+  else $error("mrg_vol_state: result for a status");
+
+  // A gap comes only with a status
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid1_q |-> !(op1_q.gap && !op1_q.status) && !(op1_q.status && op1_q.trade) &&
+                   (op1_q.priced == (op1_q.update && !op1_q.status)))
+  else $error("mrg_vol_state: inconsistent operation flags");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       valid4_q |-> state.converts == expected_converts)
