@@ -25,8 +25,10 @@ module tb_mrg_vol_band_env
   localparam int unsigned InitDelay = 3;
   localparam int unsigned IndexWidth = $clog2(N);
 
-  // Each build's environment draws from its own stream
+  // Each build's environment draws from its own stream, and the class auction fields from a
+  // second one so that the older phases see the stimulus they always had
   tb_mrg_rng rng = new(BUILD);
+  tb_mrg_rng auction_rng = new(BUILD + 2);
 
   // Register map used by the model
   localparam int AddrInsIndex = 'h0100;
@@ -84,30 +86,40 @@ module tb_mrg_vol_band_env
   band_wr_t                           band_wr;
   logic                               cnt_applied;
   logic       [          M-1:0]       cnt_malformed;
+  logic                               luld_op_valid;
+  luld_op_t                           luld_op;
+  class_rec_t                         luld_class;
+  logic                               cnt_status;
+  logic       [          M-1:0]       cnt_status_malformed;
 
   mrg_vol #(
       .CFG  (CFG),
       .res_t(vol_res_t)
   ) u_vol (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .init_done_i        (init_done_in),
-      .init_done_o        (init_done),
-      .s_tvalid_i         (tvalid),
-      .s_tready_o         (tready),
-      .s_tdata_i          (tdata),
-      .s_tkeep_i          (tkeep),
-      .s_tlast_i          (tlast),
-      .cls_rd_valid_o     (cls_rd_valid),
-      .cls_rd_instrument_o(cls_rd_instrument),
-      .cls_rd_class_i     (cls_rd_class),
-      .class_tab_i        (class_tab),
-      .sweep_trigger_i    (sweep_trigger),
-      .sweep_busy_o       (sweep_busy),
-      .res_valid_o        (res_valid),
-      .res_o              (res),
-      .cnt_applied_o      (cnt_applied),
-      .cnt_malformed_o    (cnt_malformed)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .init_done_i           (init_done_in),
+      .init_done_o           (init_done),
+      .s_tvalid_i            (tvalid),
+      .s_tready_o            (tready),
+      .s_tdata_i             (tdata),
+      .s_tkeep_i             (tkeep),
+      .s_tlast_i             (tlast),
+      .cls_rd_valid_o        (cls_rd_valid),
+      .cls_rd_instrument_o   (cls_rd_instrument),
+      .cls_rd_class_i        (cls_rd_class),
+      .class_tab_i           (class_tab),
+      .sweep_trigger_i       (sweep_trigger),
+      .sweep_busy_o          (sweep_busy),
+      .res_valid_o           (res_valid),
+      .res_o                 (res),
+      .luld_op_valid_o       (luld_op_valid),
+      .luld_op_o             (luld_op),
+      .luld_class_o          (luld_class),
+      .cnt_applied_o         (cnt_applied),
+      .cnt_malformed_o       (cnt_malformed),
+      .cnt_status_o          (cnt_status),
+      .cnt_status_malformed_o(cnt_status_malformed)
   );
 
   mrg_band #(
@@ -188,40 +200,70 @@ module tb_mrg_vol_band_env
   pending_commit_t pending_class_of[$];
   longint sweep_load[$];
 
+  // Result and band that the bench state gives for one operation
+  typedef struct {
+    bit                    ref_valid;
+    logic [PriceWidth-1:0] ref_price;
+    bit                    defined;
+    logic [VarWidth-1:0]   variance;
+    band_rec_t             band;
+  } expected_t;
+
   // Bench merge and sweep
   typedef struct {
     longint                u;
     bit                    update;
     bit                    trade;
+    bit                    status;
     logic [InstrWidth-1:0] instrument;
     logic [PriceWidth-1:0] ref_price;
+    md_status_t            fields;
     class_rec_t            params;
+    expected_t             expected;
   } operation_t;
 
-  operation_t                 merge_pending   [$];
-  operation_t                 ops_in_flight   [$];
-  longint                     last_merge;
-  int unsigned                sweep_remaining;
-  int unsigned                sweep_position;
+  typedef struct {
+    longint                due;
+    logic [InstrWidth-1:0] instrument;
+    band_rec_t             band;
+  } band_expected_t;
+
+  operation_t                    merge_pending         [$];
+  operation_t                    ops_in_flight         [$];
+  band_expected_t                bands_due             [$];
+  longint                        last_merge;
+  int unsigned                   sweep_remaining;
+  int unsigned                   sweep_position;
 
   // Per-lane receive state
-  logic        [MsgWidth-1:0] rx_beats        [M];
-  int                         rx_count        [M];
-  bit                         rx_keep_ok      [M];
-  int                         gap_left        [M];
-  int                         beat_index      [M];
-  bit                         lane_busy       [M];
+  logic           [MsgWidth-1:0] rx_beats              [M];
+  int                            rx_count              [M];
+  bit                            rx_keep_ok            [M];
+  int                            gap_left              [M];
+  int                            beat_index            [M];
+  bit                            lane_busy             [M];
 
   // Counts
-  int unsigned                applied_seen;
-  int unsigned                malformed_seen;
-  int unsigned                malformed_sent;
-  int unsigned                updates_sent;
-  int unsigned                band_writes;
-  int unsigned                trades_logged;
+  int unsigned                   applied_seen;
+  int unsigned                   malformed_seen;
+  int unsigned                   malformed_sent;
+  int unsigned                   updates_sent;
+  int unsigned                   band_writes;
+  int unsigned                   trades_logged;
+  int unsigned                   statuses_seen;
+  int unsigned                   statuses_sent;
+  int unsigned                   status_malformed_seen;
+  int unsigned                   status_malformed_sent;
 
   // Trades are logged until the first reset in traffic, so every logged series starts from zero
-  bit                         logging;
+  bit                            logging;
+
+  // The C model takes no status messages, so the status phase is scored by the bench state alone
+  bit                            model_on;
+
+  // Plan operation of the last cycle, whose class record comes one cycle after it
+  bit                            class_due;
+  class_rec_t                    class_expected;
 
   // Market-data message checks
   function automatic bit well_formed(input logic [MsgWidth-1:0] beats, input int nbeats,
@@ -230,15 +272,157 @@ module tb_mrg_vol_band_env
     int unsigned instrument;
     logic [31:0] bid;
     logic [31:0] ask;
+    int unsigned state;
+    int unsigned extension;
+    logic [31:0] auction_price;
     mtype = beats[7:0];
     instrument = int'(beats[63:48]);
     bid = beats[95:64];
     ask = beats[127:96];
+    state = int'(beats[11:8]);
+    extension = int'(beats[15:12]);
+    auction_price = beats[47:16];
     if (nbeats != 4 || !keep_ok) return 0;
-    if (mtype != MD_TRADE && mtype != MD_QUOTE) return 0;
+    if (mtype != MD_TRADE && mtype != MD_QUOTE && mtype != MD_STATUS) return 0;
     if (instrument >= N) return 0;
     if (mtype == MD_TRADE) return bid != 0;
+    if (mtype == MD_STATUS) begin
+      if (state < 1 || state > 4 || extension > ExtMax) return 0;
+      if (state == 3) return auction_price != 0;
+      if (state == 2) return ask != 0 && bid <= ask;
+      return 1;
+    end
     return bid != 0 && ask != 0 && bid <= ask;
+  endfunction
+
+  // Bench volatility state, from the rules of the specification
+  typedef struct {
+    bit     last_valid;
+    longint last;
+    bit     ref_valid;
+    longint ref_price;
+    int     count;
+    int     kw;
+    bit     weighted;
+    longint moment1;
+    longint moment2;
+    bit     gap;
+  } vol_state_t;
+
+  vol_state_t vol_state[N];
+
+  function automatic longint sign_extend(input longint value, input int width);
+    return (value <<< (64 - width)) >>> (64 - width);
+  endfunction
+
+  function automatic longint unsigned integer_sqrt(input longint unsigned value);
+    longint unsigned root;
+    root = 0;
+    for (int bit_index = SigmaWidth - 1; bit_index >= 0; bit_index--) begin
+      longint unsigned trial;
+      trial = root | (64'd1 << bit_index);
+      if (trial * trial <= value) root = trial;
+    end
+    return root;
+  endfunction
+
+  // Apply a trade at price p to the state
+  function automatic void apply_trade(inout vol_state_t state, input longint price, input int k);
+    longint delta;
+    if (state.gap) begin
+      state.last = price;
+    end else if (!state.last_valid) begin
+      state.last       = price;
+      state.last_valid = 1;
+    end else begin
+      delta = price - state.last;
+      if (delta > 32767) delta = 32767;
+      if (delta < -32768) delta = -32768;
+      state.last = price;
+      if (!state.weighted) begin
+        if (state.count == 0) state.kw = k;
+        state.count++;
+        state.moment1 += delta;
+        state.moment2 += delta * delta;
+        if (state.count == (1 << state.kw)) begin
+          state.moment1  = state.moment1 <<< (16 - state.kw);
+          state.moment2  = state.moment2 <<< (16 - state.kw);
+          state.weighted = 1;
+        end
+      end else begin
+        state.moment1 = state.moment1 - (state.moment1 >>> k) + (delta <<< (16 - k));
+        state.moment2 = state.moment2 - (state.moment2 >>> k) + ((delta * delta) <<< (16 - k));
+      end
+      state.moment1 = sign_extend(state.moment1, Moment1Width);
+      state.moment2 = state.moment2 & ((64'd1 << Moment2Width) - 1);
+    end
+    state.ref_price = price;
+    state.ref_valid = 1;
+  endfunction
+
+  // Result and band of a state under a class record
+  function automatic expected_t expected_from(input vol_state_t state, input class_rec_t params);
+    expected_t               expected;
+    logic signed     [127:0] mean;
+    logic signed     [127:0] mean_square;
+    logic signed     [127:0] variance;
+    longint unsigned         sigma;
+    longint unsigned         width;
+    longint                  low;
+    longint                  high;
+    expected.ref_valid = state.ref_valid;
+    expected.ref_price = 32'(state.ref_price);
+    expected.defined   = state.weighted || state.count >= 2;
+    if (state.weighted) begin
+      mean        = 128'(signed'(state.moment1));
+      mean_square = 128'(signed'(state.moment2));
+    end else begin
+      logic signed [127:0] recip;
+      recip       = (state.count == 0) ? 0 : 128'((64'd1 << RecipShift) / longint'(state.count));
+      mean        = (128'(signed'(state.moment1)) * recip) >>> 8;
+      mean_square = (128'(signed'(state.moment2)) * recip) >>> 8;
+    end
+    variance = mean_square - ((mean * mean) >>> 16);
+    if (variance < 0) variance = 0;
+    expected.variance = VarWidth'(variance);
+
+    sigma = integer_sqrt(64'(expected.variance));
+    width = (sigma * 64'(params.factor)) >> 16;
+    if (width < 64'(params.min_width)) width = 64'(params.min_width);
+    if (!expected.defined || width > 64'(params.max_width)) width = 64'(params.max_width);
+    low = state.ref_price - longint'(width);
+    high = state.ref_price + longint'(width);
+    expected.band.valid = state.ref_valid;
+    expected.band.low = (low < 0) ? '0 : 32'(low);
+    expected.band.high = (high > 64'hFFFF_FFFF) ? '1 : 32'(high);
+    if (!state.ref_valid) begin
+      expected.band.low  = '0;
+      expected.band.high = '0;
+    end
+    return expected;
+  endfunction
+
+  // Apply one merged operation in merge order and form its expected result
+  function automatic expected_t apply_operation(input operation_t op);
+    vol_state_t state;
+    int         index;
+    index = int'(op.instrument);
+    state = vol_state[index];
+    if (op.status) begin
+      if (op.fields.state == PLAN_AUCTION || op.fields.state == PLAN_HALTED) begin
+        state.gap        = 1;
+        state.last_valid = 0;
+      end else begin
+        state.gap = 0;
+      end
+    end else if (op.trade) begin
+      apply_trade(state, longint'(op.ref_price), int'(clamp_k(op.params.k)));
+    end else if (op.update) begin
+      state.ref_price = longint'(op.ref_price);
+      state.ref_valid = 1;
+    end
+    vol_state[index] = state;
+    return expected_from(state, op.params);
   endfunction
 
   task automatic fail(input string text);
@@ -256,6 +440,10 @@ module tb_mrg_vol_band_env
       end
     end else begin
       for (int lane = 0; lane < M; lane++) begin
+        bit dropped;
+        bit status_dropped;
+        dropped = 0;
+        status_dropped = 0;
         if (tvalid[lane] && tready[lane]) begin
           if (rx_count[lane] < MsgBeats) begin
             rx_beats[lane][rx_count[lane]*64+:64] = tdata[lane];
@@ -263,7 +451,9 @@ module tb_mrg_vol_band_env
           rx_count[lane]++;
           rx_keep_ok[lane] = rx_keep_ok[lane] && (tkeep[lane] == 8'hFF);
           if (tlast[lane]) begin
-            mrg_model_md(lane, cycle, rx_beats[lane], rx_count[lane], int'(rx_keep_ok[lane]));
+            if (model_on) begin
+              mrg_model_md(lane, cycle, rx_beats[lane], rx_count[lane], int'(rx_keep_ok[lane]));
+            end
             if (well_formed(rx_beats[lane], rx_count[lane], rx_keep_ok[lane])) begin
               operation_t op;
               op.u = cycle + longint'(MdMergeEntry);
@@ -273,24 +463,50 @@ module tb_mrg_vol_band_env
               last_merge = op.u;
               op.update = 1;
               op.trade = rx_beats[lane][7:0] == MD_TRADE;
+              op.status = rx_beats[lane][7:0] == MD_STATUS;
               op.instrument = rx_beats[lane][63:48];
-              if (op.trade) begin
+              if (op.status) begin
+                op.ref_price = '0;
+                statuses_sent++;
+              end else if (op.trade) begin
                 op.ref_price = rx_beats[lane][95:64];
               end else begin
                 op.ref_price = 32'((33'(rx_beats[lane][95:64]) + 33'(rx_beats[lane][127:96])) >> 1);
               end
+              op.fields.state = plan_state_e'(rx_beats[lane][10:8]);
+              op.fields.extension = rx_beats[lane][14:12];
+              op.fields.auction_price = rx_beats[lane][47:16];
+              op.fields.low = rx_beats[lane][95:64];
+              op.fields.high = rx_beats[lane][127:96];
               merge_pending.push_back(op);
               updates_sent++;
             end else begin
+              dropped = 1;
+              status_dropped = rx_beats[lane][7:0] == MD_STATUS;
               malformed_sent++;
+              status_malformed_sent += status_dropped;
             end
             rx_count[lane]   = 0;
             rx_keep_ok[lane] = 1;
             rx_beats[lane]   = '0;
           end
         end
+
+        // Malformed strobes in the cycle of tlast
+        if (cnt_malformed[lane] !== dropped || cnt_status_malformed[lane] !== status_dropped) begin
+          fail($sformatf(
+               "lane %0d malformed strobes %b %b, expected %b %b",
+               lane,
+               cnt_malformed[lane],
+               cnt_status_malformed[lane],
+               dropped,
+               status_dropped
+               ));
+        end
       end
-      mrg_model_advance(cycle);
+      if (model_on) begin
+        mrg_model_advance(cycle);
+      end
     end
   end
 
@@ -349,7 +565,11 @@ module tb_mrg_vol_band_env
     if (commit_queue.size() != 0 && cycle >= next_commit && init_done_in) begin
       pending_commit_t pending;
       pending.commit = commit_queue.pop_front();
-      if (pending.commit.is_class) begin
+      if (!model_on) begin
+        pending.due = cycle + (pending.commit.is_class ? 1 : 2);
+        if (pending.commit.is_class) pending_class_tab.push_back(pending);
+        else pending_class_of.push_back(pending);
+      end else if (pending.commit.is_class) begin
         mrg_model_write(cycle, AddrClsIndex, pending.commit.index);
         mrg_model_write(cycle, AddrClsK, int'(pending.commit.rec.k));
         mrg_model_write(cycle, AddrClsFactor, int'(pending.commit.rec.factor));
@@ -390,6 +610,8 @@ module tb_mrg_vol_band_env
     if (!rst_n) begin
       merge_pending.delete();
       ops_in_flight.delete();
+      bands_due.delete();
+      class_due = 0;
       sweep_remaining = 0;
       sweep_position = 0;
       last_merge = -100;
@@ -428,8 +650,10 @@ module tb_mrg_vol_band_env
         op.u = cycle;
         op.update = 0;
         op.trade = 0;
+        op.status = 0;
         op.instrument = InstrWidth'(sweep_position);
         op.ref_price = '0;
+        op.fields = '0;
         have_op = 1;
         sweep_position = (sweep_position + 1) % N;
         sweep_remaining--;
@@ -446,9 +670,47 @@ module tb_mrg_vol_band_env
       end else if (have_op && cls_rd_instrument !== op.instrument) begin
         fail($sformatf("operation on %0d, expected %0d", cls_rd_instrument, op.instrument));
       end
+      if (cnt_status !== (have_op && op.status)) begin
+        fail($sformatf("status pulse %b, expected %b", cnt_status, have_op && op.status));
+      end
+
+      // Plan operation in the merge cycle and its class record one cycle later
+      if (luld_op_valid !== have_op) begin
+        fail($sformatf("plan operation valid %b, expected %b", luld_op_valid, have_op));
+      end else if (have_op) begin
+        if (luld_op.instrument !== op.instrument || luld_op.status !== op.status ||
+            luld_op.reband !== !op.update) begin
+          fail($sformatf(
+               "plan operation %0d status %b reband %b, expected %0d %b %b",
+               luld_op.instrument,
+               luld_op.status,
+               luld_op.reband,
+               op.instrument,
+               op.status,
+               !op.update
+               ));
+        end else if (op.status && luld_op.fields !== op.fields) begin
+          fail($sformatf("status fields %p, expected %p", luld_op.fields, op.fields));
+        end
+      end
+      if (class_due && luld_class !== class_expected) begin
+        fail($sformatf("plan class %h, expected %h", luld_class, class_expected));
+      end
+      class_due = have_op;
+
+      // Statuses leave no result and no band
       if (have_op) begin
+        band_expected_t band;
         op.params = class_tab_prev[class_of[IndexWidth'(op.instrument)]];
-        ops_in_flight.push_back(op);
+        op.expected = apply_operation(op);
+        class_expected = op.params;
+        if (!op.status) begin
+          ops_in_flight.push_back(op);
+          band.due = op.u + longint'(MdVisible);
+          band.instrument = op.instrument;
+          band.band = op.expected.band;
+          bands_due.push_back(band);
+        end
       end
 
       // Count loaded at the start of W + 3
@@ -459,6 +721,8 @@ module tb_mrg_vol_band_env
 
       applied_seen += cnt_applied;
       malformed_seen += $countones(cnt_malformed);
+      statuses_seen += cnt_status;
+      status_malformed_seen += $countones(cnt_status_malformed);
 
       if (tready !== {M{ready_expected}}) begin
         fail("tready differs from the initialization state");
@@ -489,6 +753,28 @@ module tb_mrg_vol_band_env
         if (op.update && (res.ref_valid !== 1'b1 || res.ref_price !== op.ref_price)) begin
           fail($sformatf("reference %0d, expected %0d", res.ref_price, op.ref_price));
         end
+        if (res.ref_valid !== op.expected.ref_valid ||
+            (op.expected.ref_valid && res.ref_price !== op.expected.ref_price)) begin
+          fail($sformatf(
+               "reference %b %0d of %0d, bench %b %0d",
+               res.ref_valid,
+               res.ref_price,
+               op.instrument,
+               op.expected.ref_valid,
+               op.expected.ref_price
+               ));
+        end
+        if (res.var_defined !== op.expected.defined ||
+            (op.expected.defined && res.variance !== op.expected.variance)) begin
+          fail($sformatf(
+               "variance %b %0d of %0d, bench %b %0d",
+               res.var_defined,
+               res.variance,
+               op.instrument,
+               op.expected.defined,
+               op.expected.variance
+               ));
+        end
         if (op.trade) begin
           trades_logged++;
           if (csv != 0 && logging) begin
@@ -500,16 +786,48 @@ module tb_mrg_vol_band_env
     end
   end
 
-  // Band writes against the model
+  // Band writes against the bench state, and a write due from it that never came
   always @(posedge clk) begin
     if (rst_n && band_wr_valid) begin
+      band_expected_t band;
+      band_writes++;
+      checks++;
+      if (bands_due.size() == 0) begin
+        fail($sformatf("band write for %0d with no operation", band_wr.instrument));
+      end else begin
+        band = bands_due.pop_front();
+        if (cycle != band.due || band_wr.instrument !== band.instrument ||
+            band_wr.band !== band.band) begin
+          fail($sformatf(
+               "band write %0d %p in cycle %0d, bench %0d %p in cycle %0d",
+               band_wr.instrument,
+               band_wr.band,
+               cycle,
+               band.instrument,
+               band.band,
+               band.due
+               ));
+        end
+      end
+    end else if (rst_n && bands_due.size() != 0 && bands_due[0].due <= cycle) begin
+      fail($sformatf(
+           "band write for %0d due in cycle %0d never came",
+           bands_due[0].instrument,
+           bands_due[0].due
+           ));
+      void'(bands_due.pop_front());
+    end
+  end
+
+  // Band writes against the model
+  always @(posedge clk) begin
+    if (rst_n && band_wr_valid && model_on) begin
       int     instrument;
       int     valid;
       int     low;
       int     high;
       longint due;
       string  seen;
-      band_writes++;
       checks++;
       if (mrg_model_band_write(instrument, valid, low, high, due) == 0) begin
         fail($sformatf("band write for instrument %0d not in the model", band_wr.instrument));
@@ -569,7 +887,7 @@ module tb_mrg_vol_band_env
         int unsigned beat = rng.range(3);
         message.keep[beat] = 8'(~(8'd1 << rng.range(7)));
       end
-      3: message.beat[0][7:0] = 8'(rng.range(255, 50));
+      3: message.beat[0][7:0] = 8'(rng.range(255, 51));
       4: message.beat[0][63:48] = 16'(rng.range(65535, N));
       5: message.beat[1][31:0] = '0;
       6: begin
@@ -588,6 +906,83 @@ module tb_mrg_vol_band_env
     lane_queue[lane].push_back(message);
   endtask
 
+  // Status message, with the fields that its state does not use left random
+  function automatic message_t status_message(input int instrument, input plan_state_e state,
+                                              input int extension, input logic [31:0] auction_price,
+                                              input logic [31:0] low, input logic [31:0] high,
+                                              input int gap);
+    message_t message;
+    message = md_message(MD_STATUS, instrument, low, high, gap);
+    message.beat[0][11:8] = 4'(state);
+    message.beat[0][15:12] = 4'(extension);
+    message.beat[0][47:16] = auction_price;
+    return message;
+  endfunction
+
+  task automatic send_status(input int lane, input int instrument, input plan_state_e state,
+                             input int gap = 0);
+    logic [31:0] price;
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [31:0] auction_price;
+    if (!price_of.exists(instrument)) begin
+      price_of[instrument] = 64'(rng.range(5000000, 100000));
+    end
+    price = 32'(price_of[instrument]);
+    low = rng.next32();
+    high = rng.next32();
+    auction_price = rng.next32();
+    case (state)
+      PLAN_CONTINUOUS: begin
+        low  = price - 32'(rng.range(price / 10));
+        high = price + 32'(rng.range(price / 10));
+        if (rng.range(9) == 0) low = '0;
+        if (rng.range(9) == 0) low = high;
+      end
+      PLAN_AUCTION: auction_price = price;
+      default: ;
+    endcase
+    if (state != PLAN_AUCTION && rng.range(3) == 0) auction_price = '0;
+    if (state != PLAN_CONTINUOUS && rng.range(3) == 0) high = '0;
+    lane_queue[lane].push_back(
+        status_message(instrument, state, rng.range(ExtMax), auction_price, low, high, gap));
+  endtask
+
+  function automatic plan_state_e random_state();
+    return plan_state_e'(rng.range(int'(PLAN_HALTED), int'(PLAN_NONE)));
+  endfunction
+
+  // One malformed status of a random kind
+  task automatic send_status_malformed(input int lane, input int gap = 0);
+    message_t message;
+    int kind;
+    message = status_message(rng.range(N - 1), random_state(), rng.range(ExtMax), 32'd1000, 32'd900,
+                             32'd1100, gap);
+    kind = rng.range(9);
+    case (kind)
+      0: message.beat[0][11:8] = '0;
+      1: message.beat[0][11:8] = 4'(rng.range(15, 5));
+      2: message.beat[0][15:12] = 4'(rng.range(15, ExtMax + 1));
+      3: begin
+        message.beat[0][11:8]  = 4'(PLAN_AUCTION);
+        message.beat[0][47:16] = '0;
+      end
+      4: begin
+        message.beat[0][11:8]  = 4'(PLAN_CONTINUOUS);
+        message.beat[1][63:32] = '0;
+      end
+      5: begin
+        message.beat[0][11:8] = 4'(PLAN_CONTINUOUS);
+        message.beat[1] = {32'd1000, 32'd1001};
+      end
+      6: message.nbeats = rng.range(3, 1);
+      7: message.nbeats = rng.range(MaxBeats, 5);
+      8: message.keep[rng.range(3)] = 8'(~(8'd1 << rng.range(7)));
+      default: message.beat[0][63:48] = 16'(rng.range(65535, N));
+    endcase
+    lane_queue[lane].push_back(message);
+  endtask
+
   task automatic commit_class(input int index, input int k, input int factor, input int min_width,
                               input int max_width);
     commit_t commit;
@@ -597,6 +992,9 @@ module tb_mrg_vol_band_env
     commit.rec.factor = FactorWidth'(factor);
     commit.rec.min_width = WidthWidth'(min_width);
     commit.rec.max_width = WidthWidth'(max_width);
+    commit.rec.auc_fraction = FractionWidth'(auction_rng.next32());
+    commit.rec.auc_step = FractionWidth'(auction_rng.next32());
+    commit.rec.auc_min = PriceWidth'(auction_rng.range(500));
     commit.iclass = 0;
     commit_queue.push_back(commit);
   endtask
@@ -623,7 +1021,7 @@ module tb_mrg_vol_band_env
 
   task automatic wait_quiet();
     wait_lanes();
-    while (sweep_busy || ops_in_flight.size() != 0) @(posedge clk);
+    while (sweep_busy || ops_in_flight.size() != 0 || bands_due.size() != 0) @(posedge clk);
     repeat (MdVisible + 8) @(posedge clk);
   endtask
 
@@ -732,12 +1130,19 @@ module tb_mrg_vol_band_env
     longint released;
     rst_n = 1'b0;
     mrg_model_init(BUILD);
-    applied_seen   = 0;
-    malformed_seen = 0;
-    malformed_sent = 0;
-    updates_sent   = 0;
+    applied_seen          = 0;
+    malformed_seen        = 0;
+    malformed_sent        = 0;
+    updates_sent          = 0;
+    statuses_seen         = 0;
+    statuses_sent         = 0;
+    status_malformed_seen = 0;
+    status_malformed_sent = 0;
     for (int lane = 0; lane < M; lane++) begin
       lane_queue[lane].delete();
+    end
+    for (int index = 0; index < N; index++) begin
+      vol_state[index] = '{default: 0};
     end
     price_of.delete();
     trades_on.delete();
@@ -754,11 +1159,18 @@ module tb_mrg_vol_band_env
 
   // Model counters once quiet
   task automatic check_counters();
-    if (longint'(applied_seen) != mrg_model_counter(6)) begin
+    if (model_on && longint'(applied_seen) != mrg_model_counter(6)) begin
       fail($sformatf("applied %0d, model %0d", applied_seen, mrg_model_counter(6)));
     end
-    if (longint'(malformed_seen) != mrg_model_counter(7)) begin
+    if (model_on && longint'(malformed_seen) != mrg_model_counter(7)) begin
       fail($sformatf("malformed %0d, model %0d", malformed_seen, mrg_model_counter(7)));
+    end
+    if (statuses_seen != statuses_sent) begin
+      fail($sformatf("statuses %0d, bench %0d", statuses_seen, statuses_sent));
+    end
+    if (status_malformed_seen != status_malformed_sent) begin
+      fail($sformatf(
+           "malformed statuses %0d, bench %0d", status_malformed_seen, status_malformed_sent));
     end
     if (malformed_seen != malformed_sent) begin
       fail($sformatf("malformed %0d, bench %0d", malformed_seen, malformed_sent));
@@ -766,7 +1178,7 @@ module tb_mrg_vol_band_env
     if (applied_seen != updates_sent) begin
       fail($sformatf("applied %0d, bench %0d", applied_seen, updates_sent));
     end
-    begin
+    if (model_on) begin
       int     instrument;
       int     valid;
       int     low;
@@ -928,6 +1340,137 @@ module tb_mrg_vol_band_env
     wait_quiet();
     check_counters();
     report("reset in traffic");
+    run_statuses();
+  endtask
+
+  // Auction on one instrument: warm-up, late prints, a halt and an extension, then the reopening
+  task automatic send_auction(input int instrument);
+    repeat (40) begin
+      send_trade(rng.range(M - 1), instrument, next_price(instrument, 50, 0), random_gap());
+    end
+    send_status(rng.range(M - 1), instrument, PLAN_AUCTION);
+    repeat (12) begin
+      send_trade(rng.range(M - 1), instrument, next_price(instrument, 20000, 30));
+    end
+    send_status(rng.range(M - 1), instrument, PLAN_HALTED);
+    repeat (4) begin
+      send_trade(rng.range(M - 1), instrument, next_price(instrument, 20000, 30));
+    end
+    send_status(rng.range(M - 1), instrument, PLAN_AUCTION);
+    send_quote_near(rng.range(M - 1), instrument);
+    send_trade(rng.range(M - 1), instrument, next_price(instrument, 20000, 30));
+    send_status(rng.range(M - 1), instrument, (rng.range(1) == 0) ? PLAN_CONTINUOUS : PLAN_NONE);
+    send_trade(rng.range(M - 1), instrument, next_price(instrument, 50, 100));
+    repeat (30) begin
+      send_trade(rng.range(M - 1), instrument, next_price(instrument, 50, 0), random_gap());
+    end
+  endtask
+
+  // Status on one lane and a trade on the other, lane 1 offset by skew cycles
+  task automatic send_status_pair(input int instrument, input plan_state_e state,
+                                  input bit status_first, input int skew);
+    wait_lanes();
+    if (status_first) begin
+      send_status(0, instrument, state);
+      send_trade(1, instrument, next_price(instrument, 300, 5), skew);
+    end else begin
+      send_trade(0, instrument, next_price(instrument, 300, 5));
+      send_status(1, instrument, state, skew);
+    end
+    for (int lane = 0; lane < M; lane++) begin
+      send_trade(lane, instrument, next_price(instrument, 300, 5));
+    end
+  endtask
+
+  // Statuses, trades and quotes back to back on a few instruments
+  task automatic send_status_mixed(input int lane, input int instruments, input bit malformed);
+    int draw;
+    int instrument;
+    int gap;
+    draw = rng.range(99);
+    instrument = hot[rng.range(instruments-1)];
+    gap = (rng.range(3) == 0) ? rng.range(3) : 0;
+    if (draw < 25) begin
+      send_status(lane, instrument, random_state(), gap);
+    end else if (draw < 75) begin
+      send_trade(lane, instrument, next_price(instrument, 200, 5), gap);
+    end else if (draw < 88 || !malformed) begin
+      send_quote_near(lane, instrument, gap);
+    end else if (draw < 94) begin
+      send_status_malformed(lane, gap);
+    end else begin
+      send_malformed(lane, gap);
+    end
+  endtask
+
+  // Status messages, scored by the bench state
+  task automatic run_statuses();
+    model_on = 0;
+    apply_reset();
+    for (int index = 0; index < CFG.classes; index++) begin
+      commit_class(index, index, rng.range('h600, 'h080), rng.range(20), rng.range(8000, 300));
+    end
+    foreach (hot[index]) begin
+      commit_instrument(hot[index], hot[index] % CFG.classes);
+    end
+    wait_lanes();
+    report("status configuration");
+
+    // Late prints in an auction and the reopening print stay out of the variance
+    for (int index = 0; index < 4; index++) begin
+      send_auction(hot[index]);
+    end
+    wait_lanes();
+    report("auction gaps");
+
+    // Status and trade on one instrument from two lanes, in one cycle and at every skew
+    if (M > 1) begin
+      for (int skew = 0; skew <= MsgBeats + 1; skew++) begin
+        for (int state = int'(PLAN_NONE); state <= int'(PLAN_HALTED); state++) begin
+          send_status_pair(hot[skew%hot.size()], plan_state_e'(state), 1, skew);
+          send_status_pair(hot[skew%hot.size()], plan_state_e'(state), 0, skew);
+        end
+      end
+      wait_lanes();
+      report("status and trade pairs");
+    end
+
+    // Back to back on one and on two instruments, so every forwarding distance is met
+    for (int instruments = 1; instruments <= 2; instruments++) begin
+      wait_lanes();
+      for (int index = 0; index < 400; index++) begin
+        for (int lane = 0; lane < M; lane++) begin
+          send_status_mixed(lane, instruments, 0);
+        end
+        while (lane_queue[0].size() > 8) @(posedge clk);
+      end
+    end
+    wait_lanes();
+    report("back-to-back statuses");
+
+    // Mixed traffic with malformed messages and class commits, so sweeps run among statuses
+    for (int index = 0; index < 1200; index++) begin
+      for (int lane = 0; lane < M; lane++) begin
+        send_status_mixed(lane, hot.size(), 1);
+      end
+      if (index % 200 == 100) begin
+        int iclass = rng.range(CFG.classes - 1);
+        int k = rng.range(15);
+        int factor = rng.range('h500, 'h080);
+        int min_width = rng.range(10);
+        commit_class(iclass, k, factor, min_width, rng.range(9000, 500));
+      end
+      while (lane_queue[0].size() > 8) @(posedge clk);
+    end
+    wait_quiet();
+    check_counters();
+    if (statuses_sent == 0 || status_malformed_sent == 0) begin
+      fail($sformatf(
+           "%0d statuses and %0d malformed statuses sent", statuses_sent, status_malformed_sent));
+    end
+    $display("%s: %0d statuses, %0d malformed statuses", NAME, statuses_seen,
+             status_malformed_seen);
+    report("statuses");
   endtask
 
   initial begin
@@ -943,6 +1486,7 @@ module tb_mrg_vol_band_env
     band_writes = 0;
     trades_logged = 0;
     logging = 1;
+    model_on = 1;
     for (int lane = 0; lane < M; lane++) begin
       tvalid[lane] = 1'b0;
       tlast[lane]  = 1'b0;
