@@ -72,11 +72,9 @@ module mrg_vol_state
     logic    converts;
   } tracked_t;
 
-  // Update is set for every merged message, priced for a trade or a quote, and gap for a
-  // status that opens an auction or a halt
+  // Update is set for a trade or a quote, and gap for a status that opens an auction or a halt
   typedef struct packed {
     logic                  update;
-    logic                  priced;
     logic                  trade;
     logic                  status;
     logic                  gap;
@@ -199,8 +197,7 @@ module mrg_vol_state
   logic     [Window-1:0] match0;
   logic     [Window-1:0] older_valid;
 
-  assign op0.update     = op_update_i;
-  assign op0.priced     = op_update_i && !op_status_i;
+  assign op0.update     = op_update_i && !op_status_i;
   assign op0.trade      = op_trade_i;
   assign op0.status     = op_status_i;
   assign op0.gap        = op_status_i && op_gap_i;
@@ -226,7 +223,7 @@ module mrg_vol_state
   word_t                 wr_word;
   logic  [WordWidth-1:0] rd_data;
 
-  assign wr_en   = init_busy_q || (valid5_q && op5_q.update);
+  assign wr_en   = init_busy_q || (valid5_q && (op5_q.update || op5_q.status));
   assign wr_addr = init_busy_q ? init_addr_q : AddrWidth'(op5_q.instrument);
 
   always_comb begin
@@ -291,7 +288,7 @@ module mrg_vol_state
         valid_forward  = !gap_forward;
         valid_from_gap = !gap_hit;
       end
-      if (match1_q[index] && inflight[index].priced) begin
+      if (match1_q[index] && inflight[index].update) begin
         ref_hit     = 1'b1;
         ref_forward = inflight[index].price;
       end
@@ -365,7 +362,7 @@ module mrg_vol_state
       price_after.last_valid = !price_before.gap;
       price_after.last       = op2_q.price;
     end
-    if (op2_q.priced) begin
+    if (op2_q.update) begin
       price_after.ref_valid = 1'b1;
       price_after.ref_price = op2_q.price;
     end
@@ -611,7 +608,7 @@ module mrg_vol_state
         expected_after.last_valid = 1'b1;
       end
     end
-    if (op4_q.update && !op4_q.status) begin
+    if (op4_q.update) begin
       expected_after.ref_valid = 1'b1;
       expected_after.ref_price = op4_q.price;
     end
@@ -636,26 +633,6 @@ module mrg_vol_state
           expected_before.price.last_valid && !expected_before.price.gap))
   else $error("mrg_vol_state: stale prices forwarded for instrument %0d", op4_q.instrument);
 
-  // A status or a trade in a gap leaves the moments as they were
-  assert property (@(posedge clk) disable iff (!rst_n)
-      valid4_q && (op4_q.status || expected_before.price.gap) |-> updated.moment == state.moment)
-  else $error("mrg_vol_state: moments changed in a gap for instrument %0d", op4_q.instrument);
-
-  // Every stored word in a gap has last_valid clear
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_en |-> !(wr_word.price.gap && wr_word.price.last_valid))
-  else $error("mrg_vol_state: last trade valid in a gap for instrument %0d", wr_addr);
-
-  // A status writes no result
-  assert property (@(posedge clk) disable iff (!rst_n) valid5_q && op5_q.status |-> !res_valid_o)
-  else $error("mrg_vol_state: result for a status");
-
-  // A gap comes only with a status
-  assert property (@(posedge clk) disable iff (!rst_n)
-      valid1_q |-> !(op1_q.gap && !op1_q.status) && !(op1_q.status && op1_q.trade) &&
-                   (op1_q.priced == (op1_q.update && !op1_q.status)))
-  else $error("mrg_vol_state: inconsistent operation flags");
-
   assert property (@(posedge clk) disable iff (!rst_n)
       valid4_q |-> state.converts == expected_converts)
   else $error("mrg_vol_state: conversion flag out of step");
@@ -671,6 +648,26 @@ module mrg_vol_state
       (tracked5_q.moment.count == '0 ||
        (tracked5_q.moment.kw >= KWidth'(KMin) && tracked5_q.moment.kw <= KWidth'(KMax))))
   else $error("mrg_vol_state: count or exponent out of range");
+
+  // A status or a trade in a gap leaves the moments as they were
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid4_q && (op4_q.status || expected_before.price.gap) |-> updated.moment == state.moment)
+  else $error("mrg_vol_state: moments changed in a gap for instrument %0d", op4_q.instrument);
+
+  // Every stored word in a gap has last_valid clear
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_en |-> !(wr_word.price.gap && wr_word.price.last_valid))
+  else $error("mrg_vol_state: last trade valid in a gap for instrument %0d", wr_addr);
+
+  // A status writes no result
+  assert property (@(posedge clk) disable iff (!rst_n) valid5_q && op5_q.status |-> !res_valid_o)
+  else $error("mrg_vol_state: result for a status");
+
+  // A gap comes only with a status, and a status is neither a trade nor a quote
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid1_q |-> !(op1_q.gap && !op1_q.status) && !(op1_q.status && op1_q.update) &&
+                   !(op1_q.trade && !op1_q.update))
+  else $error("mrg_vol_state: inconsistent operation flags");
 
   // Control state known out of reset
   logic [5:0] controls;
