@@ -8,6 +8,7 @@ module mrg_ref
     parameter type rsp_t = ref_rsp_t,
     parameter type ins_wr_t = instr_wr_t,
     parameter type band_wr_t = mrg_pkg::band_wr_t,
+    parameter type plan_wr_t = mrg_pkg::plan_wr_t,
     parameter type lim_t = sec_lim_t,
     parameter type sec_wr_t = mrg_pkg::sec_wr_t,
     parameter type rpt_ins_t = ins_rpt_t,
@@ -25,6 +26,8 @@ module mrg_ref
     input ins_wr_t  ins_wr_i,
     input logic     band_wr_valid_i,
     input band_wr_t band_wr_i,
+    input logic     plan_wr_valid_i,
+    input plan_wr_t plan_wr_i,
     input logic     sec_wr_valid_i,
     input sec_wr_t  sec_wr_i,
 
@@ -52,6 +55,7 @@ module mrg_ref
   localparam int unsigned SweepDepth = (SecDepth > Depth) ? SecDepth : Depth;
   localparam int unsigned SweepWidth = unsigned'($clog2(SweepDepth));
   localparam int unsigned BandBits = $bits(band_wr_i.band);
+  localparam int unsigned PlanBits = $bits(plan_wr_i.plan);
   localparam int unsigned LimBits = $bits(lim_t);
   localparam logic [SweepWidth-1:0] LastIndex = SweepWidth'(SweepDepth - 1);
 
@@ -79,6 +83,7 @@ module mrg_ref
     logic [QtyWidth-1:0]      max_qty;
     logic [AmountWidth-1:0]   max_notional;
     logic [SecIndexWidth-1:0] security;
+    logic                     plan_required;
   } instr_row_t;
 
   // Report copy as stored
@@ -150,6 +155,7 @@ module mrg_ref
   // Select table writes
   logic ins_write;
   logic band_write;
+  logic plan_write;
   logic sec_write;
   logic instr_wr_en;
   logic [IndexWidth-1:0] instr_wr_addr;
@@ -159,12 +165,16 @@ module mrg_ref
   logic band_wr_en;
   logic [IndexWidth-1:0] band_wr_addr;
   logic [BandBits-1:0] band_wr_data;
+  logic plan_wr_en;
+  logic [IndexWidth-1:0] plan_wr_addr;
+  logic [PlanBits-1:0] plan_wr_data;
   logic sec_wr_en;
   logic [SecIndexWidth-1:0] sec_wr_addr;
   logic [LimBits-1:0] sec_wr_data;
 
   assign ins_write  = ins_valid_q2 && 32'(ins_q2.instrument) < Depth;
   assign band_write = band_wr_valid_i && 32'(band_wr_i.instrument) < Depth;
+  assign plan_write = plan_wr_valid_i && 32'(plan_wr_i.instrument) < Depth;
   assign sec_write  = sec_valid_q[SecDelay-1] && 32'(sec_q[SecDelay-1].security) < SecDepth;
 
   always_comb begin
@@ -177,6 +187,9 @@ module mrg_ref
       band_wr_en = 1'b1;
       band_wr_addr = init_index_q[IndexWidth-1:0];
       band_wr_data = '0;
+      plan_wr_en = 1'b1;
+      plan_wr_addr = init_index_q[IndexWidth-1:0];
+      plan_wr_data = '0;
       sec_wr_en = 1'b1;
       sec_wr_addr = init_index_q[SecIndexWidth-1:0];
       sec_wr_data = '0;
@@ -190,6 +203,7 @@ module mrg_ref
       instr_wr_data.max_qty = ins_q2.instr.max_qty;
       instr_wr_data.max_notional = ins_q2.instr.max_notional;
       instr_wr_data.security = ins_q2.instr.security[SecIndexWidth-1:0];
+      instr_wr_data.plan_required = ins_q2.instr.plan_required;
       class_wr_data = ins_q2.instr.iclass;
       rpt_wr_data.valid = ins_q2.instr.valid;
       rpt_wr_data.tick = ins_q2.instr.tick;
@@ -197,6 +211,9 @@ module mrg_ref
       band_wr_en = band_write;
       band_wr_addr = band_wr_i.instrument[IndexWidth-1:0];
       band_wr_data = band_wr_i.band;
+      plan_wr_en = plan_write;
+      plan_wr_addr = plan_wr_i.instrument[IndexWidth-1:0];
+      plan_wr_data = plan_wr_i.plan;
       sec_wr_en = sec_write;
       sec_wr_addr = sec_q[SecDelay-1].security[SecIndexWidth-1:0];
       sec_wr_data = sec_q[SecDelay-1].limits;
@@ -208,6 +225,7 @@ module mrg_ref
     logic       [   IndexWidth-1:0] rd_addr;
     instr_row_t                     instr_rd_data;
     logic       [     BandBits-1:0] band_rd_data;
+    logic       [     PlanBits-1:0] plan_rd_data;
     logic                           sec_rd_en_q;
     logic       [SecIndexWidth-1:0] sec_rd_addr;
     logic       [      LimBits-1:0] sec_rd_data;
@@ -244,6 +262,20 @@ module mrg_ref
         .wr_data(band_wr_data)
     );
 
+    mrg_ram_1r1w #(
+        .DEPTH(Depth),
+        .WIDTH(PlanBits)
+    ) u_plan_ram (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .rd_en  (rd_valid_i[lane]),
+        .rd_addr(rd_addr),
+        .rd_data(plan_rd_data),
+        .wr_en  (plan_wr_en),
+        .wr_addr(plan_wr_addr),
+        .wr_data(plan_wr_data)
+    );
+
     always_comb begin
       rd_rsp_o[lane] = '0;
       rd_rsp_o[lane].instr.valid = instr_rd_data.valid;
@@ -253,7 +285,9 @@ module mrg_ref
       rd_rsp_o[lane].instr.max_qty = instr_rd_data.max_qty;
       rd_rsp_o[lane].instr.max_notional = instr_rd_data.max_notional;
       rd_rsp_o[lane].instr.security = SecWidth'(instr_rd_data.security);
+      rd_rsp_o[lane].instr.plan_required = instr_rd_data.plan_required;
       rd_rsp_o[lane].band = band_rd_data;
+      rd_rsp_o[lane].plan = plan_rd_data;
     end
 
     // Read the limits in A + 2 with the security just read
@@ -364,6 +398,15 @@ module mrg_ref
   a_no_band_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done_o |-> !band_wr_valid_i)
   else $error("mrg_ref: band write during initialization");
+
+  a_no_plan_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done_o |-> !plan_wr_valid_i)
+  else $error("mrg_ref: plan write during initialization");
+
+  a_plan_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_wr_valid_i |-> 32'(plan_wr_i.instrument) < Depth)
+  else $error("mrg_ref: plan write of instrument %0d out of range", plan_wr_i.instrument);
 
   a_no_sec_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) !init_done_o |-> !sec_wr_valid_i)
