@@ -22,7 +22,7 @@ module mrg_collar
     input early_t early_i,
 
     // verilator lint_off UNUSEDSIGNAL
-    // Only the decoded price, quantity, kind, reason and kill are used here.
+    // Only the decoded price, quantity, side, kind, reason and kill are used here.
     input logic msg_valid_i,
     input msg_t msg_i,
     // The class is not used by the collar.
@@ -67,6 +67,7 @@ module mrg_collar
     ord_kind_e               kind;
     logic [ReasonWidth-1:0]  reason;
     logic                    kill;
+    logic                    sell;
     logic [PriceWidth-1:0]   price;
     logic [QtyWidth-1:0]     qty;
     logic [ProductWidth-1:0] price_qty;
@@ -85,6 +86,7 @@ module mrg_collar
       msg_q.kind <= msg_i.kind;
       msg_q.reason <= msg_i.reason;
       msg_q.kill <= msg_i.kill;
+      msg_q.sell <= msg_i.sell;
       msg_q.price <= msg_i.price;
       msg_q.qty <= msg_i.qty;
       msg_q.price_qty <= product_q;
@@ -100,6 +102,8 @@ module mrg_collar
   logic [QtyWidth-1:0] max_qty_q;
   logic [AmountWidth-1:0] max_notional_q;
   band_rec_t band_q;
+  logic plan_required_q;
+  plan_rec_t plan_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ref_valid_q <= 1'b0;
@@ -115,6 +119,8 @@ module mrg_collar
       max_qty_q <= ref_rsp_i.instr.max_qty;
       max_notional_q <= ref_rsp_i.instr.max_notional;
       band_q <= ref_rsp_i.band;
+      plan_required_q <= ref_rsp_i.instr.plan_required;
+      plan_q <= ref_rsp_i.plan;
     end
   end
 
@@ -136,6 +142,15 @@ module mrg_collar
     else if (ref_msg_q.qty > max_qty_q) static_reason = RSN_MAX_QTY;
   end
 
+  // Decode the plan state. The edge compares go straight into flops, and the side and state
+  // select them a cycle later.
+  logic plan_halted;
+  logic plan_limited;
+
+  assign plan_halted = plan_q.state == PLAN_HALTED ||
+      (plan_q.state == PLAN_UNKNOWN && plan_required_q);
+  assign plan_limited = plan_q.state == PLAN_CONTINUOUS || plan_q.state == PLAN_AUCTION;
+
   logic [TickPartWidth-1:0] word_low;
   logic [TickPartWidth-1:0] word_high;
   logic [TickPartWidth-1:0] tick_wide;
@@ -153,6 +168,11 @@ module mrg_collar
   logic [UnitWidth-1:0] tick_unit_q;
   logic [TickWidth-1:0] tick_q;
   logic [AmountWidth-1:0] tick_max_q;
+  logic tick_halted_q;
+  logic tick_limited_q;
+  logic tick_sell_q;
+  logic tick_above_q;
+  logic tick_below_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) tick_valid_q <= 1'b0;
@@ -169,6 +189,11 @@ module mrg_collar
       tick_unit_q <= UnitWidth'(ref_msg_q.price) * UnitWidth'(ref_tick_q);
       tick_q <= ref_tick_q;
       tick_max_q <= max_notional_q;
+      tick_halted_q <= plan_halted;
+      tick_limited_q <= plan_limited;
+      tick_sell_q <= ref_msg_q.sell;
+      tick_above_q <= ref_msg_q.price > plan_q.high;
+      tick_below_q <= ref_msg_q.price < plan_q.low;
     end
   end
 
@@ -182,6 +207,17 @@ module mrg_collar
   logic [UnitWidth-1:0] sum_unit_q;
   logic [TickWidth-1:0] sum_tick_q;
   logic [AmountWidth-1:0] sum_max_q;
+  logic [ReasonWidth-1:0] sum_plan_reason_q;
+  logic [ReasonWidth-1:0] plan_reason;
+
+  // Rank the plan reasons of a checked message
+  always_comb begin
+    if (!tick_gated_q) plan_reason = RSN_NONE;
+    else if (tick_halted_q) plan_reason = RSN_HALTED;
+    else if (tick_limited_q && !tick_sell_q && tick_above_q) plan_reason = RSN_LIMIT_UP;
+    else if (tick_limited_q && tick_sell_q && tick_below_q) plan_reason = RSN_LIMIT_DOWN;
+    else plan_reason = RSN_NONE;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sum_valid_q <= 1'b0;
@@ -198,6 +234,7 @@ module mrg_collar
       sum_unit_q <= tick_unit_q;
       sum_tick_q <= tick_q;
       sum_max_q <= tick_max_q;
+      sum_plan_reason_q <= plan_reason;
     end
   end
 
@@ -215,7 +252,7 @@ module mrg_collar
     res_d = '0;
     if (sum_reason_q != RSN_NONE) res_d.reason = sum_reason_q;
     else if (sum_gated_q && (too_wide || over_max)) res_d.reason = RSN_MAX_NOTIONAL;
-    else res_d.reason = RSN_NONE;
+    else res_d.reason = sum_plan_reason_q;
 
     // Zero the amounts of a message with a receive reason, whose product may never have been formed
     if (!sum_clear_q) begin
@@ -264,8 +301,48 @@ module mrg_collar
   assert property (@(posedge clk) disable iff (!rst_n)
       res_valid_o |-> res_o.reason <= RSN_KILL || (res_o.reason >= RSN_INSTRUMENT &&
       res_o.reason <= RSN_RESTRICTED) || (res_o.reason >= RSN_PRICE_BAND &&
-      res_o.reason <= RSN_MAX_NOTIONAL))
+      res_o.reason <= RSN_MAX_NOTIONAL) || (res_o.reason >= RSN_HALTED &&
+      res_o.reason <= RSN_LIMIT_DOWN))
   else $error("mrg_collar: reason %0d is not a lane reason", res_o.reason);
+
+  // Plan reason of a message that passes every earlier check, from the record in A + 3
+  localparam int unsigned PlanDelay = CollarResultOffset - 3;
+
+  logic checked;
+  logic [ReasonWidth-1:0] plan_expected;
+
+  assign checked = ref_valid_q && gated && ref_msg_q.reason == RSN_NONE &&
+      static_reason == RSN_NONE;
+
+  always_comb begin
+    plan_expected = RSN_NONE;
+    unique case (plan_q.state)
+      PLAN_UNKNOWN: if (plan_required_q) plan_expected = RSN_HALTED;
+      PLAN_HALTED: plan_expected = RSN_HALTED;
+      PLAN_CONTINUOUS, PLAN_AUCTION: begin
+        if (!ref_msg_q.sell && ref_msg_q.price > plan_q.high) plan_expected = RSN_LIMIT_UP;
+        if (ref_msg_q.sell && ref_msg_q.price < plan_q.low) plan_expected = RSN_LIMIT_DOWN;
+      end
+      default: plan_expected = RSN_NONE;
+    endcase
+  end
+
+  logic [PlanDelay-1:0][ReasonWidth-1:0] plan_expected_q;
+
+  always_ff @(posedge clk) begin
+    plan_expected_q <= {plan_expected_q[PlanDelay-2:0], plan_expected};
+  end
+
+  a_plan_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      checked |-> ##(PlanDelay) res_valid_o && (res_o.reason == RSN_MAX_NOTIONAL ||
+      res_o.reason == plan_expected_q[PlanDelay-1]))
+  else $error("mrg_collar: reason %0d does not follow the plan entry", res_o.reason);
+
+  a_plan_not_checked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_valid_q && !checked |-> ##(PlanDelay) res_valid_o && res_o.reason < RSN_HALTED)
+  else $error("mrg_collar: plan reason %0d on a message that the plan skips", res_o.reason);
 `endif
 
 endmodule
