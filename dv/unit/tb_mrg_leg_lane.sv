@@ -178,9 +178,9 @@ module tb_mrg_leg_lane;
   function automatic cres_t random_res();
     cres_t r;
     int unsigned pick;
-    logic [ReasonWidth-1:0] codes[8] = '{1, 2, 3, 4, 5, 11, 12, 13};
+    logic [ReasonWidth-1:0] codes[11] = '{1, 2, 3, 4, 5, 11, 12, 13, 26, 27, 28};
     pick = rng.range(99);
-    r.reason = (pick < 80) ? '0 : codes[rng.range(7)];
+    r.reason = (pick < 80) ? '0 : codes[rng.range(10)];
     pick = rng.range(99);
     if (pick < 30) r.notional = {1'b0, 62'h3FFF_FFFF_FFFF_FFFF} - AmountWidth'(rng.range(1000));
     else if (pick < 40) r.notional = '0;
@@ -295,11 +295,13 @@ module tb_mrg_leg_lane;
           is_unit = 0;
         end else if (fits) begin
           exp_bank_t eb;
+          int unsigned plan_legs = 0;
           u.group = 1;
           u.k = m_n;
           er.group = 1;
           er.reason = r.reason;
           foreach (m_held[j]) begin
+            if (m_held[j].res.reason >= RSN_HALTED) plan_legs++;
             er.reason = lowest(er.reason, m_held[j].res.reason);
             if (m_held[j].ev.sell) begin
               er.sell_legs = 1;
@@ -309,6 +311,12 @@ module tb_mrg_leg_lane;
               er.buy_held += 128'(m_held[j].res.notional);
             end
           end
+          // Count plan reasons of held legs that win the group, or lose to a lower code
+          if (plan_legs != 0 && er.reason >= RSN_HALTED && er.reason != r.reason)
+            units_seen["plan_reason_held"]++;
+          if ((plan_legs != 0 || r.reason >= RSN_HALTED) && er.reason != '0 &&
+              er.reason < RSN_HALTED)
+            units_seen["plan_reason_outranked"]++;
           // Read the bank back at a commit cycle C between A + 11 and A + 14. A group whose
           // last leg has a receive reason issues with kind none and is never read.
           eb.bank = unit_bank;
@@ -658,7 +666,8 @@ module tb_mrg_leg_lane;
     if (units_seen["group"] < 100 || units_seen["timeout"] < 20 || units_seen["broken"] < 50 ||
         units_seen["total_over_2^63"] < 10 || units_seen["pos_single"] < 100 ||
         units_seen["pos_group"] < 100 || units_seen["pos_same_side"] < 50 ||
-        units_seen["pos_both_sides"] < 50)
+        units_seen["pos_both_sides"] < 50 || units_seen["plan_reason_held"] < 10 ||
+        units_seen["plan_reason_outranked"] < 10)
       fail("too few units of some kind");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
