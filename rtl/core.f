@@ -18,6 +18,7 @@ rtl/mrg_vol_var.sv
 rtl/mrg_vol.sv
 rtl/mrg_band_sqrt.sv
 rtl/mrg_band.sv
+rtl/mrg_luld.sv
 rtl/mrg_leg.sv
 rtl/mrg_oid_table.sv
 rtl/mrg_oid_pipe.sv

@@ -89,10 +89,11 @@ module mrg_top
   logic vol_init_done;
   logic leg_init_done;
   logic pos_init_done;
+  logic luld_init_done;
   logic init_done;
 
   assign init_done = ref_init_done & oid_init_done & expo_init_done & thr_init_done &
-      vol_init_done & leg_init_done & pos_init_done;
+      vol_init_done & leg_init_done & pos_init_done & luld_init_done;
 
   // Configuration commits
   logic                                ins_wr_valid;
@@ -277,6 +278,8 @@ module mrg_top
   logic     [ClassWidth-1:0] cls_rd_class;
   logic                      band_wr_valid;
   band_wr_t                  band_wr;
+  logic                      plan_wr_valid;
+  plan_wr_t                  plan_wr;
 
   mrg_ref #(
       .CFG      (CFG),
@@ -284,6 +287,7 @@ module mrg_top
       .rsp_t    (ref_rsp_t),
       .ins_wr_t (instr_wr_t),
       .band_wr_t(band_wr_t),
+      .plan_wr_t(plan_wr_t),
       .lim_t    (sec_lim_t),
       .sec_wr_t (sec_wr_t),
       .rpt_ins_t(ins_rpt_t)
@@ -295,6 +299,8 @@ module mrg_top
       .ins_wr_i               (ins_wr),
       .band_wr_valid_i        (band_wr_valid),
       .band_wr_i              (band_wr),
+      .plan_wr_valid_i        (plan_wr_valid),
+      .plan_wr_i              (plan_wr),
       .rd_valid_i             (msg_valid),
       .rd_req_i               (ref_req),
       .rd_rsp_o               (ref_rsp),
@@ -618,37 +624,47 @@ module mrg_top
       .snap_o         (snap_rsp)
   );
 
-  // Volatility and band
-  logic     vol_res_valid;
-  vol_res_t vol_res;
+  // Volatility, band and plan
+  logic       vol_res_valid;
+  vol_res_t   vol_res;
+  logic       luld_op_valid;
+  luld_op_t   luld_op;
+  class_rec_t luld_class;
 
   mrg_vol #(
       .CFG  (CFG),
-      .res_t(vol_res_t)
+      .res_t(vol_res_t),
+      .op_t (luld_op_t)
   ) u_vol (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .init_done_i        (init_done),
-      .init_done_o        (vol_init_done),
-      .s_tvalid_i         (md_in_tvalid),
-      .s_tready_o         (md_in_tready),
-      .s_tdata_i          (md_in_tdata),
-      .s_tkeep_i          (md_in_tkeep),
-      .s_tlast_i          (md_in_tlast),
-      .cls_rd_valid_o     (cls_rd_valid),
-      .cls_rd_instrument_o(cls_rd_instrument),
-      .cls_rd_class_i     (cls_rd_class),
-      .class_tab_i        (class_tab),
-      .sweep_trigger_i    (sweep_trigger),
-      .sweep_busy_o       (sweep_busy),
-      .res_valid_o        (vol_res_valid),
-      .res_o              (vol_res),
-      .cnt_applied_o      (cnt_ev.md_applied),
-      .cnt_malformed_o    (cnt_ev.md_malformed[M-1:0])
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .init_done_i           (init_done),
+      .init_done_o           (vol_init_done),
+      .s_tvalid_i            (md_in_tvalid),
+      .s_tready_o            (md_in_tready),
+      .s_tdata_i             (md_in_tdata),
+      .s_tkeep_i             (md_in_tkeep),
+      .s_tlast_i             (md_in_tlast),
+      .cls_rd_valid_o        (cls_rd_valid),
+      .cls_rd_instrument_o   (cls_rd_instrument),
+      .cls_rd_class_i        (cls_rd_class),
+      .class_tab_i           (class_tab),
+      .sweep_trigger_i       (sweep_trigger),
+      .sweep_busy_o          (sweep_busy),
+      .res_valid_o           (vol_res_valid),
+      .res_o                 (vol_res),
+      .luld_op_valid_o       (luld_op_valid),
+      .luld_op_o             (luld_op),
+      .luld_class_o          (luld_class),
+      .cnt_applied_o         (cnt_ev.md_applied),
+      .cnt_malformed_o       (cnt_ev.md_malformed[M-1:0]),
+      .cnt_status_o          (cnt_ev.st_applied),
+      .cnt_status_malformed_o(cnt_ev.st_malformed[M-1:0])
   );
 
   if (M < 2) begin : g_md_cnt_pad
     assign cnt_ev.md_malformed[1:M] = '0;
+    assign cnt_ev.st_malformed[1:M] = '0;
   end
 
   mrg_band #(
@@ -662,6 +678,22 @@ module mrg_top
       .res_i          (vol_res),
       .band_wr_valid_o(band_wr_valid),
       .band_wr_o      (band_wr)
+  );
+
+  mrg_luld #(
+      .CFG      (CFG),
+      .op_t     (luld_op_t),
+      .class_t  (class_rec_t),
+      .plan_wr_t(plan_wr_t)
+  ) u_luld (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .init_done_o    (luld_init_done),
+      .op_valid_i     (luld_op_valid),
+      .op_i           (luld_op),
+      .class_i        (luld_class),
+      .plan_wr_valid_o(plan_wr_valid),
+      .plan_wr_o      (plan_wr)
   );
 
   // Registers and counters
@@ -734,6 +766,57 @@ module mrg_top
   a_bank_rsp_one_lane :
   assert property (@(posedge clk) disable iff (!rst_sync_n) $onehot0(bank_rsp_nonzero))
   else $error("mrg_top: bank read answered by lanes %b", bank_rsp_nonzero);
+
+  // Count statuses in their merge cycle
+  a_status_counted :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      cnt_ev.st_applied == (luld_op_valid && luld_op.status))
+  else $error("mrg_top: status count out of step with the status operations");
+
+  // Merge-cycle history of the operations, for the writes in U + MdVisible
+  logic [ MdVisible-1:0] update_history_q;
+  logic [ MdVisible-1:0] status_history_q;
+  logic [InstrWidth-1:0] instrument_history_q[MdVisible];
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      update_history_q <= '0;
+      status_history_q <= '0;
+    end else begin
+      update_history_q <= {update_history_q[MdVisible-2:0], luld_op_valid && !luld_op.status};
+      status_history_q <= {status_history_q[MdVisible-2:0], luld_op_valid && luld_op.status};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    instrument_history_q[0] <= luld_op.instrument;
+    for (int unsigned stage = 1; stage < MdVisible; stage++) begin
+      instrument_history_q[stage] <= instrument_history_q[stage-1];
+    end
+  end
+
+  // Every update writes its band and every status its plan entry, in the same cycle
+  a_band_write_step :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      band_wr_valid == update_history_q[MdVisible-1])
+  else $error("mrg_top: band write out of step with the updates");
+
+  a_band_write_instrument :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      band_wr_valid |-> band_wr.instrument == instrument_history_q[MdVisible-1])
+  else $error("mrg_top: band write for the wrong instrument %0d", band_wr.instrument);
+
+  a_status_plan_write :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      status_history_q[MdVisible-1] |->
+      plan_wr_valid && plan_wr.instrument == instrument_history_q[MdVisible-1])
+  else $error("mrg_top: status without its plan write");
+
+  a_band_plan_instrument :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      plan_wr_valid && band_wr_valid |-> plan_wr.instrument == band_wr.instrument)
+  else
+    $error("mrg_top: plan and band writes for %0d and %0d", plan_wr.instrument, band_wr.instrument);
 `endif
 
 endmodule
