@@ -32,9 +32,15 @@ static const build_t build_large = {4, 4, 2, 16384, 1024, 64, 8192, 13, 8192, 40
 /* Unit kinds */
 enum { UNIT_SINGLE, UNIT_GROUP, UNIT_BROKEN, UNIT_TIMEOUT };
 
+/* Trading states of the plan, as a status message carries them */
+enum { PLAN_UNKNOWN, PLAN_NONE, PLAN_CONTINUOUS, PLAN_AUCTION, PLAN_HALTED };
+
 #define LEG_SEQUENCE 21
 #define POSITION_LONG 24
 #define POSITION_SHORT 25
+#define HALTED 26
+#define LIMIT_UP 27
+#define LIMIT_DOWN 28
 #define READY_RING 4096
 
 static const uint64_t hash_mask[4][13] = {
@@ -100,6 +106,7 @@ typedef struct {
 typedef struct {
     int valid;
     int restricted;
+    int plan_required;
     int cls;
     uint32_t tick;
     uint32_t max_qty;
@@ -121,6 +128,9 @@ typedef struct {
     uint32_t factor;
     uint32_t min_width;
     uint32_t max_width;
+    uint32_t auc_fraction;
+    uint32_t auc_step;
+    uint32_t auc_min;
 } class_t;
 
 typedef struct {
@@ -150,6 +160,24 @@ typedef struct {
     uint32_t high;
 } band_t;
 
+/* Plan entry as orders see it from effective on */
+typedef struct {
+    long long effective;
+    int instrument;
+    int state;
+    uint32_t low;
+    uint32_t high;
+} plan_t;
+
+/* Last well-formed status of an instrument */
+typedef struct {
+    int state;
+    uint32_t price;
+    uint32_t extension;
+    uint32_t low_edge;
+    uint32_t high_edge;
+} status_t;
+
 typedef struct {
     long long visible;
     int account;
@@ -177,6 +205,7 @@ typedef struct {
     int ew;
     int64_t m1;
     uint64_t m2;
+    int gap;
 } vol_t;
 
 typedef struct {
@@ -356,6 +385,11 @@ static struct {
     fifo_t band_pending;
     band_t *band;
     fifo_t band_writes;
+
+    status_t *status;
+    fifo_t plan_pending;
+    plan_t *plan;
+    fifo_t plan_writes;
 
     entry_t *table;
     exposure_t *exposure_now;
@@ -607,6 +641,29 @@ static void catch_up_band(long long arrival)
     }
 }
 
+static void catch_up_plan(long long arrival)
+{
+    plan_t *p;
+    while ((p = (plan_t *)fifo_peek(&model.plan_pending)) && p->effective <= arrival) {
+        model.plan[p->instrument] = *p;
+        fifo_pop(&model.plan_pending);
+    }
+}
+
+/* Plan check of a new order, replace or leg, ranked after every other reason */
+static int plan_check(const plan_t *plan, int plan_required, int sell, uint32_t price)
+{
+    if (plan->state == PLAN_HALTED || (plan->state == PLAN_UNKNOWN && plan_required))
+        return HALTED;
+    if (plan->state != PLAN_CONTINUOUS && plan->state != PLAN_AUCTION)
+        return 0;
+    if (!sell && price > plan->high)
+        return LIMIT_UP;
+    if (sell && price < plan->low)
+        return LIMIT_DOWN;
+    return 0;
+}
+
 /* Volatility and band */
 static uint32_t effective_k(uint32_t k)
 {
@@ -668,6 +725,62 @@ static void write_band(int instrument, long long merge)
     *(band_t *)fifo_push(&model.band_writes) = b;
 }
 
+/* Auction collar around P, widened by e extensions */
+static void auction_edges(uint32_t price, uint32_t extension, const class_t *c, uint32_t *low, uint32_t *high)
+{
+    uint64_t fraction = (uint64_t)c->auc_fraction + (uint64_t)extension * c->auc_step;
+    if (fraction > 0xFFFF)
+        fraction = 0xFFFF;
+    uint64_t rounded = ((uint64_t)price * fraction + 0x8000) >> 16;
+    uint64_t width = rounded > c->auc_min ? rounded : c->auc_min;
+    uint64_t top = (uint64_t)price + width;
+    *low = width > price ? 0 : (uint32_t)(price - width);
+    *high = top > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)top;
+}
+
+static void write_plan(int instrument, long long merge)
+{
+    const status_t *st = &model.status[instrument];
+    plan_t p = {merge + 34, instrument, st->state, 0, 0};
+    if (st->state == PLAN_CONTINUOUS) {
+        p.low = st->low_edge;
+        p.high = st->high_edge;
+    } else if (st->state == PLAN_AUCTION) {
+        auction_edges(st->price, st->extension, &model.cls[model.instrument_md[instrument].cls & 15], &p.low,
+                      &p.high);
+    }
+    *(plan_t *)fifo_push(&model.plan_pending) = p;
+    *(plan_t *)fifo_push(&model.plan_writes) = p;
+}
+
+/* A status moves the gap flag and writes the plan entry, never a band */
+static void apply_status(const input_t *in)
+{
+    const uint64_t *beat = in->msg.beat;
+    int instrument = (int)(beat[0] >> 48);
+    status_t *st = &model.status[instrument];
+    vol_t *v = &model.vol[instrument];
+
+    catch_up_md(in->cycle);
+
+    st->state = (int)((beat[0] >> 8) & 15);
+    st->extension = (uint32_t)((beat[0] >> 12) & 15);
+    st->price = (uint32_t)(beat[0] >> 16);
+    st->low_edge = (uint32_t)beat[1];
+    st->high_edge = (uint32_t)(beat[1] >> 32);
+
+    if (st->state == PLAN_AUCTION || st->state == PLAN_HALTED) {
+        v->gap = 1;
+        v->last_valid = 0;
+    } else {
+        v->gap = 0;
+    }
+
+    count(6, 1, in->cycle);
+    count(14, 1, in->cycle);
+    write_plan(instrument, in->cycle);
+}
+
 static void apply_md(const input_t *in)
 {
     const uint64_t *beat = in->msg.beat;
@@ -676,10 +789,20 @@ static void apply_md(const input_t *in)
     uint32_t ask = (uint32_t)(beat[1] >> 32);
     vol_t *v = &model.vol[instrument];
 
+    if ((beat[0] & 0xFF) == 0x32) {
+        apply_status(in);
+        return;
+    }
+
     catch_up_md(in->cycle);
 
     if ((beat[0] & 0xFF) == 0x31) {
         v->ref = (uint32_t)(((uint64_t)price + ask) >> 1);
+        v->ref_valid = 1;
+    } else if (v->gap) {
+        /* Prints in an auction or halt move the prices only */
+        v->last = price;
+        v->ref = price;
         v->ref_valid = 1;
     } else if (!v->last_valid) {
         v->last = price;
@@ -752,6 +875,8 @@ static void run_md(long long until)
         } else if (model.sweep_remaining > 0) {
             catch_up_md(c);
             write_band(model.sweep_position, c);
+            if (model.status[model.sweep_position].state == PLAN_AUCTION)
+                write_plan(model.sweep_position, c);
             model.sweep_position = (model.sweep_position + 1) % model.cfg.instruments;
             model.sweep_remaining--;
         }
@@ -1223,6 +1348,7 @@ static int check_order(const input_t *in, long long commit, entry_t **target_out
     catch_up_instrument_order(in->arrival);
     catch_up_security(in->arrival);
     catch_up_band(in->arrival);
+    catch_up_plan(in->arrival);
     int killed = kill_at(in->arrival) || in->kill_in;
 
     if (!well_shaped(&in->msg))
@@ -1332,13 +1458,17 @@ static int check_order(const input_t *in, long long commit, entry_t **target_out
     if (is_new && !free_slot(id))
         return 20;
 
-    /* Shares last, a replace only on what it adds to Ql */
+    /* Shares next, a replace only on what it adds to Ql */
     const security_t *limits = &model.security_limits[ins->security];
+    int share = 0;
     if (is_new)
-        return share_check(limits, ins->security, sell, qty);
-    if (qty > target->ql)
-        return share_check(limits, ins->security, sell, (i128)qty - target->ql);
-    return 0;
+        share = share_check(limits, ins->security, sell, qty);
+    else if (qty > target->ql)
+        share = share_check(limits, ins->security, sell, (i128)qty - target->ql);
+    if (share)
+        return share;
+
+    return plan_check(&model.plan[instrument], ins->plan_required, sell, price);
 }
 
 static void emit_message(const input_t *in, const msg_t *msg, long long message_arrival, int index, int outcomes,
@@ -1453,6 +1583,13 @@ static int check_group(const input_t *in, long long commit, i128 total[2])
         if (in->part[i].reason && (!reason || in->part[i].reason < reason))
             reason = in->part[i].reason;
 
+    /* Plan reasons lose to every group check, so hold them back to the end */
+    int plan = 0;
+    if (reason >= HALTED) {
+        plan = reason;
+        reason = 0;
+    }
+
     /* Lane reasons above DUPLICATE still lose to it */
     if ((!reason || reason > 6) && lookup(id))
         return 6;
@@ -1511,7 +1648,7 @@ static int check_group(const input_t *in, long long commit, i128 total[2])
         return POSITION_LONG;
     if (short_fails)
         return POSITION_SHORT;
-    return 0;
+    return plan;
 }
 
 static void commit_group(const input_t *in, long long commit)
@@ -1587,6 +1724,7 @@ static void commit_unit(const input_t *in, long long commit)
         catch_up_instrument_order(in->arrival);
         catch_up_security(in->arrival);
         catch_up_band(in->arrival);
+        catch_up_plan(in->arrival);
         kill_at(in->arrival);
     }
 
@@ -1690,6 +1828,19 @@ static band_t band_at(int instrument, long long cycle)
     return band;
 }
 
+static plan_t plan_at(int instrument, long long cycle)
+{
+    plan_t plan = model.plan[instrument];
+    for (size_t i = 0; i < fifo_count(&model.plan_pending); i++) {
+        const plan_t *p = (const plan_t *)fifo_at(&model.plan_pending, i);
+        if (p->effective > cycle)
+            break;
+        if (p->instrument == instrument)
+            plan = *p;
+    }
+    return plan;
+}
+
 /* Lane checks of a leg at its own arrival */
 static void check_leg(part_t *p)
 {
@@ -1714,6 +1865,7 @@ static void check_leg(part_t *p)
 
     instrument_t ins = instrument_at(instrument, p->arrival);
     band_t band = band_at(instrument, p->arrival);
+    plan_t plan = plan_at(instrument, p->arrival);
     p->tick = ins.tick;
     p->security = ins.security;
     p->limits = limits_at(ins.security, p->arrival);
@@ -1731,6 +1883,8 @@ static void check_leg(part_t *p)
         p->reason = 12;
     else if (p->notional > SAT63 || p->notional > (i128)ins.max_notional)
         p->reason = 13;
+    else
+        p->reason = plan_check(&plan, ins.plan_required, p->sell, price);
 }
 
 /* Lane sequence */
@@ -1900,6 +2054,8 @@ void mrg_model_init(int build)
     fifo_init(&model.sweep_starts, sizeof(long long));
     fifo_init(&model.band_pending, sizeof(band_t));
     fifo_init(&model.band_writes, sizeof(band_t));
+    fifo_init(&model.plan_pending, sizeof(plan_t));
+    fifo_init(&model.plan_writes, sizeof(plan_t));
     fifo_init(&model.exposure_deltas, sizeof(exposure_delta_t));
     for (int lane = 0; lane < 4; lane++)
         for (int stream = 0; stream < 2; stream++)
@@ -1941,6 +2097,8 @@ void mrg_model_init(int build)
     free(model.session);
     free(model.vol);
     free(model.band);
+    free(model.status);
+    free(model.plan);
     free(model.table);
     free(model.exposure_now);
     free(model.exposure_seen);
@@ -1971,14 +2129,16 @@ void mrg_model_init(int build)
     model.session = (session_t *)calloc(model.cfg.sessions, sizeof(session_t));
     model.vol = (vol_t *)calloc(n, sizeof(vol_t));
     model.band = (band_t *)calloc(n, sizeof(band_t));
+    model.status = (status_t *)calloc(n, sizeof(status_t));
+    model.plan = (plan_t *)calloc(n, sizeof(plan_t));
     model.table = (entry_t *)calloc((size_t)16 * model.cfg.sets, sizeof(entry_t));
     model.exposure_now = (exposure_t *)calloc(model.cfg.accounts, sizeof(exposure_t));
     model.exposure_seen = (exposure_t *)calloc(model.cfg.accounts, sizeof(exposure_t));
     model.session_tat = (uint64_t *)calloc(model.cfg.sessions, sizeof(uint64_t));
     model.account_tat = (uint64_t *)calloc(model.cfg.accounts, sizeof(uint64_t));
     if (!model.instrument_order || !model.instrument_md || !model.account || !model.session || !model.vol ||
-        !model.band || !model.table || !model.exposure_now || !model.exposure_seen || !model.session_tat ||
-        !model.account_tat)
+        !model.band || !model.status || !model.plan || !model.table || !model.exposure_now || !model.exposure_seen ||
+        !model.session_tat || !model.account_tat)
         abort();
 
     memset(model.cls, 0, sizeof(model.cls));
@@ -2124,10 +2284,21 @@ void mrg_model_md(int lane, long long cycle, const svBitVecVal *beats, int nbeat
     int instrument = (int)(m.beat[0] >> 48);
     uint32_t price = (uint32_t)m.beat[1];
     uint32_t ask = (uint32_t)(m.beat[1] >> 32);
+    int state = (int)((m.beat[0] >> 8) & 15);
+    int extension = (int)((m.beat[0] >> 12) & 15);
+    uint32_t reference = (uint32_t)(m.beat[0] >> 16);
 
-    if (!well_shaped(&m) || (type != 0x30 && type != 0x31) || instrument >= model.cfg.instruments ||
-        (type == 0x30 && price == 0) || (type == 0x31 && (price == 0 || ask == 0 || price > ask))) {
+    /* The extension count is range-checked in every state, not only in AUCTION */
+    int status_bad = state < PLAN_NONE || state > PLAN_HALTED || extension > 7 ||
+                     (state == PLAN_AUCTION && reference == 0) ||
+                     (state == PLAN_CONTINUOUS && (ask == 0 || price > ask));
+
+    if (!well_shaped(&m) || type < 0x30 || type > 0x32 || instrument >= model.cfg.instruments ||
+        (type == 0x30 && price == 0) || (type == 0x31 && (price == 0 || ask == 0 || price > ask)) ||
+        (type == 0x32 && status_bad)) {
         count(7, 1, cycle);
+        if (type == 0x32)
+            count(15, 1, cycle);
         return;
     }
     input_t *in = arrival_insert(&model.md_arrivals, cycle, lane);
@@ -2158,6 +2329,7 @@ void mrg_model_write(long long cycle_w, int addr, int data)
     case 0x0104:
         model.stage_instrument.valid = value & 1;
         model.stage_instrument.restricted = (value >> 1) & 1;
+        model.stage_instrument.plan_required = (value >> 2) & 1;
         model.stage_instrument.cls = (value >> 4) & 15;
         break;
     case 0x0108:
@@ -2241,6 +2413,15 @@ void mrg_model_write(long long cycle_w, int addr, int data)
         c = history_push(&model.class_history, effective, model.stage_class_index);
         c->rec.cls = model.stage_class;
         *(long long *)fifo_push(&model.sweep_starts) = effective;
+        break;
+    case 0x0318:
+        model.stage_class.auc_fraction = value & 0xFFFF;
+        break;
+    case 0x031C:
+        model.stage_class.auc_step = value & 0xFFFF;
+        break;
+    case 0x0320:
+        model.stage_class.auc_min = value;
         break;
 
     /* Session staging */
@@ -2390,6 +2571,34 @@ int mrg_model_band_write(int *instrument, int *valid, int *low, int *high, long 
     *cycle = b->effective;
     fifo_pop(&model.band_writes);
     return 1;
+}
+
+int mrg_model_plan_write(int *instrument, int *state, int *low, int *high, long long *cycle)
+{
+    plan_t *p = (plan_t *)fifo_peek(&model.plan_writes);
+    if (!p)
+        return 0;
+    *instrument = p->instrument;
+    *state = p->state;
+    *low = (int)p->low;
+    *high = (int)p->high;
+    *cycle = p->effective;
+    fifo_pop(&model.plan_writes);
+    return 1;
+}
+
+int mrg_model_plan_state(int instrument)
+{
+    if (!model.ready || instrument < 0 || instrument >= model.cfg.instruments)
+        return PLAN_UNKNOWN;
+    return model.status[instrument].state;
+}
+
+int mrg_model_vol_gap(int instrument)
+{
+    if (!model.ready || instrument < 0 || instrument >= model.cfg.instruments)
+        return 0;
+    return model.vol[instrument].gap;
 }
 
 long long mrg_model_open_buy(int account)

@@ -51,7 +51,8 @@ int mrg_model_expect(int lane, int stream, svBitVecVal *beats, long long *arriva
 int mrg_model_pending(void);
 
 /* Expected counter value (index as in the Counters table, 8 to 11 for the group counters, 12 and 13 for the
-   outside fills and 32 + c for REJECT_c with c up to 25), for a quiescent block. */
+   outside fills, 14 and 15 for the status messages and 32 + c for REJECT_c with c up to 28), for a quiescent
+   block. */
 long long mrg_model_counter(int index);
 
 /* Counter value that a read of its low word accepted in cycle returns: every increment that took effect before
@@ -67,6 +68,21 @@ void mrg_model_counter_set(int index, long long value);
 /* Pop the next band write in merge order: instrument, valid, low, high and the cycle U+34 at which it is written.
    Returns 0 if none. A band written not valid has low and high zero. */
 int mrg_model_band_write(int *instrument, int *valid, int *low, int *high, long long *cycle);
+
+/* Limit-up and limit-down plan.
+
+   mrg_model_plan_write: pops the next plan-entry write in merge order, from a status or from a re-band operation
+   of an instrument whose last status is AUCTION: instrument, state (1 NONE, 2 CONTINUOUS, 3 AUCTION, 4 HALTED),
+   low and high edges as 32-bit values, and the cycle U+34 from which orders see it. Returns 0 if none. The edges
+   are zero in NONE and HALTED.
+
+   mrg_model_plan_state: state of the instrument's last well-formed status (0 UNKNOWN, as after every reset), for a
+   quiescent model.
+
+   mrg_model_vol_gap: the gap flag of the instrument's volatility state, for a quiescent model. */
+int mrg_model_plan_write(int *instrument, int *state, int *low, int *high, long long *cycle);
+int mrg_model_plan_state(int instrument);
+int mrg_model_vol_gap(int instrument);
 
 /* Multi-leg orders.
 

@@ -56,6 +56,15 @@ package mrg_tb_pkg;
     output int high,
     output longint cycle
   );
+  import "DPI-C" function int mrg_model_plan_write(
+    output int instrument,
+    output int state,
+    output int low,
+    output int high,
+    output longint cycle
+  );
+  import "DPI-C" function int mrg_model_plan_state(input int instrument);
+  import "DPI-C" function int mrg_model_vol_gap(input int instrument);
   import "DPI-C" function longint mrg_model_open_buy(input int account);
   import "DPI-C" function longint mrg_model_open_sell(input int account);
   import "DPI-C" function longint mrg_model_position(input int account);
