@@ -6,7 +6,7 @@
 
 static int passed, failed;
 static long long now;
-static long long reject_count[21], accept_count;
+static long long reject_count[29], accept_count;
 
 static void check(int ok, const char *name)
 {
@@ -106,7 +106,7 @@ static int outcome(const sent_t *s, const char *name)
         uint64_t code = (type >= 1 && type <= 4) ? (uint64_t)(0x80 | type) : 0x80;
         uint64_t expect0 = (s->beat[0] & ~0xFF0000FFULL) | code | ((uint64_t)reason << 24);
         check(beat[0] == expect0 && beat[1] == s->beat[1] && beat[2] == s->beat[2] && beat[3] == s->beat[3], name);
-        if (reason >= 1 && reason <= 20)
+        if (reason >= 1 && reason <= 28)
             reject_count[reason]++;
         return reason;
     }
@@ -273,7 +273,7 @@ static int same_slot_ids(uint64_t base, uint64_t *ids, int count)
 }
 
 /* Multi-leg stimulus */
-static long long group_accepts, group_rejects[26];
+static long long group_accepts, group_rejects[29];
 
 static sent_t send_on(int lane, uint64_t beat0, uint32_t price, uint32_t qty, uint64_t id, int nbeats, int keep_ok,
                       long long time_ns, int kill)
@@ -1971,6 +1971,592 @@ static void test_sqrt(void)
     check(ok, "sqrt on 100000 random radicands");
 }
 
+/* Limit-up and limit-down plan */
+static void status_on(int lane, int instrument, int state, int extension, uint32_t reference, uint32_t low,
+                      uint32_t high, int nbeats, int keep_ok)
+{
+    uint64_t beat[4] = {0x32 | ((uint64_t)state << 8) | ((uint64_t)extension << 12) | ((uint64_t)reference << 16) |
+                            ((uint64_t)instrument << 48),
+                        (uint64_t)low | ((uint64_t)high << 32), 0, 0};
+    for (int i = nbeats; i < 4; i++)
+        beat[i] = 0;
+    svBitVecVal words[8];
+    pack(words, beat);
+    mrg_model_md(lane, now, words, nbeats, keep_ok);
+}
+
+static void status(int instrument, int state, int extension, uint32_t reference, uint32_t low, uint32_t high)
+{
+    status_on(0, instrument, state, extension, reference, low, high, 4, 1);
+    next(1);
+}
+
+static void md_on(int lane, int type, int instrument, uint32_t price, uint32_t other)
+{
+    uint64_t beat[4] = {(uint64_t)type | ((uint64_t)instrument << 48), (uint64_t)price | ((uint64_t)other << 32), 0, 0};
+    svBitVecVal words[8];
+    pack(words, beat);
+    mrg_model_md(lane, now, words, 4, 1);
+}
+
+static void trade(int instrument, uint32_t price)
+{
+    md(0x30, instrument, price, 1);
+    next(1);
+}
+
+static void plan_class(int index, int max_width, uint32_t fraction, uint32_t step, uint32_t minimum)
+{
+    reg(0x0300, index);
+    reg(0x0304, 4);
+    reg(0x0308, 0x300);
+    reg(0x030C, 0);
+    reg(0x0310, max_width);
+    reg(0x0318, fraction);
+    reg(0x031C, step);
+    reg(0x0320, minimum);
+    reg(0x0314, 1);
+}
+
+/* Pop every queued plan write and keep the last one of an instrument, returning how many it had */
+static int last_plan(int instrument, int *state, uint32_t *low, uint32_t *high, long long *cycle)
+{
+    int found = 0, ins, st, lo, hi;
+    long long c;
+    while (mrg_model_plan_write(&ins, &st, &lo, &hi, &c)) {
+        if (ins != instrument)
+            continue;
+        found++;
+        *state = st;
+        *low = (uint32_t)lo;
+        *high = (uint32_t)hi;
+        *cycle = c;
+    }
+    return found;
+}
+
+static void drain_plans(void)
+{
+    int state;
+    uint32_t low, high;
+    long long cycle;
+    last_plan(-1, &state, &low, &high, &cycle);
+}
+
+static void expect_plan(int instrument, int state, uint32_t low, uint32_t high, long long cycle, const char *name)
+{
+    int got_state = -1;
+    uint32_t got_low = 0, got_high = 0;
+    long long got_cycle = 0;
+    int found = last_plan(instrument, &got_state, &got_low, &got_high, &got_cycle);
+    int ok = found == 1 && got_state == state && got_low == low && got_high == high && (cycle < 0 || got_cycle == cycle);
+    if (!ok)
+        printf("  %s: %d writes, last state %d [%u, %u] at %lld, expected state %d [%u, %u] at %lld\n", name, found,
+               got_state, got_low, got_high, got_cycle, state, low, high, cycle);
+    check(ok, name);
+}
+
+static void collar_is(uint32_t price, uint32_t extension, uint32_t fraction, uint32_t step, uint32_t minimum,
+                      uint32_t low, uint32_t high, const char *name)
+{
+    class_t c;
+    memset(&c, 0, sizeof(c));
+    c.auc_fraction = fraction;
+    c.auc_step = step;
+    c.auc_min = minimum;
+    uint32_t got_low, got_high;
+    auction_edges(price, extension, &c, &got_low, &got_high);
+    int ok = got_low == low && got_high == high;
+    if (!ok)
+        printf("  %s: [%u, %u], expected [%u, %u]\n", name, got_low, got_high, low, high);
+    check(ok, name);
+}
+
+static void test_plan_collar(void)
+{
+    printf("plan: collar arithmetic\n");
+    collar_is(1000, 2, 0x0CCD, 0x0290, 0, 930, 1070, "Edges example, f = 0x11ED and r = 70");
+    collar_is(1, 0, 0x8000, 0, 0, 0, 2, "one half rounds up");
+    collar_is(1, 0, 0x7FFF, 0, 0, 1, 1, "just below one half rounds down");
+    collar_is(3, 0, 0x8000, 0, 0, 1, 5, "1.5 rounds to 2");
+    collar_is(1000, 2, 0x0800, 0x0400, 0, 937, 1063, "62.5 through the step rounds to 63");
+    collar_is(100000, 1, 0xF000, 0x1000, 0, 2, 199998, "a + e * s of exactly 2^16 saturates");
+    collar_is(100000, 7, 0xFFFF, 0xFFFF, 0, 2, 199998, "largest a, s and e saturate");
+    collar_is(100000, 0, 0xFFFF, 0, 0, 2, 199998, "a alone at 2^16 - 1");
+    collar_is(1000, 0, 0x0CCD, 0, 80, 920, 1080, "r of 50 raised to m");
+    collar_is(1000, 0, 0x0CCD, 0, 50, 950, 1050, "m equal to r");
+    collar_is(1000, 0, 0x0CCD, 0, 51, 949, 1051, "m one above r");
+    collar_is(0xFFFFFFFFu, 0, 0x0001, 0, 0, 0xFFFEFFFFu, 0xFFFFFFFFu, "P of 2^32 - 1, high saturates");
+    collar_is(0xFFFFFFFFu, 7, 0xFFFF, 0xFFFF, 0, 0x10000, 0xFFFFFFFFu, "48-bit product");
+    collar_is(0xFFFFFF00u, 0, 0, 0, 0xFF, 0xFFFFFE01u, 0xFFFFFFFFu, "high exactly 2^32 - 1");
+    collar_is(0xFFFFFF00u, 0, 0, 0, 0x100, 0xFFFFFE00u, 0xFFFFFFFFu, "high one past 2^32 - 1");
+    collar_is(10, 0, 0, 0, 50, 0, 60, "P below w");
+    collar_is(50, 0, 0, 0, 50, 0, 100, "P equal to w");
+    collar_is(51, 0, 0, 0, 50, 1, 101, "P one above w");
+    collar_is(1, 7, 0xFFFF, 0xFFFF, 0xFFFFFFFFu, 0, 0xFFFFFFFFu, "m of 2^32 - 1");
+    collar_is(1000, 0, 0, 0, 0, 1000, 1000, "zero class, collar 0 ticks wide");
+}
+
+static void test_plan_status(void)
+{
+    uint32_t low, high;
+    int state;
+    long long cycle;
+
+    printf("plan: malformed statuses\n");
+    mrg_model_init(0);
+    now = 100;
+    plan_class(0, 500, 0x0CCD, 0x0290, 0);
+    check(mrg_model_plan_state(30) == 0 && mrg_model_plan_state(2047) == 0, "UNKNOWN after reset");
+    next(3000);
+    drain_bands();
+    drain_plans();
+    mark_counters();
+
+    static const struct {
+        int instrument, state, extension;
+        uint32_t reference, low, high;
+        int nbeats, keep_ok;
+        const char *name;
+    } bad[] = {
+        {30, 3, 0, 1000, 0, 0, 3, 1, "three beats"},
+        {30, 3, 0, 1000, 0, 0, 5, 1, "five beats"},
+        {30, 3, 0, 1000, 0, 0, 4, 0, "tkeep"},
+        {2048, 3, 0, 1000, 0, 0, 4, 1, "instrument at the count"},
+        {30, 0, 0, 1000, 990, 1010, 4, 1, "state 0"},
+        {30, 5, 0, 1000, 990, 1010, 4, 1, "state 5"},
+        {30, 15, 0, 1000, 990, 1010, 4, 1, "state 15"},
+        {30, 3, 8, 1000, 0, 0, 4, 1, "extension 8"},
+        {30, 1, 15, 0, 0, 0, 4, 1, "extension 15 in NONE"},
+        {30, 3, 2, 0, 990, 1010, 4, 1, "AUCTION with P zero"},
+        {30, 2, 0, 1000, 0, 0, 4, 1, "CONTINUOUS with high zero"},
+        {30, 2, 0, 1000, 1011, 1010, 4, 1, "CONTINUOUS with low above high"},
+    };
+    int count_bad = (int)(sizeof(bad) / sizeof(bad[0]));
+    int timing_ok = 1;
+    for (int i = 0; i < count_bad; i++) {
+        long long a = now;
+        status_on(0, bad[i].instrument, bad[i].state, bad[i].extension, bad[i].reference, bad[i].low, bad[i].high,
+                  bad[i].nbeats, bad[i].keep_ok);
+        next(4);
+        timing_ok &= mrg_model_counter_at(15, a) == i && mrg_model_counter_at(15, a + 1) == i + 1;
+    }
+    check(delta(7) == count_bad && delta(15) == count_bad && delta(6) == 0 && delta(14) == 0,
+          "each malformed status in MD_MALFORMED and ST_MALFORMED");
+    check(timing_ok, "malformed status counted at its tlast");
+    md(0x30, 30, 0, 1);
+    next(4);
+    md(0x33, 30, 10, 10);
+    next(4);
+    check(delta(7) == count_bad + 2 && delta(15) == count_bad, "other market data not in ST_MALFORMED");
+    check(mrg_model_plan_write(&state, &state, (int *)&low, (int *)&high, &cycle) == 0, "no plan write");
+
+    printf("plan: well-formed corners\n");
+    long long a = now;
+    status(30, 2, 0, 0, 1000, 1000);
+    next(3);
+    expect_plan(30, 2, 1000, 1000, a + 36, "CONTINUOUS with low equal to high");
+    check(mrg_model_counter_at(14, a + 2) == 0 && mrg_model_counter_at(14, a + 3) == 1 &&
+              mrg_model_counter_at(6, a + 3) == counter_mark[6] + 1,
+          "status counted at its merge");
+    a = now;
+    status(30, 1, 7, 0, 5, 3);
+    next(3);
+    expect_plan(30, 1, 0, 0, a + 36, "NONE ignores P and edges");
+    a = now;
+    status(30, 4, 7, 0, 990, 1010);
+    next(3);
+    expect_plan(30, 4, 0, 0, a + 36, "HALTED writes zero edges");
+    a = now;
+    status(30, 3, 7, 1, 0, 0);
+    next(3);
+    expect_plan(30, 3, 1, 1, a + 36, "AUCTION with P of 1 and e of 7");
+    a = now;
+    status(30, 2, 0, 0, 0, 1);
+    next(3);
+    expect_plan(30, 2, 0, 1, a + 36, "CONTINUOUS with low zero");
+    a = now;
+    status(30, 3, 2, 1000, 5, 3);
+    next(3);
+    expect_plan(30, 3, 930, 1070, a + 36, "AUCTION, Edges example through the merge");
+    check(delta(6) == 6 && delta(14) == 6 && delta(7) == count_bad + 2, "well-formed statuses in MD_APPLIED");
+    check(mrg_model_plan_state(30) == 3 && mrg_model_vol_gap(30), "last status AUCTION, gap set");
+    int instrument, valid, lo, hi;
+    check(!mrg_model_band_write(&instrument, &valid, &lo, &hi, &cycle), "statuses write no band");
+
+    /* Merge slots shared with trades, one per cycle */
+    a = now;
+    md(0x31, 31, 100, 100);
+    status_on(0, 31, 2, 0, 0, 90, 110, 4, 1);
+    next(1);
+    status_on(0, 31, 1, 0, 0, 0, 0, 4, 1);
+    next(10);
+    int found = last_band(31, &valid, &low, &high, &cycle);
+    check(found && cycle == a + 36, "quote merges in A + 2");
+    state = -1;
+    int writes = 0, in_order = 1;
+    long long due[2] = {a + 37, a + 38};
+    while (mrg_model_plan_write(&instrument, &state, &lo, &hi, &cycle)) {
+        in_order &= writes < 2 && instrument == 31 && cycle == due[writes] && state == (writes ? 1 : 2);
+        writes++;
+    }
+    check(in_order && writes == 2, "statuses behind a quote take the next merge slots");
+}
+
+static void plan_setup(int build)
+{
+    mrg_model_init(build);
+    now = 100;
+    plan_class(0, 500, 0x0CCD, 0x0290, 0);
+    plan_class(1, 50, 0x0CCD, 0x0290, 0);
+    set_account(3, MAX63, MAX63, MAX63, MAX63, 0, 0);
+    set_account(5, 0, MAX63, MAX63, MAX63, 0, 0);
+    set_instrument(20, 0x01, 1, 1000, MAX63);
+    set_instrument(21, 0x05, 1, 1000, MAX63);
+    set_instrument(22, 0x01, 1, 1000, MAX63);
+    set_instrument(23, 0x01, 1, 1000, MAX63);
+    set_instrument(24, 0x11, 1, 1000, MAX63);
+    set_instrument(25, 0x01, 1, 1000, MAX63);
+    set_instrument(27, 0x01, 1, 1000, MAX63);
+    for (int i = 20; i <= 25; i++) {
+        md(0x31, i, 1000, 1000);
+        next(1);
+    }
+    md(0x31, 27, 2000, 2000);
+    next(3000);
+    drain_bands();
+    drain_plans();
+}
+
+/* Two legs on lane 0, session 0, four cycles apart */
+static long long legs_on(sent_t *g, int account, int sell0, int instrument0, uint32_t price0, int sell1,
+                         int instrument1, uint32_t price1, uint64_t id)
+{
+    g[0] = leg(0, 2, sell0, account, instrument0, price0, 1, id);
+    next(4);
+    g[1] = leg(1, 2, sell1, account, instrument1, price1, 1, id);
+    long long a = now;
+    next(4);
+    return a;
+}
+
+static void test_plan_checks(void)
+{
+    sent_t s, t, g[2];
+    long long a;
+    long long rejects_before[29];
+
+    printf("plan: checks in each state\n");
+    plan_setup(0);
+    mark_counters();
+    for (int c = 0; c < 29; c++)
+        rejects_before[c] = reject_count[c] + group_rejects[c];
+
+    /* UNKNOWN */
+    s = order(1, 0, 3, 23, 1400, 1, 0xB000);
+    expect_reason(&s, 0, "UNKNOWN without PLAN_REQUIRED is not checked");
+    s = order(1, 0, 3, 21, 1000, 1, 0xB001);
+    expect_reason(&s, HALTED, "UNKNOWN with PLAN_REQUIRED buy");
+    s = order(1, 1, 3, 21, 1000, 1, 0xB002);
+    expect_reason(&s, HALTED, "UNKNOWN with PLAN_REQUIRED sell");
+    s = order(1, 0, 3, 21, 1600, 1, 0xB003);
+    expect_reason(&s, 11, "PRICE_BAND before HALTED");
+    s = order(1, 0, 3, 21, 1000, 1001, 0xB004);
+    expect_reason(&s, 12, "MAX_QTY before HALTED");
+    s = order(1, 0, 5, 21, 1000, 1, 0xB005);
+    expect_reason(&s, 16, "OPEN_BUY before HALTED");
+    s = order(1, 0, 3, 21, 1000, 1, 0xB000);
+    expect_reason(&s, 6, "DUPLICATE before HALTED");
+
+    /* NONE */
+    status(21, 1, 0, 0, 0, 0);
+    next(40);
+    s = order(1, 0, 3, 21, 1400, 1, 0xB010);
+    expect_reason(&s, 0, "NONE is not checked");
+
+    /* CONTINUOUS, at each published edge and one tick beyond */
+    status(25, 2, 0, 0, 990, 1010);
+    next(40);
+    static const struct {
+        int sell;
+        uint32_t price;
+        int reason;
+        const char *name;
+    } edge[] = {
+        {0, 1010, 0, "buy at the high edge"},         {0, 1011, LIMIT_UP, "buy one above the high edge"},
+        {1, 990, 0, "sell at the low edge"},          {1, 989, LIMIT_DOWN, "sell one below the low edge"},
+        {0, 600, 0, "buy below the low edge passes"}, {1, 1400, 0, "sell above the high edge passes"},
+    };
+    for (int i = 0; i < 6; i++) {
+        s = order(1, edge[i].sell, 3, 25, edge[i].price, 1, 0xB020 + (uint64_t)i);
+        expect_reason(&s, edge[i].reason, edge[i].name);
+    }
+    s = order(1, 0, 5, 25, 1011, 1, 0xB030);
+    expect_reason(&s, 16, "OPEN_BUY before LIMIT_UP");
+    s = order(1, 0, 3, 25, 1000, 1, 0xB031);
+    expect_reason(&s, 0, "order to replace");
+    next(10);
+    s = order(3, 0, 3, 25, 1011, 1, 0xB031);
+    expect_reason(&s, LIMIT_UP, "replace above the high edge");
+    s = order(3, 0, 3, 25, 1010, 2, 0xB031);
+    expect_reason(&s, 0, "replace at the high edge");
+
+    /* AUCTION: the collar, and the band in every state */
+    a = now;
+    status(20, 3, 2, 1000, 0, 0);
+    status(24, 3, 7, 1000, 0, 0);
+    next(40);
+    expect_plan(20, 3, 930, 1070, a + 36, "collar of 20");
+    s = order(1, 0, 3, 20, 1070, 1, 0xB040);
+    expect_reason(&s, 0, "buy at the collar high");
+    s = order(1, 0, 3, 20, 1071, 1, 0xB041);
+    expect_reason(&s, LIMIT_UP, "buy above the collar");
+    s = order(1, 1, 3, 20, 929, 1, 0xB042);
+    expect_reason(&s, LIMIT_DOWN, "sell below the collar");
+    s = order(1, 1, 3, 20, 930, 1, 0xB043);
+    expect_reason(&s, 0, "sell at the collar low");
+    s = order(1, 0, 3, 24, 1100, 1, 0xB044);
+    expect_reason(&s, 11, "inside the collar [880, 1120], outside the band [950, 1050]");
+    s = order(1, 0, 3, 24, 1121, 1, 0xB045);
+    expect_reason(&s, 11, "outside both, PRICE_BAND wins");
+    s = order(1, 0, 3, 24, 1050, 1, 0xB046);
+    expect_reason(&s, 0, "inside both");
+    s = order(1, 0, 3, 20, 1000, 1, 0xB047);
+    expect_reason(&s, 0, "order to halt");
+
+    /* HALTED: every new order and replace, never a cancel */
+    status(20, 4, 0, 0, 0, 0);
+    next(40);
+    check(mrg_model_plan_state(20) == 4 && mrg_model_vol_gap(20), "HALTED sets the gap");
+    s = order(1, 0, 3, 20, 1000, 1, 0xB050);
+    expect_reason(&s, HALTED, "buy in HALTED");
+    s = order(1, 1, 3, 20, 1000, 1, 0xB051);
+    expect_reason(&s, HALTED, "sell in HALTED");
+    s = order(3, 0, 3, 20, 1000, 2, 0xB047);
+    expect_reason(&s, HALTED, "replace in HALTED");
+    s = order(1, 0, 3, 20, 1000, 1001, 0xB052);
+    expect_reason(&s, 12, "MAX_QTY before HALTED");
+    s = order(2, 0, 3, 20, 0, 0, 0xB047);
+    expect_reason(&s, 0, "cancel in HALTED");
+
+    printf("plan: groups\n");
+    a = legs_on(g, 3, 0, 20, 1000, 0, 25, 1011, 0xB100);
+    expect_pair(g, a, HALTED, "one leg halted, one above the edge");
+    a = legs_on(g, 3, 0, 25, 1011, 1, 25, 989, 0xB101);
+    expect_pair(g, a, LIMIT_UP, "LIMIT_UP and LIMIT_DOWN");
+    a = legs_on(g, 3, 1, 25, 990, 1, 25, 989, 0xB102);
+    expect_pair(g, a, LIMIT_DOWN, "second leg below the edge");
+    a = legs_on(g, 5, 0, 25, 1011, 1, 25, 990, 0xB103);
+    expect_pair(g, a, 16, "OPEN_BUY of the group before LIMIT_UP of a leg");
+    a = legs_on(g, 5, 0, 20, 1000, 1, 25, 990, 0xB106);
+    expect_pair(g, a, 16, "OPEN_BUY of the group before HALTED of a leg");
+    a = legs_on(g, 3, 0, 20, 1000, 0, 24, 1100, 0xB104);
+    expect_pair(g, a, 11, "PRICE_BAND of a leg before HALTED of another");
+    a = legs_on(g, 3, 0, 20, 1000, 1, 25, 990, 0xB031);
+    expect_pair(g, a, 6, "DUPLICATE before HALTED");
+    a = legs_on(g, 3, 0, 25, 1010, 1, 25, 990, 0xB105);
+    expect_pair(g, a, 0, "both legs at the edges");
+
+    printf("plan: visibility\n");
+    long long a_md = now;
+    status(22, 2, 0, 0, 990, 1010);
+    now = a_md + 35;
+    s = send(1, 0, 0, 3, 22, 1050, 1, 0xB200, 4, 1, 0, 0);
+    now = a_md + 36;
+    t = send(1, 0, 0, 3, 22, 1050, 1, 0xB201, 4, 1, 0, 0);
+    next(4);
+    expect_reason(&s, 0, "old plan entry at A = U + 33");
+    expect_reason(&t, LIMIT_UP, "new plan entry at A = U + 34");
+    next(40);
+
+    a_md = now;
+    status(23, 4, 0, 0, 0, 0);
+    now = a_md + 32;
+    g[0] = leg(0, 2, 0, 3, 25, 1000, 1, 0xB202);
+    now = a_md + 36;
+    g[1] = leg(1, 2, 0, 3, 23, 1000, 1, 0xB202);
+    a = now;
+    next(4);
+    expect_pair(g, a, HALTED, "leg at A = U + 34 sees HALTED");
+    a_md = now;
+    status(23, 1, 0, 0, 0, 0);
+    now = a_md + 35;
+    g[0] = leg(0, 2, 0, 3, 23, 1000, 1, 0xB203);
+    now = a_md + 39;
+    g[1] = leg(1, 2, 0, 3, 25, 1000, 1, 0xB203);
+    a = now;
+    next(4);
+    expect_pair(g, a, HALTED, "leg at A = U + 33 still sees HALTED");
+
+    printf("plan: re-band sweep re-collars\n");
+    a = now;
+    status(27, 3, 0, 2000, 0, 0);
+    next(40);
+    expect_plan(27, 3, 1900, 2100, a + 36, "collar of 27, r of 100.5 rounded up");
+    s = order(1, 0, 3, 27, 2150, 1, 0xB300);
+    expect_reason(&s, LIMIT_UP, "above the first collar");
+    plan_class(0, 500, 0x1999, 0x0290, 0);
+    long long w = now - 1;
+    next(2200);
+    int instrument, state, lo, hi, writes = 0, auctions = 0, sweep_ok = 1;
+    long long cycle;
+    while (mrg_model_plan_write(&instrument, &state, &lo, &hi, &cycle)) {
+        writes++;
+        sweep_ok &= state == 3 && cycle >= w + 3 + 34 && cycle <= w + 3 + 34 + 2048;
+        if (instrument == 27)
+            sweep_ok &= lo == 1800 && hi == 2200;
+        if (instrument == 24)
+            sweep_ok &= lo == 880 && hi == 1120;
+        if (instrument == 20)
+            sweep_ok = 0;
+    }
+    for (int i = 0; i < 2048; i++)
+        auctions += mrg_model_plan_state(i) == 3;
+    check(sweep_ok && writes == auctions && auctions == 2, "class commit re-collars every instrument in AUCTION");
+    s = order(1, 0, 3, 27, 2150, 1, 0xB301);
+    expect_reason(&s, 0, "inside the new collar");
+
+    /* Moving 24 to class 0 re-collars it with f = 0x1999 + 7 * 0x0290 */
+    reg(0x0100, 24);
+    reg(0x0104, 0x01);
+    reg(0x0118, 1);
+    next(2200);
+    expect_plan(24, 3, 830, 1170, -1, "instrument commit re-collars with the new class");
+    check(mrg_model_plan_state(24) == 3, "instrument commit keeps the last status");
+
+    printf("plan: counters\n");
+    int counters_ok = 1;
+    for (int c = 26; c <= 28; c++) {
+        long long want = reject_count[c] + group_rejects[c] - rejects_before[c];
+        if (delta(32 + c) != want) {
+            printf("  REJECT_%d: %lld, expected %lld\n", c, delta(32 + c), want);
+            counters_ok = 0;
+        }
+        counters_ok &= want > 0;
+    }
+    check(counters_ok, "REJECT_26 to REJECT_28");
+    check(mrg_model_pending() == 0, "no output left");
+}
+
+static int vol_is(int instrument, int gap, int last_valid, uint32_t last, uint32_t n, int64_t m1, uint64_t m2,
+                  const char *name)
+{
+    const vol_t *v = &model.vol[instrument];
+    int ok = mrg_model_vol_gap(instrument) == gap && v->last_valid == last_valid && v->last == last && v->n == n &&
+             v->m1 == m1 && v->m2 == m2;
+    if (!ok)
+        printf("  %s: gap %d last %d/%u n %u m1 %lld m2 %llu, expected gap %d last %d/%u n %u m1 %lld m2 %llu\n", name,
+               v->gap, v->last_valid, v->last, v->n, (long long)v->m1, (unsigned long long)v->m2, gap, last_valid,
+               last, n, (long long)m1, (unsigned long long)m2);
+    check(ok, name);
+    return ok;
+}
+
+static void test_plan_gap(void)
+{
+    int valid;
+    uint32_t low, high;
+    long long cycle;
+
+    printf("plan: gap flag across an auction\n");
+    plan_setup(0);
+    trade(26, 1000);
+    trade(26, 1002);
+    trade(26, 1001);
+    trade(26, 1004);
+    next(10);
+    vol_is(26, 0, 1, 1004, 3, 4, 14, "warm-up before the auction");
+    check(last_band(26, &valid, &low, &high, &cycle) && valid && low == 999 && high == 1009, "band before");
+
+    status(26, 3, 1, 1100, 0, 0);
+    next(10);
+    vol_is(26, 1, 0, 1004, 3, 4, 14, "AUCTION sets gap and clears last_valid");
+    check(!last_band(26, &valid, &low, &high, &cycle), "AUCTION writes no band");
+    trade(26, 1200);
+    next(10);
+    vol_is(26, 1, 0, 1200, 3, 4, 14, "late print moves the last price only");
+    check(model.vol[26].ref == 1200 && model.vol[26].ref_valid, "late print moves ref");
+    check(last_band(26, &valid, &low, &high, &cycle) && valid && low == 1195 && high == 1205,
+          "late print writes the band on the unchanged variance");
+    trade(26, 1180);
+    md(0x31, 26, 1210, 1220);
+    next(10);
+    vol_is(26, 1, 0, 1180, 3, 4, 14, "second late print and a quote");
+    check(model.vol[26].ref == 1215, "quote in the gap sets ref");
+    drain_bands();
+
+    status(26, 2, 0, 0, 1000, 1400);
+    next(10);
+    vol_is(26, 0, 0, 1180, 3, 4, 14, "CONTINUOUS clears gap, last_valid stays clear");
+    check(!last_band(26, &valid, &low, &high, &cycle), "CONTINUOUS writes no band");
+    trade(26, 1300);
+    next(10);
+    vol_is(26, 0, 1, 1300, 3, 4, 14, "reopening print only sets the last price");
+    trade(26, 1301);
+    next(10);
+    vol_is(26, 0, 1, 1301, 4, 5, 15, "next trade enters the variance");
+
+    status(26, 4, 0, 0, 0, 0);
+    trade(26, 1350);
+    status(26, 1, 0, 0, 0, 0);
+    trade(26, 1360);
+    trade(26, 1359);
+    next(10);
+    vol_is(26, 0, 1, 1359, 5, 4, 16, "HALTED and NONE skip the gap the same way");
+    status(26, 2, 0, 0, 1000, 1400);
+    next(10);
+    vol_is(26, 0, 1, 1359, 5, 4, 16, "CONTINUOUS outside a gap changes nothing");
+
+    printf("plan: statuses and trades in one cycle on two lanes\n");
+    mrg_model_init(1);
+    now = 100;
+    mark_counters();
+    md_on(0, 0x30, 100, 1000, 1);
+    next(1);
+    md_on(0, 0x30, 100, 1001, 1);
+    next(10);
+    vol_is(100, 0, 1, 1001, 1, 1, 1, "two trades");
+    status_on(0, 100, 3, 0, 1000, 0, 0, 4, 1);
+    md_on(1, 0x30, 100, 1300, 1);
+    next(10);
+    vol_is(100, 1, 0, 1300, 1, 1, 1, "status on lane 0 merges before the trade on lane 1");
+    md_on(0, 0x30, 100, 1301, 1);
+    status_on(1, 100, 2, 0, 0, 1000, 2000, 4, 1);
+    next(10);
+    vol_is(100, 0, 0, 1301, 1, 1, 1, "trade on lane 0 is a late print, then CONTINUOUS");
+    md_on(0, 0x30, 100, 1302, 1);
+    md_on(1, 0x30, 100, 1303, 1);
+    next(10);
+    vol_is(100, 0, 1, 1303, 2, 2, 2, "reopening print, then a change");
+    md_on(0, 0x30, 100, 1305, 1);
+    status_on(1, 100, 4, 0, 0, 0, 0, 4, 1);
+    next(10);
+    vol_is(100, 1, 0, 1305, 3, 4, 6, "trade on lane 0 before HALTED on lane 1");
+    check(delta(6) == 10 && delta(14) == 3 && mrg_model_plan_state(100) == 4, "MD_APPLIED and ST_APPLIED");
+
+    printf("plan: reset in mid-session\n");
+    plan_setup(0);
+    status(20, 4, 0, 0, 0, 0);
+    status(21, 3, 0, 1000, 0, 0);
+    next(40);
+    sent_t s = order(1, 0, 3, 20, 1000, 1, 0xC000);
+    expect_reason(&s, HALTED, "halted before the reset");
+    plan_setup(0);
+    check(mrg_model_plan_state(20) == 0 && mrg_model_plan_state(21) == 0 && !mrg_model_vol_gap(20),
+          "reset forgets every status");
+    s = order(1, 0, 3, 20, 1400, 1, 0xC001);
+    expect_reason(&s, 0, "UNKNOWN without PLAN_REQUIRED acts as NONE");
+    s = order(1, 0, 3, 21, 1000, 1, 0xC002);
+    expect_reason(&s, HALTED, "UNKNOWN with PLAN_REQUIRED fails closed");
+    status(21, 2, 0, 0, 990, 1010);
+    next(40);
+    s = order(1, 0, 3, 21, 1000, 1, 0xC003);
+    expect_reason(&s, 0, "first status after the reset");
+    s = order(1, 0, 3, 21, 1011, 1, 0xC004);
+    expect_reason(&s, LIMIT_UP, "edges of the first status");
+    check(mrg_model_pending() == 0, "no output left");
+}
+
 int main(void)
 {
     sent_t s, t, u;
@@ -2561,6 +3147,11 @@ int main(void)
     test_share_read();
     test_shares_random();
     test_shares_large();
+
+    test_plan_collar();
+    test_plan_status();
+    test_plan_checks();
+    test_plan_gap();
 
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
