@@ -2557,12 +2557,115 @@ static void test_plan_gap(void)
     check(mrg_model_pending() == 0, "no output left");
 }
 
-int main(void)
+
+/* Series with auctions for the double-precision check, one row per trade and per status */
+static uint64_t series_seed = 0x5EED0A0C7105ULL;
+
+static uint32_t series_draw(uint32_t range)
+{
+    series_seed = series_seed * 6364136223846793005ULL + 1442695040888963407ULL;
+    return (uint32_t)((series_seed >> 33) % range);
+}
+
+static FILE *series_file;
+static long long series_trades, series_statuses;
+
+static void series_trade(int instrument, uint32_t price)
+{
+    trade(instrument, price);
+    int64_t var = variance(&model.vol[instrument]);
+    uint32_t k = effective_k(model.cls[model.instrument_md[instrument].cls].k);
+    fprintf(series_file, "%d,%u,%u,%lld,0\n", instrument, k, price, (long long)(var < 0 ? 0 : var));
+    series_trades++;
+}
+
+static void series_status(int instrument, int state, int extension)
+{
+    status(instrument, state, extension, 1000, 900, 1100);
+    fprintf(series_file, "%d,0,0,0,%d\n", instrument, state);
+    series_statuses++;
+}
+
+static int write_vol_series(const char *path)
+{
+    enum { INSTRUMENTS = 14, STEPS = 60000 };
+    uint32_t price[INSTRUMENTS];
+    int late[INSTRUMENTS], phase[INSTRUMENTS];
+
+    series_file = fopen(path, "w");
+    if (!series_file) {
+        printf("cannot open %s\n", path);
+        return 1;
+    }
+    fprintf(series_file, "instrument,k,price,variance,status\n");
+
+    /* Classes with K from 4 to 10, two instruments each */
+    printf("vol series: setup\n");
+    mrg_model_init(0);
+    now = 100;
+    for (int c = 0; c < 7; c++)
+        set_class(c, 4 + c, 0x300, 0, 1000);
+    for (int i = 0; i < INSTRUMENTS; i++) {
+        set_instrument(i, 0x01 | ((i % 7) << 4), 1, 1000, 1000000);
+        price[i] = 5000 + 1000 * (uint32_t)i;
+        phase[i] = late[i] = 0;
+    }
+    next(3000);
+
+    /* Phase 0 trades continuously, 1 is an auction or a halt with late prints */
+    printf("vol series: %d steps on %d instruments\n", STEPS, INSTRUMENTS);
+    for (int step = 0; step < STEPS; step++) {
+        int i = (int)series_draw(INSTRUMENTS);
+        if (phase[i] == 0) {
+            if (step > STEPS / 10 && series_draw(300) == 0) {
+                series_status(i, series_draw(4) ? 3 : 4, 0);
+                phase[i] = 1;
+                late[i] = (int)series_draw(6);
+            } else {
+                price[i] += series_draw(13) - 6;
+                series_trade(i, price[i]);
+            }
+        } else if (phase[i] == 1 && late[i] > 0) {
+            /* Late prints far from the last price, and now and then an extension */
+            late[i]--;
+            if (series_draw(4) == 0)
+                series_status(i, 3, 1 + (int)series_draw(7));
+            else
+                series_trade(i, price[i] + series_draw(601) - 300);
+        } else if (phase[i] == 1) {
+            /* The reopening print 100 to 300 ticks away, before or after the state changes */
+            price[i] += (series_draw(2) ? 1 : -1) * (int)(100 + series_draw(201));
+            int state = series_draw(5) ? 2 : 1;
+            if (series_draw(2)) {
+                series_trade(i, price[i]);
+                series_status(i, state, 0);
+            } else {
+                series_status(i, state, 0);
+                series_trade(i, price[i]);
+            }
+            phase[i] = 0;
+        }
+        if (step % 20000 == 0)
+            printf("vol series: step %d, %lld trades and %lld statuses\n", step, series_trades, series_statuses);
+    }
+    fclose(series_file);
+    printf("vol series: %lld trades and %lld statuses written to %s\n", series_trades, series_statuses, path);
+    return 0;
+}
+
+int main(int argc, char **argv)
 {
     sent_t s, t, u;
     int valid = 0;
     uint32_t low = 0, high = 0;
     long long cycle;
+
+    if (argc == 3 && strcmp(argv[1], "--vol-csv") == 0)
+        return write_vol_series(argv[2]);
+    if (argc != 1) {
+        printf("usage: %s [--vol-csv FILE]\n", argv[0]);
+        return 2;
+    }
 
     test_sqrt();
 

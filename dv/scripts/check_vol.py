@@ -9,6 +9,11 @@ import numpy as np
 SQRT_HEADER = ["x", "r"]
 VOL_HEADER = ["instrument", "k", "price", "variance"]
 
+# With a status column, a row is a trade when status is 0 and otherwise a
+# status message with that state (k, price and variance then 0)
+VOL_STATUS_HEADER = VOL_HEADER + ["status"]
+NONE, CONTINUOUS, AUCTION, HALTED = 1, 2, 3, 4
+
 
 class CheckError(Exception):
     pass
@@ -21,8 +26,12 @@ def parse_int(text):
     return int(text, 10)
 
 
-def read_rows(path, header):
-    """Return the rows of a CSV of integers, failing on anything unparsed."""
+def read_rows(path, header, *others):
+    """Return the rows of a CSV of integers, failing on anything unparsed.
+
+    The first line decides between header and others by its number of fields.
+    Each row is returned with its line number in front.
+    """
     try:
         with open(path, encoding="ascii") as handle:
             lines = handle.read().splitlines()
@@ -30,17 +39,23 @@ def read_rows(path, header):
         raise CheckError(f"{path}: cannot read ({error})")
 
     rows = []
+    first = True
     for number, line in enumerate(lines, 1):
         stripped = line.strip()
         if not stripped or stripped.startswith("#"):
             continue
         fields = [field.strip() for field in stripped.split(",")]
-        if not rows and fields == header:
-            continue
+        if first:
+            first = False
+            for candidate in others:
+                if len(fields) == len(candidate):
+                    header = candidate
+            if fields == header:
+                continue
         if len(fields) != len(header):
             raise CheckError(f"{path}:{number}: expected {len(header)} fields: {line!r}")
         try:
-            rows.append([parse_int(field) for field in fields])
+            rows.append([number] + [parse_int(field) for field in fields])
         except ValueError:
             raise CheckError(f"{path}:{number}: not an integer line: {line!r}")
     if not rows:
@@ -49,7 +64,7 @@ def read_rows(path, header):
 
 
 def check_sqrt(path):
-    rows = read_rows(path, SQRT_HEADER)
+    rows = [row[1:] for row in read_rows(path, SQRT_HEADER)]
     print(f"sqrt: {len(rows)} lines from {path}")
 
     # Check ranges before the exact integer test
@@ -71,15 +86,83 @@ def check_sqrt(path):
     return errors
 
 
+class Instrument:
+    """Double-precision state of one instrument."""
+
+    def __init__(self):
+        self.last = None
+        self.gap = False
+        self.reopened = False
+        self.n = 0
+        self.kw = 0
+        self.ew = False
+        self.total = 0.0
+        self.total_squares = 0.0
+        self.mean = 0.0
+        self.msq = 0.0
+        self.variance = None
+
+    def status(self, state):
+        # AUCTION and HALTED open a gap and forget the last price
+        if state in (AUCTION, HALTED):
+            self.gap = True
+            self.reopened = True
+            self.last = None
+        else:
+            self.gap = False
+
+    def trade(self, price, k):
+        """Apply a trade and return True when it entered the variance."""
+        if self.gap or self.last is None:
+            self.last = None if self.gap else price
+            return False
+
+        change = float(min(max(price - self.last, -32768), 32767))
+        self.last = price
+        if not self.ew:
+            if self.n == 0:
+                self.kw = k
+            self.n += 1
+            self.total += change
+            self.total_squares += change * change
+            self.mean = self.total / self.n
+            self.msq = self.total_squares / self.n
+            if self.n == 1 << self.kw:
+                self.ew = True
+        else:
+            alpha = 2.0 ** -k
+            self.mean += alpha * (change - self.mean)
+            self.msq += alpha * (change * change - self.msq)
+        return True
+
+    def sigma(self):
+        return np.sqrt(max(self.msq - self.mean * self.mean, 0.0))
+
+
 def check_vol(path):
-    rows = read_rows(path, VOL_HEADER)
-    print(f"vol: {len(rows)} trades from {path}")
+    rows = read_rows(path, VOL_HEADER, VOL_STATUS_HEADER)
+    statuses = sum(1 for row in rows if len(row) == 6 and row[5] != 0)
+    print(f"vol: {len(rows) - statuses} trades and {statuses} statuses from {path}")
 
     # Recompute each instrument in double precision
     state = {}
     checked = []
     errors = 0
-    for number, (instrument, k, price, variance) in enumerate(rows, 1):
+    held = 0
+    moved = 0
+    for row in rows:
+        number, instrument, k, price, variance = row[:5]
+        status = row[5] if len(row) == 6 else 0
+        entry = state.setdefault(instrument, Instrument())
+
+        if status:
+            if not NONE <= status <= HALTED:
+                print(f"  line {number}: status {status} is not a state")
+                errors += 1
+                continue
+            entry.status(status)
+            continue
+
         if not 4 <= k <= 10:
             print(f"  line {number}: k={k} is not an effective exponent")
             errors += 1
@@ -89,63 +172,65 @@ def check_vol(path):
             errors += 1
             continue
 
-        entry = state.get(instrument)
-        if entry is None:
-            state[instrument] = {"last": price, "n": 0, "kw": 0, "ew": False, "sum": 0.0, "sumsq": 0.0,
-                                 "mean": 0.0, "msq": 0.0}
+        # A trade that does not enter the variance leaves the gate's exactly as it was
+        before = entry.variance
+        entry.variance = variance
+        if not entry.trade(price, k):
+            if entry.reopened and before is not None:
+                held += 1
+                if variance != before:
+                    if moved < 10:
+                        print(f"  line {number}: instrument {instrument} variance {variance} moved from {before} "
+                              f"on a trade outside the variance")
+                    moved += 1
             continue
 
-        change = float(min(max(price - entry["last"], -32768), 32767))
-        entry["last"] = price
-        if not entry["ew"]:
-            if entry["n"] == 0:
-                entry["kw"] = k
-            entry["n"] += 1
-            entry["sum"] += change
-            entry["sumsq"] += change * change
-            entry["mean"] = entry["sum"] / entry["n"]
-            entry["msq"] = entry["sumsq"] / entry["n"]
-            if entry["n"] == 1 << entry["kw"]:
-                entry["ew"] = True
-        else:
-            alpha = 2.0 ** -k
-            entry["mean"] += alpha * (change - entry["mean"])
-            entry["msq"] += alpha * (change * change - entry["msq"])
-
-        if entry["ew"]:
-            var_double = max(entry["msq"] - entry["mean"] * entry["mean"], 0.0)
-            checked.append((number, instrument, np.sqrt(var_double), np.floor(np.sqrt(float(variance))) / 256.0))
+        if entry.ew:
+            checked.append((number, instrument, entry.sigma(), np.floor(np.sqrt(float(variance))) / 256.0,
+                            entry.reopened))
 
     if not checked:
         print("vol: no trade after warm-up, nothing to compare")
         return errors + 1
 
     # Compare sigma within 1% or one tick
-    table = np.array([(reference, gate) for _, _, reference, gate in checked], dtype=np.float64)
+    table = np.array([(reference, gate) for _, _, reference, gate, _ in checked], dtype=np.float64)
     reference = table[:, 0]
     gate = table[:, 1]
     difference = np.abs(gate - reference)
     allowed = np.maximum(0.01 * reference, 1.0)
     failing = np.nonzero(difference > allowed)[0]
     for index in failing[:10]:
-        number, instrument, _, _ = checked[index]
+        number, instrument, _, _, _ = checked[index]
         print(f"  line {number}: instrument {instrument} sigma {gate[index]:.4f}, "
               f"double {reference[index]:.4f}")
 
     worst = int(np.argmax(difference / allowed))
-    number, instrument, _, _ = checked[worst]
+    number, instrument, _, _, _ = checked[worst]
     print(f"vol: worst case line {number}, instrument {instrument}: sigma {gate[worst]:.4f} ticks, "
           f"double {reference[worst]:.4f}, off by {difference[worst]:.4f} "
           f"({100.0 * difference[worst] / allowed[worst]:.1f}% of the allowance)")
     print(f"vol: {len(checked) - len(failing)} of {len(checked)} post-warm-up trades on "
           f"{len(state)} instruments within 1% or one tick")
-    return errors + len(failing)
+
+    # Series with auctions must reach past a reopening
+    if statuses:
+        after = np.array([reopened for _, _, _, _, reopened in checked], dtype=bool)
+        reopenings = int(np.count_nonzero(after))
+        print(f"vol: {reopenings - int(np.count_nonzero(after[failing]))} of {reopenings} post-warm-up trades "
+              f"after a reopening within 1% or one tick")
+        print(f"vol: {held - moved} of {held} prints in a gap or at a reopening left the variance as it was")
+        if reopenings == 0:
+            print("vol: no trade after warm-up follows a reopening, nothing to compare across an auction")
+            errors += 1
+    return errors + moved + len(failing)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--sqrt", metavar="FILE", help="CSV of x,r from the square root")
-    parser.add_argument("--vol", metavar="FILE", help="CSV of instrument,k,price,variance after each trade")
+    parser.add_argument("--vol", metavar="FILE",
+                        help="CSV of instrument,k,price,variance after each trade, with an optional status column")
     args = parser.parse_args()
     if not args.sqrt and not args.vol:
         parser.error("give --sqrt FILE, --vol FILE or both")
