@@ -30,7 +30,8 @@ void mrg_model_init(int build);
    For an order A is the tlast transfer cycle, or the end of the hold for a held tlast (see mrg_model_order_hold).
    Every order message is passed, legs included: the model follows the leg sequence of each lane itself, holds
    legs, forms group, broken-sequence and timeout units and predicts one outcome per message. Every report message
-   is passed as well, outside fills (type 0x26) included. */
+   is passed as well, outside fills (type 0x26) included, and every market-data message, statuses (type 0x32)
+   included. */
 void mrg_model_order(int lane, long long cycle, const svBitVecVal *beats, int nbeats, int keep_ok, long long time_ns, int kill_in);
 void mrg_model_report(int lane, long long cycle, const svBitVecVal *beats, int nbeats, int keep_ok);
 void mrg_model_md(int lane, long long cycle, const svBitVecVal *beats, int nbeats, int keep_ok);
