@@ -2395,6 +2395,10 @@ static void test_plan_checks(void)
     expect_plan(27, 3, 1900, 2100, a + 36, "collar of 27, r of 100.5 rounded up");
     s = order(1, 0, 3, 27, 2150, 1, 0xB300);
     expect_reason(&s, LIMIT_UP, "above the first collar");
+    a = legs_on(g, 3, 0, 20, 1000, 0, 27, 2150, 0xB302);
+    expect_pair(g, a, HALTED, "one leg halted, one above the collar");
+    a = legs_on(g, 3, 1, 27, 1850, 0, 27, 2100, 0xB303);
+    expect_pair(g, a, LIMIT_DOWN, "one leg below the collar, one at its high");
     plan_class(0, 500, 0x1999, 0x0290, 0);
     long long w = now - 1;
     next(2200);
