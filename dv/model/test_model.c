@@ -2149,7 +2149,8 @@ static void test_plan_status(void)
     md(0x33, 30, 10, 10);
     next(4);
     check(delta(7) == count_bad + 2 && delta(15) == count_bad, "other market data not in ST_MALFORMED");
-    check(mrg_model_plan_write(&state, &state, (int *)&low, (int *)&high, &cycle) == 0, "no plan write");
+    int instrument, valid, lo, hi;
+    check(mrg_model_plan_write(&instrument, &state, &lo, &hi, &cycle) == 0, "no plan write");
 
     printf("plan: well-formed corners\n");
     long long a = now;
@@ -2181,7 +2182,6 @@ static void test_plan_status(void)
     expect_plan(30, 3, 930, 1070, a + 36, "AUCTION, Edges example through the merge");
     check(delta(6) == 6 && delta(14) == 6 && delta(7) == count_bad + 2, "well-formed statuses in MD_APPLIED");
     check(mrg_model_plan_state(30) == 3 && mrg_model_vol_gap(30), "last status AUCTION, gap set");
-    int instrument, valid, lo, hi;
     check(!mrg_model_band_write(&instrument, &valid, &lo, &hi, &cycle), "statuses write no band");
 
     /* Merge slots shared with trades, one per cycle */
