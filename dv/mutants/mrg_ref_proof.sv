@@ -26,6 +26,8 @@ module mrg_ref_proof
     input instr_wr_t ins_wr_i,
     input logic      band_wr_valid_i,
     input band_wr_t  band_wr_i,
+    input logic      plan_wr_valid_i,
+    input plan_wr_t  plan_wr_i,
     input logic      sec_wr_valid_i,
     input sec_wr_t   sec_wr_i,
 
@@ -65,6 +67,8 @@ module mrg_ref_proof
       .ins_wr_i               (ins_wr_i),
       .band_wr_valid_i        (band_wr_valid_i),
       .band_wr_i              (band_wr_i),
+      .plan_wr_valid_i        (plan_wr_valid_i),
+      .plan_wr_i              (plan_wr_i),
       .sec_wr_valid_i         (sec_wr_valid_i),
       .sec_wr_i               (sec_wr_i),
       .rd_valid_i             (rd_valid_i),
