@@ -219,6 +219,13 @@ def check_vol(path):
         reopenings = int(np.count_nonzero(after))
         print(f"vol: {reopenings - int(np.count_nonzero(after[failing]))} of {reopenings} post-warm-up trades "
               f"after a reopening within 1% or one tick")
+        if reopenings:
+            indices = np.nonzero(after)[0]
+            worst = int(indices[np.argmax((difference / allowed)[indices])])
+            number, instrument, _, _, _ = checked[worst]
+            print(f"vol: worst case after a reopening line {number}, instrument {instrument}: "
+                  f"sigma {gate[worst]:.4f} ticks, double {reference[worst]:.4f}, off by {difference[worst]:.4f} "
+                  f"({100.0 * difference[worst] / allowed[worst]:.1f}% of the allowance)")
         print(f"vol: {held - moved} of {held} prints in a gap or at a reopening left the variance as it was")
         if reopenings == 0:
             print("vol: no trade after warm-up follows a reopening, nothing to compare across an auction")
