@@ -59,16 +59,30 @@ tb_mrg_vol_band_TOP := tb_mrg_vol_band
 tb_mrg_vol_band_LISTS := dv/unit/tb_mrg_vol_band.f
 tb_mrg_vol_band_SOURCES := dv/model/mrg_model.c
 tb_mrg_vol_band_SEED := 1
-tb_mrg_vol_band_OPTIONS := +SEED=$(tb_mrg_vol_band_SEED) +vol_csv=$(TEST_DIR)/vol_small.csv +vol_csv_large=$(TEST_DIR)/vol_large.csv
+tb_mrg_vol_band_OPTIONS := +SEED=$(tb_mrg_vol_band_SEED) \
+	+vol_csv=$(TEST_DIR)/vol_small.csv +vol_csv_large=$(TEST_DIR)/vol_large.csv \
+	+vol_status_csv=$(TEST_DIR)/vol_status_small.csv +vol_status_csv_large=$(TEST_DIR)/vol_status_large.csv
 
-# Check the logged roots and variances against double precision
+# Check the logged roots and variances against double precision, and the
+# model's own series with auctions
 CHECKS += vol_numpy
+VOL_SERIES := vol_large vol_status_small vol_status_large
 
 check-vol_numpy: test-tb_mrg_band_sqrt test-tb_mrg_vol_band
 	@echo "check vol_numpy: running"
-	@if $(PYTHON) dv/scripts/check_vol.py --sqrt $(TEST_DIR)/sqrt.csv --vol $(TEST_DIR)/vol_small.csv \
-			> $(TEST_DIR)/vol_numpy.log 2>&1 && \
-		$(PYTHON) dv/scripts/check_vol.py --vol $(TEST_DIR)/vol_large.csv >> $(TEST_DIR)/vol_numpy.log 2>&1; then \
+	@rm -f $(TEST_DIR)/vol_auction.csv $(TEST_DIR)/test_model_vol
+	@failed=0; \
+	$(PYTHON) dv/scripts/check_vol.py --sqrt $(TEST_DIR)/sqrt.csv --vol $(TEST_DIR)/vol_small.csv \
+		> $(TEST_DIR)/vol_numpy.log 2>&1 || failed=1; \
+	for series in $(VOL_SERIES); do \
+		echo "check vol_numpy: $$series"; \
+		$(PYTHON) dv/scripts/check_vol.py --vol $(TEST_DIR)/$$series.csv >> $(TEST_DIR)/vol_numpy.log 2>&1 || failed=1; \
+	done; \
+	echo "check vol_numpy: model auction series"; \
+	{ $(CC) -std=c11 -O2 -Wall -Wextra -Werror -o $(TEST_DIR)/test_model_vol dv/model/test_model.c && \
+		$(TEST_DIR)/test_model_vol --vol-csv $(TEST_DIR)/vol_auction.csv && \
+		$(PYTHON) dv/scripts/check_vol.py --vol $(TEST_DIR)/vol_auction.csv; } >> $(TEST_DIR)/vol_numpy.log 2>&1 || failed=1; \
+	if [ $$failed -eq 0 ]; then \
 		echo passed > $(TEST_DIR)/vol_numpy.status; echo "check vol_numpy: passed"; \
 	else \
 		echo failed > $(TEST_DIR)/vol_numpy.status; cat $(TEST_DIR)/vol_numpy.log; \

@@ -25,18 +25,21 @@ module tb_mrg_vol_band;
   int unsigned checks_large;
   int          csv_small;
   int          csv_large;
+  int          status_csv_small;
+  int          status_csv_large;
 
   tb_mrg_vol_band_env #(
       .CFG  (CFG_SMALL),
       .BUILD(0),
       .NAME ("small")
   ) u_small (
-      .clk   (clk),
-      .start (start_small),
-      .csv   (csv_small),
-      .done  (done_small),
-      .errors(errors_small),
-      .checks(checks_small)
+      .clk       (clk),
+      .start     (start_small),
+      .csv       (csv_small),
+      .status_csv(status_csv_small),
+      .done      (done_small),
+      .errors    (errors_small),
+      .checks    (checks_small)
   );
 
   tb_mrg_vol_band_env #(
@@ -44,12 +47,13 @@ module tb_mrg_vol_band;
       .BUILD(1),
       .NAME ("large")
   ) u_large (
-      .clk   (clk),
-      .start (start_large),
-      .csv   (csv_large),
-      .done  (done_large),
-      .errors(errors_large),
-      .checks(checks_large)
+      .clk       (clk),
+      .start     (start_large),
+      .csv       (csv_large),
+      .status_csv(status_csv_large),
+      .done      (done_large),
+      .errors    (errors_large),
+      .checks    (checks_large)
   );
 
   // Watchdog
@@ -84,12 +88,15 @@ module tb_mrg_vol_band;
     return handle;
   endfunction
 
-  // Run, the small build logging to +vol_csv and the large build to +vol_csv_large
+  // Run, the small build logging to +vol_csv and the large build to +vol_csv_large, and the status
+  // phases to +vol_status_csv and +vol_status_csv_large
   initial begin
-    start_small = 1'b0;
-    start_large = 1'b0;
-    csv_small   = open_log("vol_csv");
-    csv_large   = open_log("vol_csv_large");
+    start_small      = 1'b0;
+    start_large      = 1'b0;
+    csv_small        = open_log("vol_csv");
+    csv_large        = open_log("vol_csv_large");
+    status_csv_small = open_log("vol_status_csv");
+    status_csv_large = open_log("vol_status_csv_large");
 
     start_small = 1'b1;
     wait (done_small);
@@ -101,6 +108,12 @@ module tb_mrg_vol_band;
     end
     if (csv_large != 0) begin
       $fclose(csv_large);
+    end
+    if (status_csv_small != 0) begin
+      $fclose(status_csv_small);
+    end
+    if (status_csv_large != 0) begin
+      $fclose(status_csv_large);
     end
     $display("tb_mrg_vol_band: %0d checks, %0d mismatches", checks_small + checks_large,
              errors_small + errors_large);

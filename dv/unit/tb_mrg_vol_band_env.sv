@@ -13,6 +13,7 @@ module tb_mrg_vol_band_env
     input logic clk,
     input logic start,
     input int   csv,
+    input int   status_csv,
 
     output logic        done,
     output int unsigned errors,
@@ -40,6 +41,9 @@ module tb_mrg_vol_band_env
   localparam int AddrClsMinWidth = 'h030C;
   localparam int AddrClsMaxWidth = 'h0310;
   localparam int AddrClsCommit = 'h0314;
+  localparam int AddrClsAucFraction = 'h0318;
+  localparam int AddrClsAucStep = 'h031C;
+  localparam int AddrClsAucMin = 'h0320;
 
   // Model interface
   import "DPI-C" function void mrg_model_init(input int build);
@@ -255,11 +259,19 @@ module tb_mrg_vol_band_env
   int unsigned                   status_malformed_seen;
   int unsigned                   status_malformed_sent;
 
-  // Trades are logged until the first reset in traffic, so every logged series starts from zero
+  // Trades are logged until the first reset in traffic, so every logged series starts from zero.
+  // The status phase starts from a reset of its own and logs into a second file.
   bit                            logging;
+  bit                            status_logging;
 
-  // The C model takes no status messages, so the status phase is scored by the bench state alone
-  bit                            model_on;
+  // Status rows wait for the result slot of their merge cycle, so the log stays in merge order
+  typedef struct {
+    longint                due;
+    logic [InstrWidth-1:0] instrument;
+    plan_state_e           state;
+  } status_row_t;
+
+  status_row_t                   status_rows           [$];
 
   // Plan operation of the last cycle, whose class record comes one cycle after it
   bit                            class_due;
@@ -451,9 +463,7 @@ module tb_mrg_vol_band_env
           rx_count[lane]++;
           rx_keep_ok[lane] = rx_keep_ok[lane] && (tkeep[lane] == 8'hFF);
           if (tlast[lane]) begin
-            if (model_on) begin
-              mrg_model_md(lane, cycle, rx_beats[lane], rx_count[lane], int'(rx_keep_ok[lane]));
-            end
+            mrg_model_md(lane, cycle, rx_beats[lane], rx_count[lane], int'(rx_keep_ok[lane]));
             if (well_formed(rx_beats[lane], rx_count[lane], rx_keep_ok[lane])) begin
               operation_t op;
               op.u = cycle + longint'(MdMergeEntry);
@@ -504,9 +514,7 @@ module tb_mrg_vol_band_env
                ));
         end
       end
-      if (model_on) begin
-        mrg_model_advance(cycle);
-      end
+      mrg_model_advance(cycle);
     end
   end
 
@@ -565,16 +573,15 @@ module tb_mrg_vol_band_env
     if (commit_queue.size() != 0 && cycle >= next_commit && init_done_in) begin
       pending_commit_t pending;
       pending.commit = commit_queue.pop_front();
-      if (!model_on) begin
-        pending.due = cycle + (pending.commit.is_class ? 1 : 2);
-        if (pending.commit.is_class) pending_class_tab.push_back(pending);
-        else pending_class_of.push_back(pending);
-      end else if (pending.commit.is_class) begin
+      if (pending.commit.is_class) begin
         mrg_model_write(cycle, AddrClsIndex, pending.commit.index);
         mrg_model_write(cycle, AddrClsK, int'(pending.commit.rec.k));
         mrg_model_write(cycle, AddrClsFactor, int'(pending.commit.rec.factor));
         mrg_model_write(cycle, AddrClsMinWidth, int'(pending.commit.rec.min_width));
         mrg_model_write(cycle, AddrClsMaxWidth, int'(pending.commit.rec.max_width));
+        mrg_model_write(cycle, AddrClsAucFraction, int'(pending.commit.rec.auc_fraction));
+        mrg_model_write(cycle, AddrClsAucStep, int'(pending.commit.rec.auc_step));
+        mrg_model_write(cycle, AddrClsAucMin, int'(pending.commit.rec.auc_min));
         mrg_model_write(cycle, AddrClsCommit, 0);
         pending.due = cycle + 1;
         pending_class_tab.push_back(pending);
@@ -611,6 +618,7 @@ module tb_mrg_vol_band_env
       merge_pending.delete();
       ops_in_flight.delete();
       bands_due.delete();
+      status_rows.delete();
       class_due = 0;
       sweep_remaining = 0;
       sweep_position = 0;
@@ -704,6 +712,9 @@ module tb_mrg_vol_band_env
         op.params = class_tab_prev[class_of[IndexWidth'(op.instrument)]];
         op.expected = apply_operation(op);
         class_expected = op.params;
+        if (op.status && status_logging) begin
+          status_rows.push_back('{op.u + longint'(VolResultOffset), op.instrument, op.fields.state});
+        end
         if (!op.status) begin
           ops_in_flight.push_back(op);
           band.due = op.u + longint'(MdVisible);
@@ -734,6 +745,16 @@ module tb_mrg_vol_band_env
 
   // Results in U + 12, logged for the NumPy check
   always @(posedge clk) begin
+    if (rst_n && status_rows.size() != 0 && status_rows[0].due == cycle) begin
+      status_row_t row;
+      row = status_rows.pop_front();
+      if (res_valid) begin
+        fail($sformatf("result in the slot of a status on %0d", row.instrument));
+      end
+      if (status_csv != 0) begin
+        $fdisplay(status_csv, "%0d,0,0,0,%0d", row.instrument, int'(row.state));
+      end
+    end
     if (rst_n && res_valid) begin
       if (ops_in_flight.size() == 0) begin
         fail("result with no operation");
@@ -777,7 +798,10 @@ module tb_mrg_vol_band_env
         end
         if (op.trade) begin
           trades_logged++;
-          if (csv != 0 && logging) begin
+          if (status_csv != 0 && status_logging) begin
+            $fdisplay(status_csv, "%0d,%0d,%0d,%0d,0", res.instrument, clamp_k(res.params.k),
+                      res.ref_price, res.variance);
+          end else if (csv != 0 && logging) begin
             $fdisplay(csv, "%0d,%0d,%0d,%0d", res.instrument, clamp_k(res.params.k), res.ref_price,
                       res.variance);
           end
@@ -821,7 +845,7 @@ module tb_mrg_vol_band_env
 
   // Band writes against the model
   always @(posedge clk) begin
-    if (rst_n && band_wr_valid && model_on) begin
+    if (rst_n && band_wr_valid) begin
       int     instrument;
       int     valid;
       int     low;
@@ -846,6 +870,9 @@ module tb_mrg_vol_band_env
       end
     end
   end
+
+  // Price series per instrument
+  longint unsigned price_of[int];
 
   // Stimulus helpers
   function automatic message_t md_message(input logic [7:0] mtype, input int instrument,
@@ -920,7 +947,7 @@ module tb_mrg_vol_band_env
   endfunction
 
   task automatic send_status(input int lane, input int instrument, input plan_state_e state,
-                             input int gap = 0);
+                             input int extension, input int gap = 0);
     logic [31:0] price;
     logic [31:0] low;
     logic [31:0] high;
@@ -945,7 +972,7 @@ module tb_mrg_vol_band_env
     if (state != PLAN_AUCTION && rng.range(3) == 0) auction_price = '0;
     if (state != PLAN_CONTINUOUS && rng.range(3) == 0) high = '0;
     lane_queue[lane].push_back(
-        status_message(instrument, state, rng.range(ExtMax), auction_price, low, high, gap));
+        status_message(instrument, state, extension, auction_price, low, high, gap));
   endtask
 
   function automatic plan_state_e random_state();
@@ -1024,9 +1051,6 @@ module tb_mrg_vol_band_env
     while (sweep_busy || ops_in_flight.size() != 0 || bands_due.size() != 0) @(posedge clk);
     repeat (MdVisible + 8) @(posedge clk);
   endtask
-
-  // Price series per instrument
-  longint unsigned price_of[int];
 
   function automatic logic [31:0] next_price(input int instrument, input int step,
                                              input int jump_percent);
@@ -1159,11 +1183,23 @@ module tb_mrg_vol_band_env
 
   // Model counters once quiet
   task automatic check_counters();
-    if (model_on && longint'(applied_seen) != mrg_model_counter(6)) begin
+    int     instrument;
+    int     valid;
+    int     low;
+    int     high;
+    longint due;
+    if (longint'(applied_seen) != mrg_model_counter(6)) begin
       fail($sformatf("applied %0d, model %0d", applied_seen, mrg_model_counter(6)));
     end
-    if (model_on && longint'(malformed_seen) != mrg_model_counter(7)) begin
+    if (longint'(malformed_seen) != mrg_model_counter(7)) begin
       fail($sformatf("malformed %0d, model %0d", malformed_seen, mrg_model_counter(7)));
+    end
+    if (longint'(statuses_seen) != mrg_model_counter(14)) begin
+      fail($sformatf("statuses %0d, model %0d", statuses_seen, mrg_model_counter(14)));
+    end
+    if (longint'(status_malformed_seen) != mrg_model_counter(15)) begin
+      fail($sformatf(
+           "malformed statuses %0d, model %0d", status_malformed_seen, mrg_model_counter(15)));
     end
     if (statuses_seen != statuses_sent) begin
       fail($sformatf("statuses %0d, bench %0d", statuses_seen, statuses_sent));
@@ -1178,15 +1214,8 @@ module tb_mrg_vol_band_env
     if (applied_seen != updates_sent) begin
       fail($sformatf("applied %0d, bench %0d", applied_seen, updates_sent));
     end
-    if (model_on) begin
-      int     instrument;
-      int     valid;
-      int     low;
-      int     high;
-      longint due;
-      if (mrg_model_band_write(instrument, valid, low, high, due) != 0) begin
-        fail($sformatf("model band write for %0d in cycle %0d never came", instrument, due));
-      end
+    if (mrg_model_band_write(instrument, valid, low, high, due) != 0) begin
+      fail($sformatf("model band write for %0d in cycle %0d never came", instrument, due));
     end
   endtask
 
@@ -1343,25 +1372,61 @@ module tb_mrg_vol_band_env
     run_statuses();
   endtask
 
-  // Auction on one instrument: warm-up, late prints, a halt and an extension, then the reopening
-  task automatic send_auction(input int instrument);
+  // Status alone on a lane, merged after everything sent before it and before everything after
+  task automatic send_status_alone(input int instrument, input plan_state_e state,
+                                   input int extension = 0);
+    wait_lanes();
+    send_status(rng.range(M - 1), instrument, state, extension);
+    wait_lanes();
+  endtask
+
+  // Prints on every lane in one cycle, the first one moved by step and the others close to it
+  task automatic send_prints(input int instrument, input int step, input int jump_percent);
+    wait_lanes();
+    send_trade(0, instrument, next_price(instrument, step, jump_percent));
+    for (int lane = 1; lane < M; lane++) begin
+      send_trade(lane, instrument, next_price(instrument, 50, 0));
+    end
+  endtask
+
+  task automatic send_late_prints(input int instrument, input int count);
+    repeat (count) begin
+      send_trade(rng.range(M - 1), instrument, next_price(instrument, 20000, 30));
+    end
+    send_prints(instrument, 20000, 30);
+  endtask
+
+  // Auction on one instrument: warm trading, late prints far from the last price, an extension,
+  // a halt if asked, then the reopening print before or after the state change
+  task automatic send_auction(input int instrument, input bit halt, input plan_state_e reopen,
+                              input bit print_first);
+    int extension;
     repeat (40) begin
       send_trade(rng.range(M - 1), instrument, next_price(instrument, 50, 0), random_gap());
     end
-    send_status(rng.range(M - 1), instrument, PLAN_AUCTION);
-    repeat (12) begin
-      send_trade(rng.range(M - 1), instrument, next_price(instrument, 20000, 30));
+
+    extension = rng.range(ExtMax - 1);
+    send_status_alone(instrument, PLAN_AUCTION, extension);
+    send_late_prints(instrument, 6);
+    send_status_alone(instrument, PLAN_AUCTION, extension + 1);
+    send_late_prints(instrument, 4);
+    if (halt) begin
+      send_status_alone(instrument, PLAN_HALTED);
+      send_late_prints(instrument, 4);
+      send_status_alone(instrument, PLAN_AUCTION);
     end
-    send_status(rng.range(M - 1), instrument, PLAN_HALTED);
-    repeat (4) begin
-      send_trade(rng.range(M - 1), instrument, next_price(instrument, 20000, 30));
-    end
-    send_status(rng.range(M - 1), instrument, PLAN_AUCTION);
     send_quote_near(rng.range(M - 1), instrument);
-    send_trade(rng.range(M - 1), instrument, next_price(instrument, 20000, 30));
-    send_status(rng.range(M - 1), instrument, (rng.range(1) == 0) ? PLAN_CONTINUOUS : PLAN_NONE);
-    send_trade(rng.range(M - 1), instrument, next_price(instrument, 50, 100));
-    repeat (30) begin
+
+    if (print_first) begin
+      send_prints(instrument, 20000, 100);
+      send_status_alone(instrument, reopen);
+    end else begin
+      send_status_alone(instrument, reopen);
+      send_prints(instrument, 20000, 100);
+    end
+
+    // Trades after the reopening, which the variance takes again
+    repeat (40) begin
       send_trade(rng.range(M - 1), instrument, next_price(instrument, 50, 0), random_gap());
     end
   endtask
@@ -1371,11 +1436,11 @@ module tb_mrg_vol_band_env
                                   input bit status_first, input int skew);
     wait_lanes();
     if (status_first) begin
-      send_status(0, instrument, state);
+      send_status(0, instrument, state, rng.range(ExtMax));
       send_trade(1, instrument, next_price(instrument, 300, 5), skew);
     end else begin
       send_trade(0, instrument, next_price(instrument, 300, 5));
-      send_status(1, instrument, state, skew);
+      send_status(1, instrument, state, rng.range(ExtMax), skew);
     end
     for (int lane = 0; lane < M; lane++) begin
       send_trade(lane, instrument, next_price(instrument, 300, 5));
@@ -1391,7 +1456,7 @@ module tb_mrg_vol_band_env
     instrument = hot[rng.range(instruments-1)];
     gap = (rng.range(3) == 0) ? rng.range(3) : 0;
     if (draw < 25) begin
-      send_status(lane, instrument, random_state(), gap);
+      send_status(lane, instrument, random_state(), rng.range(ExtMax), gap);
     end else if (draw < 75) begin
       send_trade(lane, instrument, next_price(instrument, 200, 5), gap);
     end else if (draw < 88 || !malformed) begin
@@ -1403,10 +1468,13 @@ module tb_mrg_vol_band_env
     end
   endtask
 
-  // Status messages, scored by the bench state
+  // Status messages, scored by the bench state and the model
   task automatic run_statuses();
-    model_on = 0;
     apply_reset();
+    status_logging = 1;
+    if (status_csv != 0) begin
+      $fdisplay(status_csv, "instrument,k,price,variance,status");
+    end
     for (int index = 0; index < CFG.classes; index++) begin
       commit_class(index, index, rng.range('h600, 'h080), rng.range(20), rng.range(8000, 300));
     end
@@ -1416,9 +1484,10 @@ module tb_mrg_vol_band_env
     wait_lanes();
     report("status configuration");
 
-    // Late prints in an auction and the reopening print stay out of the variance
-    for (int index = 0; index < 4; index++) begin
-      send_auction(hot[index]);
+    // Late prints in an auction and the reopening print stay out of the variance. Each of four
+    // instruments reopens twice, with the print once before and once after the state change.
+    for (int variant = 0; variant < 8; variant++) begin
+      send_auction(hot[variant%4], variant[0], variant[1] ? PLAN_NONE : PLAN_CONTINUOUS, variant[2]);
     end
     wait_lanes();
     report("auction gaps");
@@ -1486,7 +1555,7 @@ module tb_mrg_vol_band_env
     band_writes = 0;
     trades_logged = 0;
     logging = 1;
-    model_on = 1;
+    status_logging = 0;
     for (int lane = 0; lane < M; lane++) begin
       tvalid[lane] = 1'b0;
       tlast[lane]  = 1'b0;
