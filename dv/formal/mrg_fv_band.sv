@@ -18,6 +18,8 @@ module mrg_fv_band
     input instr_wr_t ins_wr_i,
     input logic      band_wr_valid_i,
     input band_wr_t  band_wr_i,
+    input logic      plan_wr_valid_i,
+    input plan_wr_t  plan_wr_i,
 
     // Lane messages
     input logic       [L-1:0]                  early_valid_i,
@@ -26,6 +28,7 @@ module mrg_fv_band
     input ord_kind_e  [L-1:0]                  kind_i,
     input logic       [L-1:0][ReasonWidth-1:0] rx_reason_i,
     input logic       [L-1:0]                  kill_i,
+    input logic       [L-1:0]                  sell_i,
     input logic       [L-1:0][ InstrWidth-1:0] instrument_i,
     input logic       [L-1:0][ PriceWidth-1:0] price_i,
     input logic       [L-1:0][   QtyWidth-1:0] qty_i
@@ -43,9 +46,25 @@ module mrg_fv_band
     if (!init_q) assume (!rst_n);
   end
 
-  // Lane check as the specification orders it, up to the notional check
+  // Plan check of a new order, replace or leg, zero when it passes
+  function automatic logic [ReasonWidth-1:0] plan_reason_of(
+      input logic sell, input logic [PriceWidth-1:0] price, input logic plan_required,
+      input plan_rec_t plan);
+    if (plan.state == PLAN_HALTED || (plan.state == PLAN_UNKNOWN && plan_required)) begin
+      return RSN_HALTED;
+    end
+    if (plan.state == PLAN_CONTINUOUS || plan.state == PLAN_AUCTION) begin
+      if (!sell && price > plan.high) return RSN_LIMIT_UP;
+      if (sell && price < plan.low) return RSN_LIMIT_DOWN;
+    end
+    return RSN_NONE;
+  endfunction
+
+  // Lane check as the specification orders it, with the notional check left out. The plan
+  // reasons rank after MAX_NOTIONAL.
   function automatic logic [ReasonWidth-1:0] reason_of(
-      input ord_msg_t message, input instr_rec_t ins, input band_rec_t band);
+      input ord_msg_t message, input instr_rec_t ins, input band_rec_t band,
+      input plan_rec_t plan);
     if (message.reason != RSN_NONE) return message.reason;
     if (message.kind != KIND_NEW && message.kind != KIND_REPLACE) return RSN_NONE;
     if (message.kill) return RSN_KILL;
@@ -53,7 +72,18 @@ module mrg_fv_band
     if (ins.restricted) return RSN_RESTRICTED;
     if (!band.valid || message.price < band.low || message.price > band.high) return RSN_PRICE_BAND;
     if (message.qty > ins.max_qty) return RSN_MAX_QTY;
-    return RSN_NONE;
+    return plan_reason_of(message.sell, message.price, ins.plan_required, plan);
+  endfunction
+
+  // A plan entry as the writer produces it: a state that a status carries, with both edges
+  // zero outside CONTINUOUS and AUCTION. The edges of those two states are left free, even
+  // unordered, because no property depends on their order.
+  function automatic logic plan_written(input plan_rec_t plan);
+    case (plan.state)
+      PLAN_CONTINUOUS, PLAN_AUCTION: return 1'b1;
+      PLAN_NONE, PLAN_HALTED: return plan.low == '0 && plan.high == '0;
+      default: return 1'b0;
+    endcase
   endfunction
 
   // Record as the tables hold it, with the security modulo the security count
@@ -71,6 +101,7 @@ module mrg_fv_band
   lane_res_t [L-1:0] res;
   instr_rec_t [L-1:0][Depth-1:0] instr_word;
   band_rec_t [L-1:0][Depth-1:0] band_word;
+  plan_rec_t [L-1:0][Depth-1:0] plan_word;
   logic [IndexWidth-1:0] init_index;
 
   always_comb begin
@@ -79,6 +110,7 @@ module mrg_fv_band
       msg[lane].kind = kind_i[lane];
       msg[lane].reason = rx_reason_i[lane];
       msg[lane].kill = kill_i[lane];
+      msg[lane].sell = sell_i[lane];
       msg[lane].instrument = instrument_i[lane];
       msg[lane].price = price_i[lane];
       msg[lane].qty = qty_i[lane];
@@ -93,6 +125,8 @@ module mrg_fv_band
       .ins_wr_i       (ins_wr_i),
       .band_wr_valid_i(band_wr_valid_i),
       .band_wr_i      (band_wr_i),
+      .plan_wr_valid_i(plan_wr_valid_i),
+      .plan_wr_i      (plan_wr_i),
       .early_valid_i  (early_valid_i),
       .early_i        (early_i),
       .msg_valid_i    (msg_valid_i),
@@ -101,6 +135,7 @@ module mrg_fv_band
       .res_o          (res),
       .instr_word_o   (instr_word),
       .band_word_o    (band_word),
+      .plan_word_o    (plan_word),
       .init_index_o   (init_index)
   );
 
@@ -108,7 +143,11 @@ module mrg_fv_band
   // valid kind and an instrument in range, as the lane receiver guarantees
   m_quiet_in_init :
   assume property (@(posedge clk)
-      (rst_n && init_done) || (!ins_wr_valid_i && !band_wr_valid_i && msg_valid_i == '0));
+      (rst_n && init_done) ||
+      (!ins_wr_valid_i && !band_wr_valid_i && !plan_wr_valid_i && msg_valid_i == '0));
+
+  m_plan_written :
+  assume property (@(posedge clk) !plan_wr_valid_i || plan_written(plan_wr_i.plan));
 
   for (genvar lane = 0; lane < L; lane++) begin : g_env
     m_decoded :
@@ -120,9 +159,11 @@ module mrg_fv_band
   // Tables as committed
 
   // An instrument commit strobe is written two cycles later and seen by arrivals from then
-  // on. A band write is seen by arrivals from its own cycle on.
+  // on. A band or plan write is seen by arrivals from its own cycle on. The clear leaves
+  // every plan entry UNKNOWN with zero edges, which is the zero word.
   instr_rec_t [Depth-1:0] instr_q;
   band_rec_t [Depth-1:0] band_q;
+  plan_rec_t [Depth-1:0] plan_q;
   logic ins_valid_q1;
   logic ins_valid_q2;
   instr_wr_t ins_q1;
@@ -132,6 +173,7 @@ module mrg_fv_band
     if (!rst_n) begin
       instr_q <= '0;
       band_q <= '0;
+      plan_q <= '0;
       ins_valid_q1 <= 1'b0;
       ins_valid_q2 <= 1'b0;
     end else begin
@@ -142,6 +184,9 @@ module mrg_fv_band
       end
       if (band_wr_valid_i && 32'(band_wr_i.instrument) < Depth) begin
         band_q[band_wr_i.instrument[IndexWidth-1:0]] <= band_wr_i.band;
+      end
+      if (plan_wr_valid_i && 32'(plan_wr_i.instrument) < Depth) begin
+        plan_q[plan_wr_i.instrument[IndexWidth-1:0]] <= plan_wr_i.plan;
       end
     end
   end
@@ -156,8 +201,11 @@ module mrg_fv_band
   // In the msg_valid cycle A + 1 the registers hold every write up to the edge that ends A.
   typedef struct packed {
     logic                   gated;
+    logic                   sell;
     logic [PriceWidth-1:0]  price;
     band_rec_t              band;
+    plan_rec_t              plan;
+    logic                   plan_required;
     logic [ReasonWidth-1:0] reason;
     logic [TickWidth-1:0]   tick;
     logic                   received;
@@ -174,9 +222,12 @@ module mrg_fv_band
       index = msg[lane].instrument[IndexWidth-1:0];
       arrival[lane].gated = msg[lane].reason == RSN_NONE &&
           (msg[lane].kind == KIND_NEW || msg[lane].kind == KIND_REPLACE);
+      arrival[lane].sell = msg[lane].sell;
       arrival[lane].price = msg[lane].price;
       arrival[lane].band = band_q[index];
-      arrival[lane].reason = reason_of(msg[lane], instr_q[index], band_q[index]);
+      arrival[lane].plan = plan_q[index];
+      arrival[lane].plan_required = instr_q[index].plan_required;
+      arrival[lane].reason = reason_of(msg[lane], instr_q[index], band_q[index], plan_q[index]);
       arrival[lane].tick = instr_q[index].tick;
       arrival[lane].received = msg[lane].reason != RSN_NONE;
       arrival[lane].index = index;
@@ -227,8 +278,34 @@ module mrg_fv_band
     end
   end
 
+  // Plan writes of the same cycles
+  typedef struct packed {
+    logic                  valid;
+    logic [IndexWidth-1:0] index;
+    plan_rec_t             old_plan;
+    plan_rec_t             new_plan;
+  } plan_event_t;
+
+  plan_event_t plan_hist_q[1:BandHistory];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int age = 1; age <= BandHistory; age++) plan_hist_q[age] <= '0;
+    end else begin
+      plan_hist_q[1].valid <= plan_wr_valid_i && 32'(plan_wr_i.instrument) < Depth;
+      plan_hist_q[1].index <= plan_wr_i.instrument[IndexWidth-1:0];
+      plan_hist_q[1].old_plan <= plan_q[plan_wr_i.instrument[IndexWidth-1:0]];
+      plan_hist_q[1].new_plan <= plan_wr_i.plan;
+      for (int age = 2; age <= BandHistory; age++) plan_hist_q[age] <= plan_hist_q[age-1];
+    end
+  end
+
   function automatic logic in_band(input logic [PriceWidth-1:0] price, input band_rec_t band);
     return band.valid && price >= band.low && price <= band.high;
+  endfunction
+
+  function automatic logic plan_reason(input logic [ReasonWidth-1:0] reason);
+    return reason == RSN_HALTED || reason == RSN_LIMIT_UP || reason == RSN_LIMIT_DOWN;
   endfunction
 
   // Properties
@@ -250,11 +327,29 @@ module mrg_fv_band
         (expected.band.valid && expected.price >= expected.band.low &&
         expected.price <= expected.band.high));
 
-    // The lane reason is the lowest failing lane check, the notional check aside
+    // A new order, replace or leg that passes in CONTINUOUS or AUCTION lies on the inner
+    // side of the plan edge for its side
+    a_plan_edge :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(res_valid[lane] && res[lane].reason == RSN_NONE && expected.gated &&
+        (expected.plan.state == PLAN_CONTINUOUS || expected.plan.state == PLAN_AUCTION)) ||
+        (expected.sell ? expected.price >= expected.plan.low :
+        expected.price <= expected.plan.high));
+
+    // None passes in HALTED, or in UNKNOWN when the instrument requires a plan
+    a_plan_halted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(res_valid[lane] && res[lane].reason == RSN_NONE && expected.gated) ||
+        !(expected.plan.state == PLAN_HALTED ||
+        (expected.plan.state == PLAN_UNKNOWN && expected.plan_required)));
+
+    // The lane reason is the lowest failing lane check, the notional check aside, which
+    // ranks between MAX_QTY and the plan reasons
     a_reason :
     assert property (@(posedge clk) disable iff (!rst_n)
         !res_valid[lane] || res[lane].reason == expected.reason ||
-        (expected.reason == RSN_NONE && res[lane].reason == RSN_MAX_NOTIONAL));
+        (res[lane].reason == RSN_MAX_NOTIONAL && expected.gated &&
+        (expected.reason == RSN_NONE || plan_reason(expected.reason))));
 
     // The tick size is the instrument's, and a received reject carries no amounts
     a_tick :
@@ -268,9 +363,9 @@ module mrg_fv_band
       a_table :
       assert property (@(posedge clk) disable iff (!rst_n)
           init_done ? (instr_word[lane][index] == instr_q[index] &&
-          band_word[lane][index] == band_q[index]) :
+          band_word[lane][index] == band_q[index] && plan_word[lane][index] == plan_q[index]) :
           (32'(init_index) <= index || (instr_word[lane][index] == '0 &&
-          band_word[lane][index] == '0)));
+          band_word[lane][index] == '0 && plan_word[lane][index] == '0)));
     end
 
     // Reachability
@@ -298,10 +393,67 @@ module mrg_fv_band
           (res[lane].reason == RSN_NONE || res[lane].reason == RSN_PRICE_BAND) &&
           in_band(expected.price, write.old_band) != in_band(expected.price, write.new_band));
     end
+
+    // Accepts on a plan edge, on the buy side at the high edge and on the sell side at the low
+    c_continuous_edge :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        res_valid[lane] && res[lane].reason == RSN_NONE && expected.gated &&
+        expected.plan.state == PLAN_CONTINUOUS &&
+        expected.price == (expected.sell ? expected.plan.low : expected.plan.high));
+
+    c_auction_edge :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        res_valid[lane] && res[lane].reason == RSN_NONE && expected.gated &&
+        expected.plan.state == PLAN_AUCTION &&
+        expected.price == (expected.sell ? expected.plan.low : expected.plan.high));
+
+    // Rejects with each plan reason
+    c_halted :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        res_valid[lane] && res[lane].reason == RSN_HALTED && expected.plan.state == PLAN_HALTED);
+
+    c_unknown_halted :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        res_valid[lane] && res[lane].reason == RSN_HALTED &&
+        expected.plan.state == PLAN_UNKNOWN);
+
+    c_limit_up :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        res_valid[lane] && res[lane].reason == RSN_LIMIT_UP);
+
+    c_limit_down :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        res_valid[lane] && res[lane].reason == RSN_LIMIT_DOWN);
+
+    // Inside the auction collar and outside the band, which the band check still rejects
+    c_auction_band_reject :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        res_valid[lane] && res[lane].reason == RSN_PRICE_BAND && expected.band.valid &&
+        expected.plan.state == PLAN_AUCTION && expected.price >= expected.plan.low &&
+        expected.price <= expected.plan.high);
+
+    // A plan write to the message's instrument from two cycles before its arrival to two
+    // cycles after, which changes the plan check's outcome. The same rule as for a band
+    // write applies.
+    for (genvar offset = -2; offset <= 2; offset++) begin : g_plan_offset
+      localparam int unsigned Age = CollarResultOffset - offset;
+
+      plan_event_t write;
+
+      assign write = plan_hist_q[Age];
+
+      c_plan_write :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          res_valid[lane] && expected.gated && write.valid && write.index == expected.index &&
+          (res[lane].reason == RSN_NONE || plan_reason(res[lane].reason)) &&
+          (plan_reason_of(expected.sell, expected.price, expected.plan_required,
+          write.old_plan) == RSN_NONE) != (plan_reason_of(expected.sell, expected.price,
+          expected.plan_required, write.new_plan) == RSN_NONE));
+    end
   end
 
   a_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_done || (instr_q == '0 && band_q == '0));
+      init_done || (instr_q == '0 && band_q == '0 && plan_q == '0));
 
 endmodule

@@ -8,8 +8,7 @@ module mrg_fv_band_dut
     localparam int unsigned L = CFG.ord_lanes,
     localparam int unsigned Depth = CFG.instruments,
     localparam int unsigned IndexWidth = $clog2(Depth),
-    localparam int unsigned SecIndexWidth = $clog2(CFG.securities),
-    localparam int unsigned RowWidth = $bits(instr_rec_t) - SecWidth + SecIndexWidth
+    localparam int unsigned SecIndexWidth = $clog2(CFG.securities)
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +19,8 @@ module mrg_fv_band_dut
     input instr_wr_t ins_wr_i,
     input logic      band_wr_valid_i,
     input band_wr_t  band_wr_i,
+    input logic      plan_wr_valid_i,
+    input plan_wr_t  plan_wr_i,
 
     input logic       [L-1:0] early_valid_i,
     input ord_early_t [L-1:0] early_i,
@@ -32,8 +33,21 @@ module mrg_fv_band_dut
     // Table contents of each lane replica
     output instr_rec_t [         L-1:0][Depth-1:0] instr_word_o,
     output band_rec_t  [         L-1:0][Depth-1:0] band_word_o,
+    output plan_rec_t  [         L-1:0][Depth-1:0] plan_word_o,
     output logic       [IndexWidth-1:0]            init_index_o
 );
+
+  // Instrument record as mrg_ref stores it, with the security cut to the security count
+  typedef struct packed {
+    logic                     valid;
+    logic                     restricted;
+    logic [ClassWidth-1:0]    iclass;
+    logic [TickWidth-1:0]     tick;
+    logic [QtyWidth-1:0]      max_qty;
+    logic [AmountWidth-1:0]   max_notional;
+    logic [SecIndexWidth-1:0] security;
+    logic                     plan_required;
+  } instr_row_t;
 
   ref_req_t [L-1:0] ref_req;
   ref_rsp_t [L-1:0] ref_rsp;
@@ -44,7 +58,8 @@ module mrg_fv_band_dut
       .req_t    (ref_req_t),
       .rsp_t    (ref_rsp_t),
       .ins_wr_t (instr_wr_t),
-      .band_wr_t(band_wr_t)
+      .band_wr_t(band_wr_t),
+      .plan_wr_t(plan_wr_t)
   ) u_ref (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -53,6 +68,8 @@ module mrg_fv_band_dut
       .ins_wr_i               (ins_wr_i),
       .band_wr_valid_i        (band_wr_valid_i),
       .band_wr_i              (band_wr_i),
+      .plan_wr_valid_i        (plan_wr_valid_i),
+      .plan_wr_i              (plan_wr_i),
       .sec_wr_valid_i         (1'b0),
       .sec_wr_i               ('0),
       .rd_valid_i             (msg_valid_i),
@@ -88,16 +105,26 @@ module mrg_fv_band_dut
         .res_o        (res_o[lane])
     );
 
-    // Bring out the replica's words. The stored record ends with the security, cut to the
-    // security count.
+    // Bring out the replica's words
     for (genvar index = 0; index < Depth; index++) begin : g_word
-      logic [RowWidth-1:0] row;
+      instr_row_t row;
 
       assign row = u_ref.g_lane[lane].u_instr_ram.g_flops.words[index];
-      assign instr_word_o[lane][index] = {
-        row[RowWidth-1:SecIndexWidth], SecWidth'(row[SecIndexWidth-1:0])
-      };
+
+      always_comb begin
+        instr_word_o[lane][index] = '0;
+        instr_word_o[lane][index].valid = row.valid;
+        instr_word_o[lane][index].restricted = row.restricted;
+        instr_word_o[lane][index].iclass = row.iclass;
+        instr_word_o[lane][index].tick = row.tick;
+        instr_word_o[lane][index].max_qty = row.max_qty;
+        instr_word_o[lane][index].max_notional = row.max_notional;
+        instr_word_o[lane][index].security = SecWidth'(row.security);
+        instr_word_o[lane][index].plan_required = row.plan_required;
+      end
+
       assign band_word_o[lane][index] = u_ref.g_lane[lane].u_band_ram.g_flops.words[index];
+      assign plan_word_o[lane][index] = u_ref.g_lane[lane].u_plan_ram.g_flops.words[index];
     end
   end
 
