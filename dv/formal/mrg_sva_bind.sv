@@ -55,6 +55,8 @@ bind mrg_top mrg_sva_band #(
     .ins_wr        (ins_wr),
     .band_wr_valid (band_wr_valid),
     .band_wr       (band_wr),
+    .plan_wr_valid (plan_wr_valid),
+    .plan_wr       (plan_wr),
     .msg_valid     (msg_valid),
     .msg           (msg),
     .lane_res_valid(lane_res_valid),
