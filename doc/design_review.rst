@@ -214,3 +214,45 @@ Checked with no finding
 -----------------------
 
 The review found margin on market-data visibility (about 30 to 33 cycles against 41), the pass latency (about 18 cycles against 24), the square root at two iterations per stage, the single-add volatility loops and the 48-bit variance and 24-bit root widths.
+
+Limit-up and limit-down plan
+----------------------------
+
+The architecture of the plan bands was reviewed in the same way before its design work, against the requirements and the plan alone. Five findings were fixed in the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 30
+     - The first plan skipped the volatility band in ``AUCTION``. With the band at [990, 1010] and an auction at ``P = 1000`` with a 10% collar, a buy at 1050 was accepted, which broke the ``PRICE_BAND`` rule and the band proof.
+     - medium
+     - The volatility band is checked in every state. The band proof gains the plan edges and ``HALTED``.
+     - ``luld_band`` (an order inside the collar and outside the band in ``AUCTION`` fails ``PRICE_BAND``), ``make formal`` (``band.prove``, which also proves that no order passes its lane check beyond the plan edges or in ``HALTED``)
+   * - 31
+     - A reset set every state to ``NONE``, and the feed sends a status only on a change. An instrument halted or in an auction before the reset accepted a buy at 1150 after the first quote, minutes before its next status.
+     - medium
+     - The initialization leaves every state ``UNKNOWN``. With the instrument's ``PLAN_REQUIRED`` flag, ``UNKNOWN`` rejects with ``HALTED`` until the first status, and the specification asks the feed handler to send every status again after initialization.
+     - ``luld_reset`` (a reset in mid-traffic with instruments halted and in an auction, orders before and after the first status, flag set and clear)
+   * - 32
+     - Clearing the last-trade flag once at ``AUCTION`` let a late print during the auction set it again, so the reopening print 200 ticks away entered the variance and held the band at its maximum width for about 300 updates.
+     - medium
+     - A gap flag in the volatility state is set by ``AUCTION`` and ``HALTED`` and cleared by ``CONTINUOUS`` and ``NONE``. While it is set, trades move the last and reference prices and leave the last-trade flag clear.
+     - ``luld_gap`` (late prints on both market-data lanes, a status and a trade in one cycle, the reopening print, bands scored by the model), ``tb_mrg_vol_band``, ``vol_numpy`` (sigma within 1% or one tick of double precision after every reopening)
+   * - 33
+     - Edges computed as ``P * c`` truncated differed from the published plan bands. ``P = 1019`` with 5% gave [969, 1069] against the published [968, 1070], so a buy at the published high was rejected.
+     - medium
+     - In ``CONTINUOUS`` the status carries the published edges and the gate takes them as they are. Only the auction collar is computed, rounded to the nearest tick.
+     - ``luld_edges`` (orders at each published edge and one tick beyond, the case above, collars rounded at exactly one half), ``tb_mrg_luld``
+   * - 34
+     - The stage that clamps the collar and forms the edges put a 32-bit compare before the 32-bit add and subtract, about 2.6 ns against 2.56 ns.
+     - low
+     - ``P - m`` and ``P + m`` are formed beside the product, and the compare runs beside ``P - r`` and ``P + r``, so the last stage is one carry chain and a select.
+     - ``make synth`` (the plan path in the timing report)
+
+The review found these to hold: visibility of a plan entry at ``A >= U + 34``, within 41 cycles of the status's last beat, the status table without forwarding, one write per table per cycle, the gap flag forwarded through the volatility pipeline in consecutive cycles and from two lanes in one cycle, the sweep bound and no market-data backpressure, the fraction and product stages, the pass latency of 20 with reason codes up to 28, and the memory figures.
