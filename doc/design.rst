@@ -628,7 +628,7 @@ The report stream registers ``pos_amt`` from ``R + 14``, reads the report copy o
 
 The share read registers its request in ``T + 1`` and takes copy 3 of every table in the first cycle ``X`` from ``T + 2`` in which no leg 3 reads at ``I + 2``. It reduces the four reserved less the four released totals of each side to a sum and a carry word in ``X + 1``, adds the two words in ``X + 2`` and presents ``snap_rsp`` from registers in ``X + 3``. The widths of the quantities, totals and position changes follow the fields of the type parameters, so a testbench can widen them to wrap the totals and saturate positions.
 
-Every stage holds at most one carry chain, because a 64-bit carry chain takes about 1.2 ns at the slow corner and a register-file read adds about 0.2 ns clock-to-output and a row select. Only the side select and four carry-save levels follow a read of the tables (about 0.7 ns in ``I + 3`` and ``X + 1``). The open total and the headroom take one carry chain each in ``I + 4`` and ``I + 5`` (about 1.4 ns), and a match stage is a key compare, four masked amounts and one 34-bit carry chain from registers (about 1.5 ns). The in-loop compare in ``C`` is one carry-save level and a 66-bit sign from registers (about 1.3 ns), which leaves the rest of the cycle to the commit decision and the write enables, as in ``mrg_expo``. The report read-modify-writes add one 64-bit sum, or a 66-bit sum with saturation, after the read in ``R + 16`` (about 1.7 ns). These figures are estimates from the stage contents. A synthesis of the small build's unit alone, for speed and before placement, gave about 1.1 ns for its longest path between registers, and the unit has not been placed on its own.
+Every stage holds at most one carry chain, because a 64-bit carry chain takes about 1.2 ns at the slow corner and a register-file read adds about 0.2 ns clock-to-output and a row select. Only the side select and four carry-save levels follow a read of the tables (about 0.7 ns in ``I + 3`` and ``X + 1``). The open total and the headroom take one carry chain each in ``I + 4`` and ``I + 5`` (about 1.4 ns), and a match stage is a key compare, four masked amounts and one 34-bit carry chain from registers (about 1.5 ns). The in-loop compare in ``C`` is one carry-save level and a 66-bit sign from registers (about 1.3 ns), which leaves the rest of the cycle to the commit decision and the write enables, as in ``mrg_expo``. The report read-modify-writes add one 64-bit sum, or a 66-bit sum with saturation, after the read in ``R + 16`` (about 1.7 ns). Both streams reduce their tables with the carry-save functions ``pos_fold``, ``pos_reduce`` and ``pos_reduce_open`` of ``mrg_pkg``. These figures are estimates from the stage contents. A synthesis of the small build's unit alone, for speed and before placement, gave about 1.1 ns for its longest path between registers, and the unit has not been placed on its own.
 
 Market data
 -----------
@@ -700,4 +700,8 @@ Limit-up and limit-down plan
 
 No stage holds two carry chains in series. The compare that picks ``m`` runs beside the two sums that use ``r``, and the two sums that use ``m`` were formed a cycle earlier, so the last stage is one 33-bit carry chain and a select.
 
-``mrg_ref`` keeps the plan entry (state, low and high, 67 bits) in one more table per order lane, cleared at initialization and read with the band in ``A + 1``. ``mrg_collar`` checks it beside the band, and ranks ``HALTED``, ``LIMIT_UP`` and ``LIMIT_DOWN`` after ``MAX_NOTIONAL``, so the lowest code still wins. A status operation goes through the read-modify-write pipeline of ``mrg_vol`` to set or clear the gap flag, with the same forwarding as every other field, and leaves no result for ``mrg_band``.
+The status table is a RAM of ``instruments`` words of 38 bits, built from 16 register files of 128x64 in the small build and 128 in the large build, and from flops in the reduced build. The result of ``U + 4`` is padded by 29 register stages that hold only the valid bit, the instrument index and the plan entry. The fraction sum is formed as one 4:2 carry-save step and a 19-bit addition, and the rounding half sits in the zero low bits of the shifted high partial product, so the sum of ``U + 3`` is a single two-operand addition.
+
+``mrg_ref`` keeps the plan entry (state, low and high, 67 bits) in one more table per order lane. It is written from ``plan_wr`` in the band write's cycle and cleared by the same initialization sweep, so the initialization takes no longer, and it is read with the band in ``A + 1``. ``mrg_collar`` registers the plan entry and the ``PLAN_REQUIRED`` flag with the instrument record in ``A + 3``, registers the two compares of the price with the plan edges in ``A + 4`` beside the tick products with nothing in series, ranks the plan reason into ``A + 5``, and gives it to the lane reason in ``A + 6`` when no lower code fails. ``HALTED``, ``LIMIT_UP`` and ``LIMIT_DOWN`` therefore rank after ``MAX_NOTIONAL``, and the lowest code still wins. The lane part of ``mrg_leg``, the serializer and the counters take the three codes as they take every other reason.
+
+The lane receiver of ``mrg_vol`` checks the status fields of beat 0 with the header and the published edges with the price beat, and delivers them with the message. A status operation goes through the read-modify-write pipeline of ``mrg_vol`` to set or clear the gap flag, and leaves no result for ``mrg_band``. The state word carries the gap flag (165 bits). A trade takes ``last_valid`` from the gap before it: the scan in ``U + 1`` forwards the gap of the youngest status in flight, and when no status in flight precedes the youngest trade, that trade's ``last_valid`` is taken in ``U + 2`` as the inverse of the stored gap.
