@@ -31,6 +31,8 @@ module mrg_luld_proof
     output plan_wr_t plan_wr_o
 );
 
+  plan_wr_t plan_write;
+
   mrg_luld #(
       .CFG(CFG)
   ) u_luld (
@@ -41,7 +43,10 @@ module mrg_luld_proof
       .op_i           (op_i),
       .class_i        (class_i),
       .plan_wr_valid_o(plan_wr_valid_o),
-      .plan_wr_o      (plan_wr_o)
+      .plan_wr_o      (plan_write)
   );
+
+  // Show the plan write only with its valid flag, as mrg_ref takes it
+  assign plan_wr_o = plan_wr_valid_o ? plan_write : '0;
 
 endmodule
