@@ -769,6 +769,91 @@ Mutant draw 4 took its 24 rows (m71 to m94) from the lines added or changed for 
 
 Runs of the share tests with the checkers bound are recorded in ``dv/formal/README.rst``. This guide gives no other results for share limits.
 
+Limit-up and limit-down tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The plan tests are in ``dv/tb/tb_mrg_tests_luld.svh``. ``luld_edges``, ``luld_race``, ``luld_states``, ``luld_band``, ``luld_reset``, ``luld_gap``, ``luld_class``, ``luld_malformed`` and ``luld_random`` run on both builds, and ``luld_throughput_large`` on the large build only.
+
+The testbench pulls the model's plan writes with ``mrg_model_plan_write`` as it pulls band writes, and keeps the latest entry of every instrument with the cycle from which orders see it, so that a test can place orders at each edge. It also keeps the last 64 entries of each instrument, from which it finds the entry in force at any arrival. A plan write beyond the well-formed statuses seen on its instrument comes from a re-band operation. ``send_status`` builds a status with any state, count, ``P`` and edges on any market-data lane, with any number of beats or a broken ``tkeep``. ``config_class`` takes the auction fraction, step and minimum width and writes each auction register only when the class's value differs from the staged one, and ``config_instrument`` takes ``PLAN_REQUIRED``.
+
+Every directed case states the entry it needs. ``status_case`` sends a status, waits until its entry is in force and compares the model's entry with the one that the case works out from the specification, including the collar arithmetic, and fails with an ``intent`` error where they differ. ``probe_plan`` then places orders at both edges of the entry in force and one tick beyond, buys and sells on each side, each with the reason that the latest band and the entry give. The plan classes 9 to 13 hold the band at 16,000,000 ticks, so the plan decides every probe near its edges.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 18 24
+
+   * - Feature or rule
+     - Tests
+     - Large build
+     - Cover points
+   * - Published edges taken as they are (``[968, 1070]`` for 1,019 at 5%, where a computed edge would be a tick inside), a band of one price, a band from 0 and a band to ``2^32 - 1``, and collars for every count ``e`` from 0 to 7, halves rounded up (500.5, 535.5 and 499.5 ticks), ``a + e * s`` saturated at ``2^16 - 1``, a width below ``m``, ``P`` below the width, and ``P`` near and at ``2^32 - 1``, with orders at each edge and one tick beyond
+     - ``luld_edges``
+     - ``luld_edges_large``
+     - ``cp_reject_limit_up``, ``cp_reject_limit_down``, ``cp_plan_continuous_check``, ``cp_plan_auction_check``
+   * - A status and orders on its instrument in one cycle, orders at ``U + 33`` and ``U + 34`` after eight statuses of every state, with ``U = A + 2`` and the model's entry required from ``U + 34``. On the large build every lane takes an order in the round, and two statuses in one cycle on the two market-data lanes merge in lane order, probed at ``U + 33``, ``U + 34`` and ``U + 35``
+     - ``luld_race``
+     - ``luld_race_large``
+     -
+   * - ``NONE``, ``CONTINUOUS``, ``AUCTION`` with zero to two extensions, ``HALTED`` and ``CONTINUOUS`` again, with new orders, replaces, cancels and groups in each state, a group with a leg on a halted instrument and a leg above another instrument's collar (``HALTED``), legs above and below one collar (``LIMIT_UP``), and a leg on the halted instrument beside a leg outside the band (``PRICE_BAND``)
+     - ``luld_states``
+     - ``luld_states_large``
+     - ``cp_reject_halted``, ``cp_plan_none_check``, ``cp_plan_halted_check``
+   * - Finding L1 of the design review: orders inside a 10% collar and outside the band of ``[990, 1010]`` in ``AUCTION`` get ``PRICE_BAND``, as does a group with such a leg, and a halted instrument gives ``PRICE_BAND`` outside the band and ``HALTED`` inside it
+     - ``luld_band``
+     - ``luld_band_large``
+     -
+   * - Finding L2: two resets in mid-traffic with instruments halted and in auction, ``HALTED`` for every instrument with ``PLAN_REQUIRED`` until its first status and no plan check without the flag, the flag set and cleared by instrument commits while the state stays ``UNKNOWN``, the first status seen at ``U + 34`` and not at ``U + 33``, and ``CLS_AUC_FRACTION`` and ``CLS_AUC_MIN`` accessed in the first cycle after reset and taken in the second
+     - ``luld_reset``
+     - ``luld_reset_large``
+     - ``cp_plan_unknown_check``, ``cp_plan_unknown_required``
+   * - Finding L3: late prints during an auction on every market-data lane, a halt and a trade in one cycle (halt first), a trade and the reopening status in one cycle (trade first), the reopening print, a trade and an auction in one cycle (trade first), and statuses and trades back to back. The model's gap flag and band half-width are compared with the specification after each step and the band is probed with orders at its edges. The small build has one market-data lane, so there the second message follows four cycles later
+     - ``luld_gap``
+     - ``luld_gap_large``
+     - ``cp_gap_trade``, ``cp_gap_clear``, ``cp_status_trade_same_cycle`` (large build)
+   * - Two class commits that change ``a``, ``s`` and ``m`` while four instruments are in auction and statuses run at full rate on every market-data lane. Each instrument in auction must have its new collar from the model by ``W + 2 * instruments + 40``, and orders at its edges then see it
+     - ``luld_class``
+     - ``luld_class_large``
+     - ``cp_reband_auction``
+   * - Malformed statuses of one, two, three, five and six beats, ``tkeep`` broken on each beat, instrument at the count and ``0xFFFF``, states 0 and 5 to 15, counts 8 to 15 in ``AUCTION`` and above 7 in ``HALTED`` and ``CONTINUOUS``, ``AUCTION`` with ``P = 0``, ``CONTINUOUS`` with a zero high edge or a low edge above the high, and type ``0x33``, each moving ``MD_MALFORMED`` and (for type ``0x32``) ``ST_MALFORMED`` by one and leaving the entry as it was. Well-formed statuses whose unused fields would be malformed for another state move ``MD_APPLIED`` and ``ST_APPLIED``. Then random market data with malformed statuses
+     - ``luld_malformed``
+     - ``luld_malformed_large``
+     - ``cp_status_malformed``, ``cp_md_status``
+   * - Random orders, groups, reports, market data and statuses of every state, some malformed, with ``PLAN_REQUIRED`` on a third of the traded instruments and switched at random, auction parameters on every class and changed at random, and a quarter of the orders priced at or one tick past a plan edge
+     - ``luld_random`` (seeds 1 and 2)
+     - ``luld_random_large``
+     - ``cp_reject_halted``, ``cp_reject_limit_up``, ``cp_reject_limit_down``, ``cp_reband_auction``
+   * - Four lanes at one order every four cycles with one market-data message in ten a status
+     -
+     - ``luld_throughput_large``
+     - ``cp_md_status``
+
+The counter check at the end of every test reads ``ST_APPLIED``, ``ST_MALFORMED`` and ``REJECT_26`` to ``REJECT_28`` too. ``luld_throughput_large`` runs 200,000 orders under the checks of ``throughput_large`` (no ingress backpressure, every outcome at a latency of 20 cycles) and also fails if any status reached its plan entry more than 37 cycles after its last beat. It prints the statuses by that delay.
+
+``luld_malformed`` reads a count above 7 as malformed in every state, following the list of malformed statuses in the specification, although the count is a field that ``CONTINUOUS`` and ``HALTED`` do not use.
+
+``mrg_tb_cover`` holds these cover points for the plan. The points of the plan state at an order's check and of a re-band write take their facts from the testbench, which learns them from the model's plan writes, because the ports do not show the plan entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - What it requires
+   * - ``cp_reject_halted``, ``cp_reject_limit_up``, ``cp_reject_limit_down``
+     - A reject with that reason on ``rej_out``
+   * - ``cp_md_status``, ``cp_status_malformed``
+     - A well-formed status, and a market-data message of type ``0x32`` dropped as malformed
+   * - ``cp_plan_unknown_check``, ``cp_plan_none_check``, ``cp_plan_continuous_check``, ``cp_plan_auction_check``, ``cp_plan_halted_check``
+     - A whole new order, replace or leg whose plan entry in force at its arrival is in that state
+   * - ``cp_plan_unknown_required``
+     - The same in ``UNKNOWN`` on an instrument whose ``PLAN_REQUIRED`` flag the tests set
+   * - ``cp_gap_trade``, ``cp_gap_clear``
+     - A well-formed trade on an instrument whose last status in merge order was ``AUCTION`` or ``HALTED``, and a ``CONTINUOUS`` or ``NONE`` status that clears that gap
+   * - ``cp_status_trade_same_cycle``
+     - The last beats of a well-formed status and a trade on one instrument in one cycle (large build)
+   * - ``cp_reband_auction``
+     - A plan write of a re-band operation for an instrument in ``AUCTION``
+
 Results
 -------
 

@@ -147,7 +147,27 @@ TB_TESTS := \
 	pos_random.1 \
 	pos_random.2 \
 	pos_random_large.1 \
-	pos_throughput_large.1
+	pos_throughput_large.1 \
+	luld_edges.1 \
+	luld_edges_large.1 \
+	luld_race.1 \
+	luld_race_large.1 \
+	luld_states.1 \
+	luld_states_large.1 \
+	luld_band.1 \
+	luld_band_large.1 \
+	luld_reset.1 \
+	luld_reset_large.1 \
+	luld_gap.1 \
+	luld_gap_large.1 \
+	luld_class.1 \
+	luld_class_large.1 \
+	luld_malformed.1 \
+	luld_malformed_large.1 \
+	luld_random.1 \
+	luld_random.2 \
+	luld_random_large.1 \
+	luld_throughput_large.1
 
 # Extra plusargs of a test, by name; NAME_large takes those of NAME unless it has its own
 TB_ARGS_backpressure := +ORDERS=10000
@@ -160,6 +180,9 @@ TB_ARGS_legs_throughput_large := +ORDERS=40000
 TB_ARGS_legs_rate := +ORDERS=20000
 TB_ARGS_pos_random := +ORDERS=20000
 TB_ARGS_pos_throughput_large := +ORDERS=200000
+TB_ARGS_luld_random := +ORDERS=10000
+TB_ARGS_luld_random_large := +ORDERS=10000
+TB_ARGS_luld_throughput_large := +ORDERS=200000
 
 TB_TOP := tb_mrg
 TB_MODEL := dv/model/mrg_model.c

@@ -83,6 +83,9 @@ module mrg_tb_cover
     CpRejectGroupReplace,
     CpRejectPositionLong,
     CpRejectPositionShort,
+    CpRejectHalted,
+    CpRejectLimitUp,
+    CpRejectLimitDown,
     // Accepted messages on ord_out
     CpAcceptNew,
     CpAcceptCancel,
@@ -192,6 +195,19 @@ module mrg_tb_cover
     CpReplaceSecurityMismatch,
     CpOutsideMalformed,
     CpPosFillRacesReplaced,
+    // Limit-up and limit-down plan
+    CpMdStatus,
+    CpStatusMalformed,
+    CpPlanUnknownCheck,
+    CpPlanNoneCheck,
+    CpPlanContinuousCheck,
+    CpPlanAuctionCheck,
+    CpPlanHaltedCheck,
+    CpPlanUnknownRequired,
+    CpGapTrade,
+    CpGapClear,
+    CpStatusTradeSameCycle,
+    CpRebandAuction,
     PointCount
   } point_e;
 
@@ -221,6 +237,9 @@ module mrg_tb_cover
       "cp_reject_group_replace",
       "cp_reject_position_long",
       "cp_reject_position_short",
+      "cp_reject_halted",
+      "cp_reject_limit_up",
+      "cp_reject_limit_down",
       "cp_accept_new",
       "cp_accept_cancel",
       "cp_accept_replace",
@@ -315,7 +334,19 @@ module mrg_tb_cover
       "cp_sec_read_after_response",
       "cp_replace_security_mismatch",
       "cp_outside_malformed",
-      "cp_pos_fill_races_replaced"
+      "cp_pos_fill_races_replaced",
+      "cp_md_status",
+      "cp_status_malformed",
+      "cp_plan_unknown_check",
+      "cp_plan_none_check",
+      "cp_plan_continuous_check",
+      "cp_plan_auction_check",
+      "cp_plan_halted_check",
+      "cp_plan_unknown_required",
+      "cp_gap_trade",
+      "cp_gap_clear",
+      "cp_status_trade_same_cycle",
+      "cp_reband_auction"
   };
 
   // Cycles between a commit and an order still counted as close, and between two commits in a row
@@ -355,10 +386,14 @@ module mrg_tb_cover
     int n;
     int kw;
     bit ew;
+    bit gap;
   } instrument_t;
 
-  // Hits are registered, so every cover property fires one cycle after its event
+  // Hits are registered, so every cover property fires one cycle after its event. The testbench
+  // notes the plan entry that each order is checked against, and the plan writes of re-band
+  // operations, which the ports do not show.
   logic [PointCount-1:0] hit_q;
+  logic [PointCount-1:0] noted;
   longint count[PointCount];
 
   // Ingress assembly
@@ -499,7 +534,7 @@ module mrg_tb_cover
       return Lanes > 1;
       CpLegsFreeList: return Lanes == 4;
       CpTargetRace: return Lanes > 2;
-      CpMdLanesOneInstrument: return MdLanes > 1;
+      CpMdLanesOneInstrument, CpStatusTradeSameCycle: return MdLanes > 1;
       CpReportLanesOneOrder, CpPosFillRacesReplaced: return ReportLanes > 1;
       default: return 1;
     endcase
@@ -575,14 +610,27 @@ module mrg_tb_cover
     ready_seen = 0;
   endfunction
 
-  initial clear_state();
+  initial begin
+    clear_state();
+    noted = '0;
+  end
+
+  function automatic void note_order_plan(int state, bit required);
+    if (state >= PlanUnknown && state <= PlanHalted) noted[CpPlanUnknownCheck+state] = 1;
+    if (state == PlanUnknown && required) noted[CpPlanUnknownRequired] = 1;
+  endfunction
+
+  function automatic void note_reband_plan(int state);
+    if (state == PlanAuction) noted[CpRebandAuction] = 1;
+  endfunction
 
   always @(posedge clk) begin : observe
     logic [PointCount-1:0] hit;
 
     // Count what the cover properties see at this edge
     if (rst_n) for (int i = 0; i < PointCount; i++) if (hit_q[i]) count[i]++;
-    hit = '0;
+    hit = noted;
+    noted = '0;
 
     if (!rst_n) begin
       // Note what the reset interrupted, reported once the block runs again
@@ -607,6 +655,7 @@ module mrg_tb_cover
       bit [63:0] md_beat0[MdLanes];
       bit [63:0] md_beat1[MdLanes];
       bit md_good[MdLanes];
+      bit md_status[MdLanes];
       bit any_order;
       bit one_account;
       bit one_bucket;
@@ -652,11 +701,13 @@ module mrg_tb_cover
         md_beat0[m] = md_beat[m] == 0 ? md_in_tdata[m] : md_head[m];
         md_beat1[m] = md_beat[m] == 1 ? md_in_tdata[m] : md_prices[m];
         kind = md_beat0[m][7:0];
+        md_status[m] = kind == MdStatus;
         md_good[m] = md_in_tvalid[m] && md_in_tready[m] && md_in_tlast[m] && md_beat[m] == 3 &&
             md_keep_ok[m] && md_in_tkeep[m] == 8'hFF && int'(md_beat0[m][63:48]) < Instruments &&
             ((kind == MdTrade && md_beat1[m][31:0] != 0) ||
              (kind == MdQuote && md_beat1[m][31:0] != 0 && md_beat1[m][63:32] != 0 &&
-              md_beat1[m][31:0] <= md_beat1[m][63:32]));
+              md_beat1[m][31:0] <= md_beat1[m][63:32]) ||
+             (md_status[m] && status_well_formed({128'd0, md_beat1[m], md_beat0[m]}, Instruments)));
       end
 
       // Register writes take effect when their response is first presented
@@ -960,7 +1011,7 @@ module mrg_tb_cover
       for (int l = 0; l < Lanes; l++) begin
         if (rej_out_tvalid[l] && rej_out_tready[l] && rej_out_beat[l] == 0) begin
           automatic int reason = int'(rej_out_tdata[l][31:24]);
-          if (reason >= ReasonMalformed && reason <= ReasonPositionShort)
+          if (reason >= ReasonMalformed && reason <= ReasonLimitDown)
             hit[CpRejectMalformed+reason-ReasonMalformed] = 1;
           if ((reason == ReasonPositionLong || reason == ReasonPositionShort) &&
               sec_lowered.exists(security_of_instrument(rej_out_tdata[l][63:48])))
@@ -1062,9 +1113,32 @@ module mrg_tb_cover
         automatic int instrument = int'(md_beat0[m][63:48]);
         automatic bit trade = md_beat0[m][7:0] == MdTrade;
         instrument_t state;
-        if (md_in_tvalid[m] && md_in_tready[m] && md_in_tlast[m] && !md_good[m])
+        if (md_in_tvalid[m] && md_in_tready[m] && md_in_tlast[m] && !md_good[m]) begin
           hit[CpMdMalformed] = 1;
+          if (md_status[m]) hit[CpStatusMalformed] = 1;
+        end
         if (!md_good[m]) continue;
+        if (instrument_state.exists(instrument)) state = instrument_state[instrument];
+        else state = '{default: 0};
+
+        // A status moves only the gap flag, and clears the last price in an auction or a halt
+        if (md_status[m]) begin
+          automatic int plan = int'(md_beat0[m][11:8]);
+          hit[CpMdStatus] = 1;
+          if (plan == PlanAuction || plan == PlanHalted) begin
+            state.gap = 1;
+            state.last_valid = 0;
+          end else begin
+            if (state.gap) hit[CpGapClear] = 1;
+            state.gap = 0;
+          end
+          for (int other = 0; other < MdLanes; other++)
+            if (other != m && md_good[other] && md_beat0[other][7:0] == MdTrade &&
+                md_beat0[other][63:48] == md_beat0[m][63:48])
+              hit[CpStatusTradeSameCycle] = 1;
+          instrument_state[instrument] = state;
+          continue;
+        end
         hit[trade ? CpMdTrade : CpMdQuote] = 1;
         if (!md_seen) hit[CpMdFirstAfterReset] = 1;
         md_seen = 1;
@@ -1076,11 +1150,12 @@ module mrg_tb_cover
               ord_beat0[l][63:48] == md_beat0[m][63:48])
             hit[CpOrderTradeSameCycle] = 1;
 
-        if (instrument_state.exists(instrument)) state = instrument_state[instrument];
-        else state = '{default: 0};
         if (!state.updated) hit[trade ? CpMdInstrumentFirstTrade : CpMdInstrumentFirstQuote] = 1;
         state.updated = 1;
-        if (trade) begin
+        if (trade && state.gap) begin
+          hit[CpGapTrade] = 1;
+          state.last = md_beat1[m][31:0];
+        end else if (trade) begin
           automatic bit [31:0] price = md_beat1[m][31:0];
           if (state.last_valid) begin
             automatic longint change = longint'(price) - longint'(state.last);

@@ -13,6 +13,7 @@ package mrg_tb_env_pkg;
     int unsigned max_qty;
     longint unsigned max_notional;
     int security;
+    bit plan_required;
   endclass
 
   class mrg_tb_setup;
@@ -42,6 +43,47 @@ package mrg_tb_env_pkg;
     feed_price = new[instruments];
   endfunction
 
+  function automatic int unsigned clamp_price(longint value);
+    if (value < 1) return 1;
+    if (value > 64'hFFFF_FFFF) return 32'hFFFF_FFFF;
+    return uint_t'(value);
+  endfunction
+
+  // Latest plan entry per instrument, from the model's plan writes
+  int plan_state[];
+  int unsigned plan_low[];
+  int unsigned plan_high[];
+  longint plan_cycle[];
+
+  function automatic void plan_init(int instruments);
+    plan_state = new[instruments];
+    plan_low   = new[instruments];
+    plan_high  = new[instruments];
+    plan_cycle = new[instruments];
+  endfunction
+
+  function automatic void plan_clear();
+    foreach (plan_state[i]) begin
+      plan_state[i] = PlanUnknown;
+      plan_low[i]   = 0;
+      plan_high[i]  = 0;
+      plan_cycle[i] = 0;
+    end
+  endfunction
+
+  // A price at or one tick past an edge of the latest plan entry, 0 if it has no edges
+  function automatic int unsigned plan_edge_price(int instrument);
+    bit [1:0] pick = 2'(rnd(4));
+    if (instrument >= plan_state.size()) return 0;
+    if (plan_state[instrument] != PlanContinuous && plan_state[instrument] != PlanAuction) return 0;
+    case (pick)
+      0: return clamp_price(plan_low[instrument]);
+      1: return clamp_price(longint'(plan_low[instrument]) - 1);
+      2: return clamp_price(plan_high[instrument]);
+      default: return clamp_price(longint'(plan_high[instrument]) + 1);
+    endcase
+  endfunction
+
   function automatic void band_clear();
     foreach (band_valid[i]) begin
       band_valid[i] = 0;
@@ -49,12 +91,6 @@ package mrg_tb_env_pkg;
       band_high[i]  = 0;
       band_cycle[i] = 0;
     end
-  endfunction
-
-  function automatic int unsigned clamp_price(longint value);
-    if (value < 1) return 1;
-    if (value > 64'hFFFF_FFFF) return 32'hFFFF_FFFF;
-    return uint_t'(value);
   endfunction
 
   // A price inside the latest band, or just outside it
@@ -105,6 +141,7 @@ package mrg_tb_env_pkg;
     int pct_noise = 30;
     int pct_newest = 10;
     int pct_colliding = 0;
+    int pct_plan_edge = 0;
     longint unsigned colliding[$];
     longint unsigned user_tag;
 
@@ -150,6 +187,13 @@ package mrg_tb_env_pkg;
       return 1 + rnd(max_qty);
     endfunction
 
+    // Inside or outside the band, now and then at an edge of the plan
+    function int unsigned pick_price(int instrument);
+      int unsigned at_edge = chance(pct_plan_edge) ? plan_edge_price(instrument) : 0;
+      if (at_edge != 0) return at_edge;
+      return band_price(instrument, chance(pct_outside));
+    endfunction
+
     // New order on a random instrument
     function msg_t new_order(longint unsigned id);
       mrg_tb_order_rec rec = new();
@@ -160,7 +204,7 @@ package mrg_tb_env_pkg;
       rec.account = setup.account_list.size() ? setup.account_list[rnd(setup.account_list.size())] :
           0;
       rec.instrument = pick_instrument();
-      rec.price = band_price(rec.instrument, chance(pct_outside));
+      rec.price = pick_price(rec.instrument);
       rec.qty = pick_qty(rec.instrument);
       own.push_back(rec);
       if (own.size() > own_limit) void'(own.pop_front());
@@ -193,7 +237,7 @@ package mrg_tb_env_pkg;
       for (int j = 0; j < count; j++) begin
         int instrument = pick_instrument();
         legs.push_back(leg_msg(j, count, rnd(2), session, account, instrument,
-                               band_price(instrument, chance(pct_outside / 2)), pick_qty(
+                               pick_price(instrument), pick_qty(
                                instrument), id, user_tag++));
       end
       if (chance(pct_group_break)) begin
@@ -253,7 +297,7 @@ package mrg_tb_env_pkg;
         bit sell = rec.sell;
         int account = rec.account;
         int instrument = rec.instrument;
-        int unsigned price = band_price(rec.instrument, chance(pct_outside));
+        int unsigned price = pick_price(rec.instrument);
         int unsigned qty = chance(50) ? rec.qty : pick_qty(rec.instrument);
         if (chance(pct_mismatch)) begin
           case (rnd(
@@ -695,9 +739,51 @@ package mrg_tb_env_pkg;
     int per_mille_jump = 10;
     int per_mille_gap = 0;
     int pct_malformed = 0;
+    int per_mille_status = 0;
+    int pct_status_malformed = 0;
+    int pct_auction = 30;
+    int pct_halted = 15;
+    int pct_none = 10;
+    int statuses;
 
     function new(mrg_tb_setup setup);
       this.setup = setup;
+    endfunction
+
+    // Status around the instrument's last price: a published band, an auction, a halt or none
+    function msg_t status(int instrument);
+      longint price = feed_price[instrument] != 0 ? feed_price[instrument] : 1000 + rnd(100000);
+      longint spread = price / 20 + 1 + rnd(40);
+      int roll = rnd(100);
+      int state = PlanContinuous;
+      msg_t m;
+      if (roll < pct_auction) state = PlanAuction;
+      else if (roll < pct_auction + pct_halted) state = PlanHalted;
+      else if (roll < pct_auction + pct_halted + pct_none) state = PlanNone;
+      m = status_msg(state, instrument, rnd(8), clamp_price(price + rnd_range(-20, 20)),
+                     clamp_price(price - spread + rnd_range(-3, 3)),
+                     clamp_price(price + spread + rnd_range(-3, 3)));
+      if (chance(pct_status_malformed)) begin
+        case (rnd(5))
+          0: m[11:8] = chance(30) ? 4'd0 : 4'(5 + rnd(11));
+          1: m[15:12] = 4'(8 + rnd(8));
+          2: begin
+            m[11:8]  = 4'(PlanAuction);
+            m[47:16] = 0;
+          end
+          3: begin
+            m[11:8]   = 4'(PlanContinuous);
+            m[127:96] = 0;
+          end
+          default: begin
+            m[11:8]   = 4'(PlanContinuous);
+            m[95:64]  = clamp_price(price + 10);
+            m[127:96] = clamp_price(price);
+          end
+        endcase
+      end
+      statuses++;
+      return m;
     endfunction
 
     function msg_t trade(int instrument, longint price);
@@ -719,7 +805,9 @@ package mrg_tb_env_pkg;
       if (setup.fed.size() == 0) return null;
       instrument = setup.fed[rnd(setup.fed.size())];
       price = feed_price[instrument] != 0 ? feed_price[instrument] : 1000 + rnd(100000);
-      if (chance(pct_quote)) begin
+      if (chance_per_mille(per_mille_status)) begin
+        m = status(instrument);
+      end else if (chance(pct_quote)) begin
         longint bid = price - rnd(4);
         m = quote(instrument, bid, price + rnd(4));
       end else if (chance_per_mille(per_mille_gap)) begin
@@ -746,7 +834,7 @@ package mrg_tb_env_pkg;
           0: nbeats = 1 + rnd(3);
           1: nbeats = 5 + rnd(3);
           2: bad_keep = rnd(4);
-          3: m[7:0] = chance(50) ? 8'h2F : 8'(8'h32 + rnd(16));
+          3: m[7:0] = chance(50) ? 8'h2F : 8'(8'h33 + rnd(15));
           4: m[63:48] = 16'(setup.instruments + rnd(65536 - setup.instruments));
           5: m[95:64] = 0;
           default: begin

@@ -101,6 +101,15 @@ package mrg_tb_pkg;
   localparam bit [7:0] RptOutside = 8'h26;
   localparam bit [7:0] MdTrade = 8'h30;
   localparam bit [7:0] MdQuote = 8'h31;
+  localparam bit [7:0] MdStatus = 8'h32;
+
+  // Plan states, as a status carries them, and UNKNOWN after reset
+  localparam int PlanUnknown = 0;
+  localparam int PlanNone = 1;
+  localparam int PlanContinuous = 2;
+  localparam int PlanAuction = 3;
+  localparam int PlanHalted = 4;
+  localparam longint unsigned PriceMax = 64'hFFFF_FFFF;
 
   // Output streams
   localparam int StreamOrd = 0;
@@ -135,7 +144,10 @@ package mrg_tb_pkg;
   localparam int ReasonGroupReplace = 23;
   localparam int ReasonPositionLong = 24;
   localparam int ReasonPositionShort = 25;
-  localparam int Reasons = 25;
+  localparam int ReasonHalted = 26;
+  localparam int ReasonLimitUp = 27;
+  localparam int ReasonLimitDown = 28;
+  localparam int Reasons = 28;
 
   // Counters
   localparam int CntOrdAccepted = 0;
@@ -152,7 +164,9 @@ package mrg_tb_pkg;
   localparam int CntGrpTimeout = 11;
   localparam int CntOutApplied = 12;
   localparam int CntOutDropped = 13;
-  localparam int Counters = 14;
+  localparam int CntStApplied = 14;
+  localparam int CntStMalformed = 15;
+  localparam int Counters = 16;
   localparam int CntRejectBase = 32;
 
   // Registers
@@ -194,6 +208,9 @@ package mrg_tb_pkg;
   localparam int RegClsMinWidth = 'h030C;
   localparam int RegClsMaxWidth = 'h0310;
   localparam int RegClsCommit = 'h0314;
+  localparam int RegClsAucFraction = 'h0318;
+  localparam int RegClsAucStep = 'h031C;
+  localparam int RegClsAucMin = 'h0320;
   localparam int RegSesIndex = 'h0400;
   localparam int RegSesThrInterval = 'h0404;
   localparam int RegSesThrBurst = 'h0408;
@@ -219,7 +236,7 @@ package mrg_tb_pkg;
   localparam int RespSlvErr = 2;
 
   localparam int IdValue = 'h4D524750;
-  localparam int VersionValue = 'h00010200;
+  localparam int VersionValue = 'h00010300;
   localparam int LegTimeoutReset = 'h400;
 
   localparam longint unsigned Max63 = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -248,7 +265,8 @@ package mrg_tb_pkg;
       RegAccIndex, RegAccMaxOpenBuyLo, RegAccMaxOpenBuyHi, RegAccMaxOpenSellLo, RegAccMaxOpenSellHi,
       RegAccMaxLongLo, RegAccMaxLongHi, RegAccMaxShortLo, RegAccMaxShortHi, RegAccThrInterval,
       RegAccThrBurst,
-      RegClsIndex, RegClsK, RegClsFactor, RegClsMinWidth, RegClsMaxWidth,
+      RegClsIndex, RegClsK, RegClsFactor, RegClsMinWidth, RegClsMaxWidth, RegClsAucFraction,
+      RegClsAucStep, RegClsAucMin,
       RegSesIndex, RegSesThrInterval, RegSesThrBurst,
       RegInsSecurity, RegSecIndex, RegSecFlags, RegSecMaxLongLo, RegSecMaxLongHi, RegSecMaxShortLo,
       RegSecMaxShortHi:
@@ -266,7 +284,8 @@ package mrg_tb_pkg;
       RegInsIndex, RegAccIndex, RegInsTick, RegLegTimeout, RegInsSecurity, RegSecIndex:
       return 32'hFFFF;
       RegSecFlags: return 32'h1;
-      RegInsFlags: return 32'hF3;
+      RegInsFlags: return 32'hF7;
+      RegClsAucFraction, RegClsAucStep: return 32'hFFFF;
       RegInsMaxNotionalHi, RegAccMaxOpenBuyHi, RegAccMaxOpenSellHi, RegAccMaxLongHi,
       RegAccMaxShortHi, RegSecMaxLongHi, RegSecMaxShortHi:
       return 32'h7FFF_FFFF;
@@ -316,6 +335,9 @@ package mrg_tb_pkg;
       ReasonGroupReplace: return "GROUP_REPLACE";
       ReasonPositionLong: return "POSITION_LONG";
       ReasonPositionShort: return "POSITION_SHORT";
+      ReasonHalted: return "HALTED";
+      ReasonLimitUp: return "LIMIT_UP";
+      ReasonLimitDown: return "LIMIT_DOWN";
       default: return $sformatf("reason %0d", code);
     endcase
   endfunction
@@ -336,6 +358,8 @@ package mrg_tb_pkg;
       CntGrpTimeout: return "GRP_TIMEOUT";
       CntOutApplied: return "OUT_APPLIED";
       CntOutDropped: return "OUT_DROPPED";
+      CntStApplied: return "ST_APPLIED";
+      CntStMalformed: return "ST_MALFORMED";
       default: return $sformatf("REJECT_%s", reason_name(index - CntRejectBase));
     endcase
   endfunction
@@ -478,6 +502,59 @@ package mrg_tb_pkg;
     m[191:128] = rnd64();
     m[255:192] = rnd64();
     return m;
+  endfunction
+
+  // Status: state, extension count and auction price in beat 0, published edges in beat 1
+  function automatic msg_t status_msg(int state, int instrument, int extensions,
+                                      int unsigned auction_price, int unsigned low,
+                                      int unsigned high);
+    msg_t m = '0;
+    m[7:0] = MdStatus;
+    m[11:8] = state[3:0];
+    m[15:12] = extensions[3:0];
+    m[47:16] = auction_price;
+    m[63:48] = instrument[15:0];
+    m[95:64] = low;
+    m[127:96] = high;
+    m[191:128] = rnd64();
+    m[255:192] = rnd64();
+    return m;
+  endfunction
+
+  function automatic string plan_state_name(int state);
+    case (state)
+      PlanUnknown: return "UNKNOWN";
+      PlanNone: return "NONE";
+      PlanContinuous: return "CONTINUOUS";
+      PlanAuction: return "AUCTION";
+      PlanHalted: return "HALTED";
+      default: return $sformatf("state %0d", state);
+    endcase
+  endfunction
+
+  // Auction collar of the specification, as [low, high]
+  function automatic void collar_edges(int unsigned auction_price, int extensions,
+                                       int unsigned fraction, int unsigned step,
+                                       int unsigned minimum, output int unsigned low,
+                                       output int unsigned high);
+    longint unsigned f = longint'(fraction) + longint'(extensions) * step;
+    longint unsigned r;
+    longint unsigned w;
+    if (f > 64'hFFFF) f = 64'hFFFF;
+    r = (longint'(auction_price) * f + 64'h8000) >> 16;
+    w = r > minimum ? r : longint'(minimum);
+    low = w > auction_price ? 0 : uint_t'(auction_price - w);
+    high = longint'(auction_price) + w > PriceMax ? 32'hFFFF_FFFF : uint_t'(auction_price + w);
+  endfunction
+
+  // Well-formed status, by the rules of the specification
+  function automatic bit status_well_formed(msg_t m, int instruments);
+    int state = int'(m[11:8]);
+    if (m[7:0] != MdStatus || int'(m[63:48]) >= instruments) return 0;
+    if (state < PlanNone || state > PlanHalted || m[15:12] > 7) return 0;
+    if (state == PlanAuction && m[47:16] == 0) return 0;
+    if (state == PlanContinuous && (m[127:96] == 0 || m[95:64] > m[127:96])) return 0;
+    return 1;
   endfunction
 
   function automatic bit [7:0] msg_kind(msg_t m);

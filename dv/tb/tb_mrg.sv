@@ -279,6 +279,23 @@ module tb_mrg;
   longint ready_low_credit;
   bit expect_credit_lows;
 
+  // Plan writes of the model by instrument, kept for the entry in force at an arrival, and the
+  // statuses that wait for their write
+  localparam int PlanHistory = 64;
+  longint plan_hist_cycle[int][$];
+  int plan_hist_state[int][$];
+  int unsigned plan_hist_low[int][$];
+  int unsigned plan_hist_high[int][$];
+  int status_seen[int];
+  int status_written[int];
+  longint status_plan_cycle[int];
+  int status_wait_instrument[$];
+  longint status_wait_arrival[$];
+  longint status_visible_hist[int];
+  longint status_visible_max;
+  longint plan_writes;
+  longint reband_plan_writes;
+
   // Groups seen by the scoreboard
   longint held_legs;
   longint group_hold_cycles;
@@ -305,6 +322,16 @@ module tb_mrg;
     init_done = 0;
     high_edges = 0;
     band_clear();
+    plan_clear();
+    plan_hist_cycle.delete();
+    plan_hist_state.delete();
+    plan_hist_low.delete();
+    plan_hist_high.delete();
+    status_seen.delete();
+    status_written.delete();
+    status_plan_cycle.delete();
+    status_wait_instrument.delete();
+    status_wait_arrival.delete();
     for (int l = 0; l < Lanes; l++) begin
       ord_src[l].flush();
       ord_nbeats[l] = 0;
@@ -509,9 +536,38 @@ module tb_mrg;
     end
   endfunction
 
+  // Plan entry in force for an order arriving in the given cycle
+  function automatic void plan_at(int instrument, longint arrival, output int state,
+                                  output int unsigned low, output int unsigned high);
+    state = PlanUnknown;
+    low = 0;
+    high = 0;
+    if (!plan_hist_cycle.exists(instrument)) return;
+    for (int i = 0; i < plan_hist_cycle[instrument].size(); i++)
+      if (plan_hist_cycle[instrument][i] <= arrival) begin
+        state = plan_hist_state[instrument][i];
+        low = plan_hist_low[instrument][i];
+        high = plan_hist_high[instrument][i];
+      end
+  endfunction
+
+  function automatic bit plan_required_of(int instrument);
+    return setup.instrument_records.exists(instrument) &&
+        setup.instrument_records[instrument].plan_required;
+  endfunction
+
   // Pass one order message to the model with its arrival cycle
   function automatic void order_arrival(int l, msg_t beats, int nbeats, bit keep_ok);
     mrg_model_order(l, cycle, beats, nbeats, keep_ok, time_ns, kill_i);
+    if (nbeats == 4 && keep_ok && (msg_kind(beats) == TypeNew || msg_kind(beats) == TypeReplace ||
+                                   msg_kind(beats) == TypeLeg) && msg_instrument(beats) < Instruments)
+    begin
+      int state;
+      int unsigned low;
+      int unsigned high;
+      plan_at(msg_instrument(beats), cycle, state, low, high);
+      u_cover.note_order_plan(state, plan_required_of(msg_instrument(beats)));
+    end
     if (trace)
       $display(
           "trace %0d: ord_in %0d [%s] %0d beats keep %b time %0d kill %b",
@@ -604,6 +660,13 @@ module tb_mrg;
         md_keep_ok[m] &= md_in_tkeep[m] == 8'hFF;
         if (md_in_tlast[m]) begin
           mrg_model_md(m, cycle, md_beats[m], md_nbeats[m], md_keep_ok[m]);
+          if (md_nbeats[m] == 4 && md_keep_ok[m] && status_well_formed(md_beats[m], Instruments))
+          begin
+            int instrument = msg_instrument(md_beats[m]);
+            status_seen[instrument] = status_seen.exists(instrument) ? status_seen[instrument] + 1 : 1;
+            status_wait_instrument.push_back(instrument);
+            status_wait_arrival.push_back(cycle);
+          end
           if (trace)
             $display(
                 "trace %0d: md_in %0d type 0x%02h ins %0d price %0d size %0d, %0d beats keep %b",
@@ -995,6 +1058,57 @@ module tb_mrg;
     end
   endfunction
 
+  // Plan writes in merge order. A write beyond the statuses seen for its instrument comes from a
+  // re-band operation.
+  function automatic void pull_plans();
+    int instrument;
+    int state;
+    int low;
+    int high;
+    longint at;
+    while (mrg_model_plan_write(
+        instrument, state, low, high, at
+    ) != 0) begin
+      int seen;
+      int written;
+      if (instrument < 0 || instrument >= Instruments) continue;
+      plan_writes++;
+      plan_state[instrument] = state;
+      plan_low[instrument]   = low;
+      plan_high[instrument]  = high;
+      plan_cycle[instrument] = at;
+      plan_hist_cycle[instrument].push_back(at);
+      plan_hist_state[instrument].push_back(state);
+      plan_hist_low[instrument].push_back(low);
+      plan_hist_high[instrument].push_back(high);
+      if (plan_hist_cycle[instrument].size() > PlanHistory) begin
+        void'(plan_hist_cycle[instrument].pop_front());
+        void'(plan_hist_state[instrument].pop_front());
+        void'(plan_hist_low[instrument].pop_front());
+        void'(plan_hist_high[instrument].pop_front());
+      end
+      seen = status_seen.exists(instrument) ? status_seen[instrument] : 0;
+      written = status_written.exists(instrument) ? status_written[instrument] : 0;
+      if (written >= seen) begin
+        reband_plan_writes++;
+        u_cover.note_reband_plan(state);
+        continue;
+      end
+      status_written[instrument] = written + 1;
+      status_plan_cycle[instrument] = at;
+      foreach (status_wait_instrument[i])
+        if (status_wait_instrument[i] == instrument) begin
+          longint delay = at - status_wait_arrival[i];
+          if (status_visible_hist.exists(int'(delay))) status_visible_hist[int'(delay)]++;
+          else status_visible_hist[int'(delay)] = 1;
+          if (delay > status_visible_max) status_visible_max = delay;
+          status_wait_instrument.delete(i);
+          status_wait_arrival.delete(i);
+          break;
+        end
+    end
+  endfunction
+
   // AXI4-Lite master, the value of each channel for the next cycle
   function automatic void drive_axil();
     // Nothing is presented while the reset is asserted
@@ -1107,6 +1221,7 @@ module tb_mrg;
         monitor_outputs();
         update_credit();
         pull_bands();
+        pull_plans();
       end
     end
     generate_traffic();
@@ -1265,6 +1380,7 @@ module tb_mrg;
   `include "tb_mrg_tests_lanes.svh"
   `include "tb_mrg_tests_legs.svh"
   `include "tb_mrg_tests_pos.svh"
+  `include "tb_mrg_tests_luld.svh"
 
   initial begin : main
     for (int l = 0; l < Lanes; l++) begin
@@ -1281,6 +1397,7 @@ module tb_mrg;
     exchange = new();
     for (int p = 0; p < ReportLanes; p++) exchange.lanes.push_back(rpt_src[p]);
     band_init(Instruments);
+    plan_init(Instruments);
 
     ord_in_tvalid = '0;
     ord_in_tdata = '0;

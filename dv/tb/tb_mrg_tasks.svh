@@ -128,12 +128,23 @@
     void'(reg_write_nb(low_addr + 4, value[63:32]));
   endfunction
 
-  task automatic config_class(int index, int k, int factor, int min_width, int max_width);
+  // The auction registers keep their values after a commit, so each is written only when the
+  // class's value differs from the staged one
+  task automatic config_class(int index, int k, int factor, int min_width, int max_width,
+                              int unsigned auc_fraction = 0, int unsigned auc_step = 0,
+                              int unsigned auc_min = 0);
+    int auction_regs[3] = '{RegClsAucFraction, RegClsAucStep, RegClsAucMin};
+    int unsigned auction_values[3];
+    auction_values = '{auc_fraction & 32'hFFFF, auc_step & 32'hFFFF, auc_min};
     void'(reg_write_nb(RegClsIndex, index));
     void'(reg_write_nb(RegClsK, k));
     void'(reg_write_nb(RegClsFactor, factor));
     void'(reg_write_nb(RegClsMinWidth, min_width));
     void'(reg_write_nb(RegClsMaxWidth, max_width));
+    foreach (auction_regs[i])
+      if ((reg_shadow.exists(auction_regs[i]) ? reg_shadow[auction_regs[i]] : 0) !=
+          auction_values[i])
+        void'(reg_write_nb(auction_regs[i], auction_values[i]));
     void'(reg_write_nb(RegClsCommit, 1));
     wait_axil_idle();
   endtask
@@ -142,7 +153,7 @@
   // security differs from the staged one
   task automatic config_instrument(int index, bit valid, bit restricted, int cls, int unsigned tick,
                                    int unsigned max_qty, longint unsigned max_notional,
-                                   int security = 0);
+                                   int security = 0, bit plan_required = 0);
     mrg_tb_instrument rec = new();
     int unsigned staged = reg_shadow.exists(RegInsSecurity) ? reg_shadow[RegInsSecurity] : 0;
     rec.index = index;
@@ -153,10 +164,11 @@
     rec.max_qty = max_qty;
     rec.max_notional = max_notional;
     rec.security = security;
+    rec.plan_required = plan_required;
     if (index < Instruments) setup.instrument_records[index] = rec;
     void'(reg_write_nb(RegInsIndex, index));
     if (staged != uint_t'(security)) void'(reg_write_nb(RegInsSecurity, security));
-    void'(reg_write_nb(RegInsFlags, {24'd0, 4'(cls), 2'd0, restricted, valid}));
+    void'(reg_write_nb(RegInsFlags, {24'd0, 4'(cls), 1'b0, plan_required, restricted, valid}));
     void'(reg_write_nb(RegInsTick, tick));
     void'(reg_write_nb(RegInsMaxQty, max_qty));
     write64(RegInsMaxNotionalLo, max_notional);
@@ -177,7 +189,7 @@
     $display("cycle %0d: instrument %0d moves from security %0d to %0d", cycle, instrument,
              rec.security, security);
     config_instrument(instrument, rec.valid, rec.restricted, rec.cls, rec.tick, rec.max_qty,
-                      rec.max_notional, security);
+                      rec.max_notional, security, rec.plan_required);
   endtask
 
   task automatic config_sec_limits(int security, bit enable, longint unsigned max_long,
@@ -423,9 +435,6 @@
       waited++;
     end
   endtask
-
-  // Check the model's outcome of a directed case against the specification's
-  // Check the model's outcome of a directed case against the specification's
 
   // Check the model's outcome of a directed case against the specification's
   task automatic expect_outcome(mrg_tb_sent sent, int reason, string what);

@@ -200,6 +200,9 @@
         RegClsFactor,
         RegClsMinWidth,
         RegClsMaxWidth,
+        RegClsAucFraction,
+        RegClsAucStep,
+        RegClsAucMin,
         RegSesIndex,
         RegSesThrInterval,
         RegSesThrBurst,
@@ -219,7 +222,7 @@
         'h0120,
         'h0204,
         'h0234,
-        'h0318,
+        'h0324,
         'h0410,
         'h0538,
         'h0600,
@@ -2406,6 +2409,7 @@
     if (known_lanes_test(name)) return 1;
     if (known_legs_test(name)) return 1;
     if (known_pos_test(name)) return 1;
+    if (known_luld_test(name)) return 1;
     if (base != name && !Build) return 0;
     foreach (names[i]) if (names[i] == base) return 1;
     return 0;
