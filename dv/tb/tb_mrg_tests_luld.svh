@@ -106,9 +106,9 @@
   endfunction
 
   // Wait until the plan write of the next status on the instrument is in force
-  task automatic wait_status_plan(int instrument, int previous_count);
+  task automatic wait_status_plan(int instrument, int writes_before);
     int waited = 0;
-    while (written_of(instrument) <= previous_count || cycle < plan_cycle[instrument]) begin
+    while (written_of(instrument) <= writes_before || cycle < plan_cycle[instrument]) begin
       @(negedge clk);
       if (++waited > 4000) begin
         fail("intent", $sformatf("no plan write for instrument %0d", instrument));
@@ -121,13 +121,13 @@
   task automatic status_case(int instrument, int state, int extensions, int unsigned auction_price,
                              int unsigned low, int unsigned high, string what, int lane = 0);
     msg_t m = status_msg(state, instrument, extensions, auction_price, low, high);
-    int previous_count = written_of(instrument);
+    int writes_before = written_of(instrument);
     int want_state;
     int unsigned want_low;
     int unsigned want_high;
     intended_plan(instrument, m, want_state, want_low, want_high);
     send_md(m, 0, lane % MdLanes);
-    wait_status_plan(instrument, previous_count);
+    wait_status_plan(instrument, writes_before);
     if (plan_state[instrument] != want_state || plan_low[instrument] != want_low ||
         plan_high[instrument] != want_high)
       fail("intent", $sformatf(
@@ -201,7 +201,7 @@
     int states[2];
     int unsigned lows[2];
     int unsigned highs[2];
-    int previous_count = written_of(instrument);
+    int writes_before = written_of(instrument);
     states[0] = plan_state[instrument];
     lows[0] = plan_low[instrument];
     highs[0] = plan_high[instrument];
@@ -218,7 +218,7 @@
             plan_state_name(states[seen])));
     end
     run_round(arrival);
-    wait_status_plan(instrument, previous_count);
+    wait_status_plan(instrument, writes_before);
     if (status_plan_cycle[instrument] != merge + PlanDelay)
       fail("intent", $sformatf("%s: status in %0d gives a plan entry from %0d, expected %0d", what,
                                status_arrival, status_plan_cycle[instrument], merge + PlanDelay));
@@ -234,7 +234,7 @@
     int unsigned lows[3];
     int unsigned highs[3];
     int seen = 0;
-    int previous_count = written_of(instrument);
+    int writes_before = written_of(instrument);
     states[0] = plan_state[instrument];
     lows[0] = plan_low[instrument];
     highs[0] = plan_high[instrument];
@@ -253,7 +253,7 @@
             "%s, %s at %0d, U + %0d", what, sell ? "sell" : "buy", price, probe));
     end
     run_round(arrival);
-    wait_status_plan(instrument, previous_count + 1);
+    wait_status_plan(instrument, writes_before + 1);
   endtask
 
   // luld_edges: published edges, and collars for every extension count, rounding and saturation
@@ -539,7 +539,7 @@
                "halted, inside the band");
   endtask
 
-  // Orders at one arrival on every lane, previous_count or from the first status's entry
+  // Orders at one arrival on every lane, before or from the first status's entry
   task automatic first_status_round(int instrument, msg_t status, int probe, string what);
     longint start = cycle + 10;
     longint merge = start + 3 + 2;
@@ -547,7 +547,7 @@
     int state;
     int unsigned low;
     int unsigned high;
-    int previous_count = written_of(instrument);
+    int writes_before = written_of(instrument);
     intended_plan(instrument, status, state, low, high);
     send_md(status, start, 0);
     for (int l = 0; l < Lanes; l++) begin
@@ -562,7 +562,7 @@
               instrument, sell, price, state, low, high), $sformatf("%s, U + %0d", what, probe));
     end
     run_round(arrival);
-    wait_status_plan(instrument, previous_count);
+    wait_status_plan(instrument, writes_before);
   endtask
 
   task automatic reset_with_plan(int round, ref mrg_tb_axil_op first_write,
@@ -613,7 +613,7 @@
       plan_instrument(free, ClassCollar, 1000, 0);
       plan_instrument(never, ClassCollar, 1000, 1);
 
-      // Orders previous_count any status: the flag fails closed, no flag acts as NONE
+      // Orders before any status: the flag fails closed, no flag acts as NONE
       order_case(plain_new(new_id(), 0, 0, 1, 1000, required), ReasonHalted,
                  "UNKNOWN with PLAN_REQUIRED");
       order_case(plain_new(new_id(), 0, 1, 1, 1000, never), ReasonHalted,
@@ -632,7 +632,7 @@
       config_instrument(free, 1, 0, ClassCollar, 1, 100000, 64'd1 << 50, 0, 0);
       wait_cycles(4);
 
-      // First status: HALTED previous_count its entry, its edges from U + 34
+      // First status: HALTED before its entry, its edges from U + 34
       first_status_round(required, status_msg(PlanContinuous, required, 0, 0, 990, 1010), 33,
                          "first status, not yet in force");
       status_case(required, PlanHalted, 0, 0, 0, 0, "halt");
@@ -644,7 +644,7 @@
       probe_plan(required, "band after the first status");
       order_case(plain_new(new_id(), 0, 0, 1, 1000, never), ReasonHalted,
                  "no status yet on another instrument");
-      status_case(required, PlanHalted, 0, 0, 0, 0, "halted previous_count the reset");
+      status_case(required, PlanHalted, 0, 0, 0, 0, "halted before the reset");
 
       // Traffic on the plan instruments, with statuses on the others, then reset
       setup.traded.push_back(required);
@@ -739,7 +739,7 @@
     width = half_width(instrument);
     $display("cycle %0d: band [%0d, %0d] after the warm-up", cycle, band_low[instrument],
              band_high[instrument]);
-    probe_band_plan(instrument, "previous_count the auction");
+    probe_band_plan(instrument, "before the auction");
 
     // Late prints during an auction, on every market-data lane
     status_case(instrument, PlanAuction, 0, price, 0, 0, "auction");
@@ -772,7 +772,7 @@
     wait_band(instrument, previous);
     wait_cycles(8);
     gap_expect(instrument, 0, "reopened");
-    width_expect(instrument, width, price + 250, "late print previous_count the reopening");
+    width_expect(instrument, width, price + 250, "late print before the reopening");
     gap_trade(instrument, price + 200, 0, "reopening print");
     width_expect(instrument, width, price + 200, "reopening print");
     gap_trade(instrument, price + 203, 1, "first trade after the reopening");
@@ -832,11 +832,11 @@
     end
     foreach (held[k])
       status_case(held[k], PlanAuction, k, 1000 * (k + 1), 0, 0, $sformatf("auction %0d", k));
-    probe_plan(held[1], "collar previous_count the commit");
+    probe_plan(held[1], "collar before the commit");
     wait_until(cycle + SweepBound);
 
     for (int round = 0; round < 2; round++) begin
-      // Statuses on every market-data lane, one per four cycles, from previous_count the commit to past
+      // Statuses on every market-data lane, one per four cycles, from before the commit to past
       // the bound
       start = cycle + 8;
       for (int i = 0; i < (SweepBound + 400) / 4; i++)
@@ -907,7 +907,7 @@
 
     luld_boot(150000);
     plan_instrument(instrument, ClassCollar, 1000);
-    status_case(instrument, PlanContinuous, 0, 0, 900, 1100, "band previous_count the malformed statuses");
+    status_case(instrument, PlanContinuous, 0, 0, 900, 1100, "band before the malformed statuses");
 
     // Framing
     for (int n = 1; n <= 6; n++)
