@@ -827,7 +827,7 @@ Every directed case states the entry it needs. ``status_case`` sends a status, w
      - ``luld_throughput_large``
      - ``cp_md_status``
 
-The counter check at the end of every test reads ``ST_APPLIED``, ``ST_MALFORMED`` and ``REJECT_26`` to ``REJECT_28`` too. ``luld_throughput_large`` runs 200,000 orders under the checks of ``throughput_large`` (no ingress backpressure, every outcome at a latency of 20 cycles) and also fails if any status reached its plan entry more than 37 cycles after its last beat. It prints the statuses by that delay.
+The counter check at the end of every test reads ``ST_APPLIED``, ``ST_MALFORMED`` and ``REJECT_26`` to ``REJECT_28`` too. ``luld_random`` fails with an ``intent`` error unless its traffic rejected orders with each plan reason, re-collared an instrument in auction and dropped a malformed status. ``luld_throughput_large`` runs 200,000 orders and fails if ``ord_in_tready`` fell for egress room or a held ``tlast``, if any outcome left at a latency other than 20 cycles, if a plan reason never rejected an order, or if any status reached its plan entry more than 37 cycles after its last beat. It prints the statuses by that delay.
 
 ``luld_malformed`` reads a count above 7 as malformed in every state, following the list of malformed statuses in the specification, although the count is a field that ``CONTINUOUS`` and ``HALTED`` do not use.
 

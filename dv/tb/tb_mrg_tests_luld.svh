@@ -860,7 +860,7 @@
       $display("cycle %0d: class commit in %0d, collars due by %0d", cycle, w, w + SweepBound);
       wait_until(w + SweepBound);
 
-      // Every instrument in auction has its new collar middle the bound
+      // Every instrument in auction has its new collar within the bound
       foreach (held[k]) begin
         int unsigned low;
         int unsigned high;
@@ -1057,6 +1057,13 @@
       endcase
     end
     wait_traffic();
+
+    // The mix must have reached every plan reason and re-collared an auction
+    for (int reason = ReasonHalted; reason <= ReasonLimitDown; reason++)
+      if (mrg_model_counter(CntRejectBase + reason) == 0)
+        fail("intent", $sformatf("no %s reject in the random run", reason_name(reason)));
+    if (reband_plan_writes == 0) fail("intent", "no re-band write of an instrument in auction");
+    if (mrg_model_counter(CntStMalformed) == 0) fail("intent", "no malformed status");
   endtask
 
   // luld_throughput_large: the throughput run with statuses in the market data
@@ -1065,6 +1072,8 @@
     longint orders = plus_orders(40000);
     longint first_cycle;
     longint arrivals_before;
+    longint credit_before;
+    longint pacing_before;
     string line = "";
 
     need_large();
@@ -1085,6 +1094,8 @@
     exchange.latency_max = 400;
     first_cycle = cycle;
     arrivals_before = orders_in;
+    credit_before = ready_low_credit;
+    pacing_before = ready_low_pacing;
     start_traffic(orders, 100, 64'd1 << 40, 100);
     while (orders_left > 0) @(negedge clk);
     md_left = 0;
@@ -1093,6 +1104,15 @@
     $display("cycle %0d: %0d orders in %0d cycles, %0.3f orders per cycle", cycle,
              orders_in - arrivals_before, cycle - first_cycle,
              real'(orders_in - arrivals_before) / real'(cycle - first_cycle));
+    if (ready_low_credit != credit_before || ready_low_pacing != pacing_before)
+      fail("intent", $sformatf("ord_in_tready low in %0d lane cycles for egress room and %0d for a held tlast",
+                               ready_low_credit - credit_before, ready_low_pacing - pacing_before));
+    if (latency_hist.size() != 1 || !latency_hist.exists(PassLatency))
+      fail("intent", "pass latency other than 20 cycles");
+    if (mrg_model_counter(CntRejectBase + ReasonHalted) == 0 ||
+        mrg_model_counter(CntRejectBase + ReasonLimitUp) == 0 ||
+        mrg_model_counter(CntRejectBase + ReasonLimitDown) == 0)
+      fail("intent", "a plan reason never rejected in the throughput run");
 
     // Every status is in force for orders 37 cycles after its last beat
     foreach (status_visible_hist[d]) line = {line, $sformatf(" %0d:%0d", d, status_visible_hist[d])};
