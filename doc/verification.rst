@@ -794,7 +794,7 @@ Every directed case states the entry it needs. ``status_case`` sends a status, w
      - ``luld_race``
      - ``luld_race_large``
      -
-   * - ``NONE``, ``CONTINUOUS``, ``AUCTION`` with zero to two extensions, ``HALTED`` and ``CONTINUOUS`` again, with new orders, replaces, cancels and groups in each state, a group with a leg on a halted instrument and a leg above another instrument's collar (``HALTED``), legs above and below one collar (``LIMIT_UP``), and a leg on the halted instrument beside a leg outside the band (``PRICE_BAND``)
+   * - ``NONE``, ``CONTINUOUS``, ``AUCTION`` with zero to two extensions, ``HALTED`` and ``CONTINUOUS`` again, with new orders, replaces, cancels and groups in each state, a group with a leg on a halted instrument and a leg above another instrument's collar (``HALTED``), legs above and below one collar (``LIMIT_UP``), and a leg on the halted instrument beside a leg outside the band (``PRICE_BAND``). Lower codes win over the plan reasons: ``INSTRUMENT``, ``RESTRICTED``, ``DUPLICATE`` and ``MAX_QTY`` on a halted instrument, and ``KILL`` and ``MAX_QTY`` above a high edge
      - ``luld_states``
      - ``luld_states_large``
      - ``cp_reject_halted``, ``cp_plan_none_check``, ``cp_plan_halted_check``

@@ -450,6 +450,8 @@
     /*verilator no_inline_task*/
     int instrument = scaled(531);
     int other = scaled(532);
+    int lower = scaled(534);
+    longint unsigned open_id;
     mrg_tb_group g;
 
     luld_boot(200000);
@@ -460,6 +462,7 @@
       open_order(instrument, i % 4 == 2, 1000, id);
       replace_targets.push_back(id);
     end
+    open_order(other, 0, 1000, open_id);
 
     state_round(instrument, other, "UNKNOWN without the flag");
     status_case(instrument, PlanNone, 0, 0, 0, 0, "no plan band");
@@ -494,6 +497,33 @@
 
     status_case(instrument, PlanContinuous, 0, 0, 995, 1005, "continuous again");
     state_round(instrument, other, "CONTINUOUS [995, 1005] after the halt");
+
+    // Lower codes win over the plan reasons
+    config_instrument(lower, 0, 0, ClassCollar, 1, 100000, 64'd1 << 50, 0, 1);
+    wait_cycles(4);
+    order_case(plain_new(new_id(), 0, 0, 1, 1000, lower), ReasonInstrument,
+               "not valid and UNKNOWN with PLAN_REQUIRED");
+    plan_instrument(lower, ClassCollar, 1000, 1);
+    status_case(lower, PlanHalted, 0, 0, 0, 0, "halted");
+    config_instrument(lower, 1, 1, ClassCollar, 1, 100000, 64'd1 << 50, 0, 1);
+    wait_cycles(4);
+    order_case(plain_new(new_id(), 0, 0, 1, 1000, lower), ReasonRestricted, "restricted and halted");
+    config_instrument(lower, 1, 0, ClassCollar, 1, 100, 64'd1 << 50, 0, 1);
+    wait_cycles(4);
+    order_case(plain_new(new_id(), 0, 0, 101, 1000, lower), ReasonMaxQty,
+               "above the maximum quantity and halted");
+    order_case(plain_new(open_id, 0, 0, 1, 1000, lower), ReasonDuplicate,
+               "open ID on a halted instrument");
+    status_case(lower, PlanContinuous, 0, 0, 990, 1010, "band on the instrument with 100 at most");
+    order_case(plain_new(new_id(), 0, 0, 101, 1011, lower), ReasonMaxQty,
+               "above the maximum quantity and the high edge");
+    order_case(plain_new(new_id(), 0, 1, 1, 989, lower), ReasonLimitDown, "below the low edge");
+    set_kill_reg(1);
+    wait_cycles(4);
+    order_case(plain_new(new_id(), 0, 0, 1, 1011, lower), ReasonKill, "killed, above the high edge");
+    set_kill_reg(0);
+    wait_cycles(4);
+    order_case(plain_new(new_id(), 0, 0, 1, 1011, lower), ReasonLimitUp, "above the high edge");
   endtask
 
   // luld_band: the volatility band applies in an auction
