@@ -908,6 +908,24 @@
       wait_cycles(50);
       foreach (churn[k]) probe_plan(churn[k], $sformatf("round %0d, status traffic", round));
     end
+
+    // An instrument commit that moves an instrument in auction to another class re-collars it too
+    begin
+      int unsigned low;
+      int unsigned high;
+      config_instrument(held[2], 1, 0, ClassHalf, 1, 100000, 64'd1 << 50);
+      w = cycle;
+      wait_until(w + SweepBound);
+      collar_edges(3000, 2, auc_fraction_of[ClassHalf], auc_step_of[ClassHalf], auc_min_of[ClassHalf],
+                   low, high);
+      if (plan_cycle[held[2]] <= w || plan_state[held[2]] != PlanAuction ||
+          plan_low[held[2]] != low || plan_high[held[2]] != high)
+        fail("intent", $sformatf(
+             "instrument %0d moved to class %0d has %s [%0d, %0d] from %0d, the case needs AUCTION [%0d, %0d]",
+             held[2], ClassHalf, plan_state_name(plan_state[held[2]]), plan_low[held[2]],
+             plan_high[held[2]], plan_cycle[held[2]], low, high));
+      probe_plan(held[2], "auction moved to another class");
+    end
   endtask
 
   // Malformed status, with the counter moves the case needs
