@@ -810,7 +810,7 @@ Every directed case states the entry it needs. ``status_case`` sends a status, w
      - ``luld_gap``
      - ``luld_gap_large``
      - ``cp_gap_trade``, ``cp_gap_clear``, ``cp_status_trade_same_cycle`` (large build)
-   * - Two class commits that change ``a``, ``s`` and ``m`` while four instruments are in auction and statuses run at full rate on every market-data lane. Each instrument in auction must have its new collar from the model by ``W + 2 * instruments + 40``, and orders at its edges then see it. An instrument commit that moves an instrument in auction to another class re-collars it with that class's parameters
+   * - Two class commits that change ``a``, ``s`` and ``m`` while 32 instruments spread over the whole range are in auction and statuses run at full rate on every market-data lane. Each instrument in auction must have its new collar from the model by ``W + 2 * instruments + 40``, and orders at its edges then see it. An instrument commit that moves an instrument in auction to another class re-collars it with that class's parameters
      - ``luld_class``
      - ``luld_class_large``
      - ``cp_reband_auction``

@@ -842,8 +842,10 @@
   // luld_class: a class commit re-collars instruments in auction under full-rate statuses
   task automatic test_luld_class();
     /*verilator no_inline_task*/
-    int held[4];
+    int held[32];
     int churn[8];
+    int probed[4] = '{0, 11, 22, 31};
+    longint latest;
     mrg_tb_axil_op op;
     longint w;
     longint start;
@@ -852,16 +854,17 @@
     int unsigned minimums[2] = '{30, 200};
 
     luld_boot(80000 + 3 * SweepBound);
+    // Spread over the instruments, so that one of them comes late in the sweep
     foreach (held[k]) begin
-      held[k] = scaled(560 + k);
-      plan_instrument(held[k], ClassCollar, 1000 * (k + 1));
+      held[k] = k * (Instruments / 32) + 5;
+      plan_instrument(held[k], ClassCollar, 1000 + 100 * k);
     end
     foreach (churn[k]) begin
       churn[k] = scaled(570 + k);
       plan_instrument(churn[k], ClassCollar, 2000);
     end
     foreach (held[k])
-      status_case(held[k], PlanAuction, k, 1000 * (k + 1), 0, 0, $sformatf("auction %0d", k));
+      status_case(held[k], PlanAuction, k % 8, 1000 + 100 * k, 0, 0, $sformatf("auction %0d", k));
     probe_plan(held[1], "collar before the commit");
     wait_until(cycle + SweepBound);
 
@@ -891,10 +894,12 @@
       wait_until(w + SweepBound);
 
       // Every instrument in auction has its new collar within the bound
+      latest = 0;
       foreach (held[k]) begin
         int unsigned low;
         int unsigned high;
-        collar_edges(1000 * (k + 1), k, fractions[round], steps[round], minimums[round], low, high);
+        collar_edges(1000 + 100 * k, k % 8, fractions[round], steps[round], minimums[round], low,
+                     high);
         if (plan_cycle[held[k]] <= w || plan_cycle[held[k]] > w + SweepBound ||
             plan_state[held[k]] != PlanAuction || plan_low[held[k]] != low ||
             plan_high[held[k]] != high)
@@ -902,8 +907,13 @@
                "round %0d: instrument %0d has %s [%0d, %0d] from %0d, the case needs AUCTION [%0d, %0d] after %0d by %0d",
                round, held[k], plan_state_name(plan_state[held[k]]), plan_low[held[k]],
                plan_high[held[k]], plan_cycle[held[k]], low, high, w, w + SweepBound));
+        if (plan_cycle[held[k]] - w > latest) latest = plan_cycle[held[k]] - w;
       end
-      foreach (held[k]) probe_plan(held[k], $sformatf("round %0d, new collar of auction %0d", round, k));
+      $display("cycle %0d: round %0d: the last of %0d auctions re-collared from W + %0d, bound %0d",
+               cycle, round, $size(held), latest, SweepBound);
+      foreach (probed[i])
+        probe_plan(held[probed[i]], $sformatf("round %0d, new collar of auction %0d", round,
+                                              probed[i]));
       wait_inputs_idle();
       wait_cycles(50);
       foreach (churn[k]) probe_plan(churn[k], $sformatf("round %0d, status traffic", round));
@@ -916,7 +926,7 @@
       config_instrument(held[2], 1, 0, ClassHalf, 1, 100000, 64'd1 << 50);
       w = cycle;
       wait_until(w + SweepBound);
-      collar_edges(3000, 2, auc_fraction_of[ClassHalf], auc_step_of[ClassHalf], auc_min_of[ClassHalf],
+      collar_edges(1200, 2, auc_fraction_of[ClassHalf], auc_step_of[ClassHalf], auc_min_of[ClassHalf],
                    low, high);
       if (plan_cycle[held[2]] <= w || plan_state[held[2]] != PlanAuction ||
           plan_low[held[2]] != low || plan_high[held[2]] != high)
