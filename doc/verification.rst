@@ -829,6 +829,8 @@ Every directed case states the entry it needs. ``status_case`` sends a status, w
 
 The counter check at the end of every test reads ``ST_APPLIED``, ``ST_MALFORMED`` and ``REJECT_26`` to ``REJECT_28`` too. ``luld_random`` fails with an ``intent`` error unless its traffic rejected orders with each plan reason, re-collared an instrument in auction and dropped a malformed status. ``luld_throughput_large`` runs 200,000 orders and fails if ``ord_in_tready`` fell for egress room or a held ``tlast``, if any outcome left at a latency other than 20 cycles, if a plan reason never rejected an order, or if any status reached its plan entry more than 37 cycles after its last beat. It prints the statuses by that delay.
 
+Each directed plan test except ``luld_race`` and ``luld_band`` fails with an ``intent`` error unless the points that its row names were hit after its set-up.
+
 ``luld_malformed`` reads a count above 7 as malformed in every state, following the list of malformed statuses in the specification, although the count is a field that ``CONTINUOUS`` and ``HALTED`` do not use.
 
 ``mrg_tb_cover`` holds these cover points for the plan. The points of the plan state at an order's check and of a re-band write take their facts from the testbench, which learns them from the model's plan writes, because the ports do not show the plan entry.

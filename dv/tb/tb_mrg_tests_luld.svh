@@ -37,6 +37,17 @@
     plan_class(ClassGap, 4, 'h200, 2, 100, 'h8000, 0, 0);
   endtask
 
+  // Cover points that a test must hit, counted from the end of its set-up
+  longint cover_from[string];
+
+  task automatic cover_mark(string labels[$]);
+    foreach (labels[i]) cover_from[labels[i]] = cover_count(labels[i]);
+  endtask
+
+  task automatic cover_require(string what);
+    foreach (cover_from[label]) cover_expect(label, cover_from[label], what);
+  endtask
+
   task automatic luld_boot(longint limit);
     cycle_limit = limit;
     exchange.enabled = 0;
@@ -273,6 +284,8 @@
     plan_instrument(saturate, ClassSaturate, 100000);
     plan_instrument(minimum, ClassMinimum, 1000);
     plan_instrument(top, ClassTop, 32'hFFFF_FF00);
+    cover_mark('{"cp_reject_limit_up", "cp_reject_limit_down", "cp_reject_halted",
+                 "cp_plan_continuous_check", "cp_plan_auction_check", "cp_plan_none_check"});
 
     // The specification's example
     collar_edges(1000, 2, 'h0CCD, 'h0290, 0, low, high);
@@ -341,6 +354,7 @@
     plan_order(collar, 1, 1, "no plan band, far below");
     status_case(collar, PlanHalted, 0, 1000, 900, 1100, "halted");
     probe_plan(collar, "halted");
+    cover_require("luld_edges");
   endtask
 
   // luld_race: orders in the cycle of a status and at U + 33 and U + 34
@@ -463,6 +477,9 @@
       replace_targets.push_back(id);
     end
     open_order(other, 0, 1000, open_id);
+    cover_mark('{"cp_plan_unknown_check", "cp_plan_none_check", "cp_plan_continuous_check",
+                 "cp_plan_auction_check", "cp_plan_halted_check", "cp_reject_halted",
+                 "cp_reject_limit_up", "cp_reject_limit_down"});
 
     state_round(instrument, other, "UNKNOWN without the flag");
     status_case(instrument, PlanNone, 0, 0, 0, 0, "no plan band");
@@ -524,6 +541,7 @@
     set_kill_reg(0);
     wait_cycles(4);
     order_case(plain_new(new_id(), 0, 0, 1, 1011, lower), ReasonLimitUp, "above the high edge");
+    cover_require("luld_states");
   endtask
 
   // luld_band: the volatility band applies in an auction
@@ -637,6 +655,7 @@
 
     luld_boot(300000);
     log_outcomes = 1;
+    cover_mark('{"cp_plan_unknown_required", "cp_reject_halted", "cp_reset_mid_traffic"});
     for (int round = 0; round < 2; round++) begin
       plan_instrument(required, ClassCollar, 1000, 1);
       plan_instrument(auction, ClassCollar, 1000, 1);
@@ -708,6 +727,7 @@
     exchange.enabled = 1;
     start_traffic(plus_orders(600), 50, 600, 40);
     wait_traffic();
+    cover_require("luld_reset");
   endtask
 
   // Band half-width of the latest write, which stays put while trades leave the variance alone
@@ -770,6 +790,8 @@
     $display("cycle %0d: band [%0d, %0d] after the warm-up", cycle, band_low[instrument],
              band_high[instrument]);
     probe_band_plan(instrument, "before the auction");
+    cover_mark('{"cp_gap_trade", "cp_gap_clear"});
+    if (MdLanes > 1) cover_mark('{"cp_status_trade_same_cycle"});
 
     // Late prints during an auction, on every market-data lane
     status_case(instrument, PlanAuction, 0, price, 0, 0, "auction");
@@ -837,6 +859,7 @@
       wait_cycles(60);
       probe_band_plan(instrument, $sformatf("statuses and trades back to back, round %0d", i));
     end
+    cover_require("luld_gap");
   endtask
 
   // luld_class: a class commit re-collars instruments in auction under full-rate statuses
@@ -867,6 +890,7 @@
       status_case(held[k], PlanAuction, k % 8, 1000 + 100 * k, 0, 0, $sformatf("auction %0d", k));
     probe_plan(held[1], "collar before the commit");
     wait_until(cycle + SweepBound);
+    cover_mark('{"cp_reband_auction"});
 
     for (int round = 0; round < 2; round++) begin
       // Statuses on every market-data lane, one per four cycles, from before the commit to past
@@ -936,6 +960,7 @@
              plan_high[held[2]], plan_cycle[held[2]], low, high));
       probe_plan(held[2], "auction moved to another class");
     end
+    cover_require("luld_class");
   endtask
 
   // Malformed status, with the counter moves the case needs
@@ -966,6 +991,7 @@
     luld_boot(150000);
     plan_instrument(instrument, ClassCollar, 1000);
     status_case(instrument, PlanContinuous, 0, 0, 900, 1100, "band before the malformed statuses");
+    cover_mark('{"cp_status_malformed", "cp_md_status"});
 
     // Framing
     for (int n = 1; n <= 6; n++)
@@ -1039,6 +1065,7 @@
     exchange.enabled = 1;
     start_traffic(plus_orders(400), 40, 3000, 100);
     wait_traffic();
+    cover_require("luld_malformed");
   endtask
 
   // Plan flags and auction parameters on the standard set-up
