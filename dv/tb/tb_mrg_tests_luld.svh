@@ -655,7 +655,8 @@
 
     luld_boot(300000);
     log_outcomes = 1;
-    cover_mark('{"cp_plan_unknown_required", "cp_reject_halted", "cp_reset_mid_traffic"});
+    cover_mark('{"cp_plan_unknown_check", "cp_plan_unknown_required", "cp_reject_halted",
+                 "cp_reset_mid_traffic"});
     for (int round = 0; round < 2; round++) begin
       plan_instrument(required, ClassCollar, 1000, 1);
       plan_instrument(auction, ClassCollar, 1000, 1);
