@@ -2149,7 +2149,8 @@ static void test_plan_status(void)
     md(0x33, 30, 10, 10);
     next(4);
     check(delta(7) == count_bad + 2 && delta(15) == count_bad, "other market data not in ST_MALFORMED");
-    check(mrg_model_plan_write(&state, &state, (int *)&low, (int *)&high, &cycle) == 0, "no plan write");
+    int instrument, valid, lo, hi;
+    check(mrg_model_plan_write(&instrument, &state, &lo, &hi, &cycle) == 0, "no plan write");
 
     printf("plan: well-formed corners\n");
     long long a = now;
@@ -2181,7 +2182,6 @@ static void test_plan_status(void)
     expect_plan(30, 3, 930, 1070, a + 36, "AUCTION, Edges example through the merge");
     check(delta(6) == 6 && delta(14) == 6 && delta(7) == count_bad + 2, "well-formed statuses in MD_APPLIED");
     check(mrg_model_plan_state(30) == 3 && mrg_model_vol_gap(30), "last status AUCTION, gap set");
-    int instrument, valid, lo, hi;
     check(!mrg_model_band_write(&instrument, &valid, &lo, &hi, &cycle), "statuses write no band");
 
     /* Merge slots shared with trades, one per cycle */
@@ -2395,6 +2395,10 @@ static void test_plan_checks(void)
     expect_plan(27, 3, 1900, 2100, a + 36, "collar of 27, r of 100.5 rounded up");
     s = order(1, 0, 3, 27, 2150, 1, 0xB300);
     expect_reason(&s, LIMIT_UP, "above the first collar");
+    a = legs_on(g, 3, 0, 20, 1000, 0, 27, 2150, 0xB302);
+    expect_pair(g, a, HALTED, "one leg halted, one above the collar");
+    a = legs_on(g, 3, 1, 27, 1850, 0, 27, 2100, 0xB303);
+    expect_pair(g, a, LIMIT_DOWN, "one leg below the collar, one at its high");
     plan_class(0, 500, 0x1999, 0x0290, 0);
     long long w = now - 1;
     next(2200);
