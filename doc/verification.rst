@@ -26,7 +26,7 @@ Environment
      - The model's own directed cases, compiled with warnings as errors.
    * - Unit testbenches
      - ``dv/unit``
-     - ``tb_mrg_expo``: the exposure unit against a bench reference, with totals carried past 2^64, multi-leg groups checked on both sides beside single orders, and the report amounts with one multiplier per leg. ``tb_mrg_thr``: the throttle unit with one to four tokens per unit against a bench reference. ``tb_mrg_oid``: the open-order table against ``tb_mrg_oid_ref``, lifecycle, forwarding, ``BUSY``, collisions and a fill to the committed count. ``tb_mrg_vol_band``: the volatility and band units of both builds against the C model. ``tb_mrg_band_sqrt``: the square root against an independent check of every root. ``tb_mrg_leg_lane``: the lane part of ``mrg_leg`` against a bench model of the lane sequence, with groups, broken sequences of every kind, stray legs and timeouts, checking unit strobes and ``k``, pacing, the unit's lane reason, the exact held totals past 2^63 and the bank read requested in the cycle before the commit. ``tb_mrg_leg_top``: a directed multi-leg smoke of the small build with a bench of its own and the ``dv/formal`` checkers bound, covering an accepted two- and four-leg group, a message held behind a group, a broken sequence, a group rejected for one leg's reason, a stray leg, a leg 0 with a bad count and a timeout, each outcome at ``A + 20 + 4i``. The benches of share limits per security are listed in Positions tests.
+     - ``tb_mrg_expo``: the exposure unit against a bench reference, with totals carried past 2^64, multi-leg groups checked on both sides beside single orders, and the report amounts with one multiplier per leg. ``tb_mrg_thr``: the throttle unit with one to four tokens per unit against a bench reference. ``tb_mrg_oid``: the open-order table against ``tb_mrg_oid_ref``, lifecycle, forwarding, ``BUSY``, collisions and a fill to the committed count. ``tb_mrg_vol_band``: the volatility and band units of both builds against the C model and against a state, result and band that the bench keeps for every operation from the rules of the specification. Its last phase sends status messages: auctions with late prints and a reopening print, a status and a trade on one instrument from two lanes at every skew, back-to-back traffic on one and two instruments, and every malformed-status rule. ``tb_mrg_luld``: the plan unit, with the operation in U and the class record in U + 1, every plan write and its cycle against a 64-bit reference of the collar, every extension count, rounding at exactly one half and one below, saturation of the fraction and of both edges, the minimum width, the published edges, ``NONE`` and ``HALTED``, statuses and re-band operations of one instrument back to back, class changes and a reset in mid-traffic, then 60,000 random cycles on few instruments (``tb_mrg_luld_large`` on the large build). ``tb_mrg_ref``: the reference tables, with bands and plan entries written beside the commits, a write seen by a read in the next cycle and not in its own, an instrument commit that leaves the plan entry, and a reset in mid-run after which every table reads cleared. ``tb_mrg_band_sqrt``: the square root against an independent check of every root. ``tb_mrg_leg_lane``: the lane part of ``mrg_leg`` against a bench model of the lane sequence, with random collar results that include ``HALTED``, ``LIMIT_UP`` and ``LIMIT_DOWN``, with groups, broken sequences of every kind, stray legs and timeouts, checking unit strobes and ``k``, pacing, the unit's lane reason, the exact held totals past 2^63 and the bank read requested in the cycle before the commit. ``tb_mrg_leg_top``: a directed multi-leg smoke of the small build with a bench of its own and the ``dv/formal`` checkers bound, covering an accepted two- and four-leg group, a message held behind a group, a broken sequence, a group rejected for one leg's reason, a stray leg, a leg 0 with a bad count and a timeout, each outcome at ``A + 20 + 4i``. The benches of share limits per security are listed in Positions tests.
    * - Library tests
      - ``dv/lib``
      - ``lib``, ``lib_behavioural`` and ``lib_random_start``: every mapping of the RAM wrapper, the FIFO, the reciprocal ROM and the reset synchronizer.
