@@ -902,7 +902,7 @@ The class parameters and the instrument's class used are those in force in the u
 Re-band sweep
 ~~~~~~~~~~~~~
 
-A class commit or an instrument commit starts a re-band sweep, which rewrites bands that no market data may touch soon. The sweep keeps a position ``s`` and a count ``r``, both zero after reset. A commit in cycle ``W`` sets ``r`` to the number of instruments at the start of cycle ``W + 3``. In every cycle with ``r > 0`` in which no market-data update has its merge cycle, a re-band operation for instrument ``s`` takes that cycle as its merge cycle, ``s`` advances by one (wrapping to 0 after the last instrument) and ``r`` decrements. A re-band operation changes no state. It writes the band computed from the state and the parameters in force, exactly as an update does, and for an instrument whose last status is ``AUCTION`` it also writes the plan entry, with the collar computed from that status and the class parameters in force (see Limit-up and limit-down plan). At full market-data rate a sweep completes within ``2 * instruments + 40`` cycles of its commit, so a class commit re-collars every instrument in an auction within that bound.
+A class commit or an instrument commit starts a re-band sweep, which rewrites bands that no market data may touch soon. The sweep keeps a position ``s`` and a count ``r``, both zero after reset. A commit in cycle ``W`` sets ``r`` to the number of instruments at the start of cycle ``W + 3``. In every cycle with ``r > 0`` in which no market-data update has its merge cycle, a re-band operation for instrument ``s`` takes that cycle as its merge cycle, ``s`` advances by one (wrapping to 0 after the last instrument) and ``r`` decrements. A re-band operation changes no state. It writes the band computed from the state and the parameters in force, exactly as an update does, and for an instrument whose last status is ``AUCTION`` it also writes the plan entry, with the collar computed from that status and the class parameters in force (see Limit-up and limit-down plan). At full market-data rate a sweep completes within ``2 * instruments + 40`` cycles of its commit, so a class commit re-collars every instrument in an auction within that bound: the last re-band operation of the sweep takes its merge cycle ``U`` within it, and its plan entry is seen by orders with ``A >= U + 34``.
 
 Limit-up and limit-down plan
 ----------------------------
@@ -972,7 +972,7 @@ Visibility
    * - Event
      - Seen by
    * - Band written by an update or re-band operation with merge cycle ``U``
-     - New orders and replaces with ``A >= U + 34``
+     - New orders, replaces and legs with ``A >= U + 34``
    * - Plan entry written by a status or re-band operation with merge cycle ``U``
      - New orders, replaces and legs with ``A >= U + 34``
    * - Commit of an instrument record in cycle ``W``
