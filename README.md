@@ -1,6 +1,6 @@
 # Merenguix-PTR
 
-Merenguix-PTR is an inline pre-trade risk gate in SystemVerilog. It sits between a strategy engine and an order-entry TCP engine and checks every order, cancel and replace at one order per clock at 390.625 MHz. Orders are checked against a price collar scaled by each instrument's live volatility, fat-finger limits, per-account exposure, share limits per security across venues, duplicate client order IDs and rate throttles, and are then released unchanged or answered with a reject message. Multi-leg orders of two to four legs are checked leg by leg and accepted or rejected as one. Execution reports release the exposure that orders reserved, and trade and quote updates drive the collar.
+Merenguix-PTR is an inline pre-trade risk gate in SystemVerilog. It sits between a strategy engine and an order-entry TCP engine and checks every order, cancel and replace at one order per clock at 390.625 MHz. Orders are checked against a price collar scaled by each instrument's live volatility, fat-finger limits, per-account exposure, share limits per security across venues, duplicate client order IDs and rate throttles, and are then released unchanged or answered with a reject message. Multi-leg orders of two to four legs are checked leg by leg and accepted or rejected as one. Execution reports release the exposure that orders reserved, and trade and quote updates drive the collar. Status messages from the feed handler carry each listing's state under a limit-up and limit-down plan, and orders are checked against the published band in continuous trading, against an auction collar that the gate computes, and are refused while the listing is halted.
 
 ```
  ord_in[i] ─► mrg_ord_rx ─► mrg_ref ─► mrg_collar ─► mrg_leg lane part
@@ -12,6 +12,7 @@ Merenguix-PTR is an inline pre-trade risk gate in SystemVerilog. It sits between
                                        ─► mrg_expo, mrg_pos ───────┘
  rpt_in[j] ─► mrg_exec ─► merge ─► mrg_oid, mrg_leg table ─► amounts ─► mrg_expo, mrg_pos
  md_in[m]  ─► mrg_vol ─► variance ─► mrg_band ─► mrg_ref bands
+                    └──► mrg_luld status table ─► auction collar ─► mrg_ref plan entries
  s_axil    ─► mrg_cfg ─► table commits, kill, counters
 ```
 
@@ -23,6 +24,7 @@ Merenguix-PTR is an inline pre-trade risk gate in SystemVerilog. It sits between
 - Collar, maximum quantity and maximum notional checks, per-account exposure with check-and-reserve in serial lane order, a four-bank hashed open-order table with duplicate-ID rejects and order lifecycle, session and account token-bucket throttles, and a kill switch.
 - Multi-leg orders: two to four legs on one lane, each checked against its own instrument's band and fat-finger limits, one commit for the group with both exposure sides and n throttle tokens, per-leg releases by execution reports, a leg timeout, and the outcomes of all legs released back to back.
 - Positions across venues: every instrument names its security, and each security has a maximum long and a maximum short in shares, checked for every order, replace and leg in the one commit against the open buy, open sell and position summed over every venue and account. Outside fills (report type 0x26) move positions for fills from venues the gate does not route, and a staged share read returns a security's position and open quantities.
+- Limit-up and limit-down bands tied to auction state: status messages (type 0x32) with the states NONE, CONTINUOUS, AUCTION and HALTED, the published edges taken as they are, an auction collar per class that widens with each extension and is rounded to the nearest tick, the reasons HALTED, LIMIT_UP and LIMIT_DOWN for every new order, replace and leg, a per-instrument flag that fails closed until the first status after a reset, and an auction gap in the volatility state that keeps auction prints out of the variance. The volatility band is checked in every state.
 - One fixed pass latency for accepts and rejects.
 - Registered ports: every ready and valid comes from a register, and no input reaches an output through logic alone.
 
@@ -32,7 +34,7 @@ The specification is [doc/interface.rst](doc/interface.rst). The design is descr
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | RTL, file lists (`core.f` shared, `small.f`, `large.f` and `pnr.f` per build), library in `rtl/lib/`, lint waivers |
+| `rtl/` | RTL, file lists (`core.f` shared, `small.f`, `large.f` and `pnr.f` per build), library in `rtl/lib/`, lint waivers. The three build tops share one port list, `rtl/mrg_build_ports.svh`, sized by each top's configuration, so each build's file list adds `+incdir+rtl`. |
 | `dv/` | reference model (`dv/model`), top-level testbench (`dv/tb`), unit testbenches (`dv/unit`), scripts |
 | `doc/` | specification and design documents |
 | `syn/` | constraints and layout settings |
