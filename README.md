@@ -69,24 +69,28 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Pass latency, last beat in to first beat out, accepts and rejects | one fixed value, at most 24 cycles | 20 cycles for every message of every top-level test on both builds without output backpressure (200,004 of 200,004 in the throughput run), counted for a held runt from the end of its hold | `make test` |
 | Large-build throughput | four lanes each sending one order every four cycles, with full-rate reports and market data, no ingress backpressure | 200,000 orders in 200,036 cycles, no ingress backpressure | `make test` (`top_throughput_large_1`) |
 | Large-build throughput with share checks | as above, with share limits enabled on every security, outside fills and busy report lanes | 200,000 orders in 200,002 cycles, no ingress backpressure, 200,004 of 200,004 messages at a latency of 20 cycles, on commit `368bd42` | `make test` (`top_pos_throughput_large_1`) |
+| Large-build throughput with statuses | as above, with one market-data message in ten a status, and statuses seen within 40 cycles | 200,000 orders in 200,065 cycles, no ingress backpressure, every latency 20 cycles, every status's plan entry in force for orders 36 or 37 cycles after its last beat | `make test` (`top_luld_throughput_large_1`) |
 | Multi-leg release | outcome `i` of a group or sequence unit leaves from `A_last + 20 + 4i`, back to back on one output | 40,000 of 40,000 outcomes at that cycle with groups on all four lanes (30,849 at index 0, 4,588 at 1, 3,045 at 2 and 1,518 at 3), 9,152 of them legs held for their group, and 36,600 lane cycles (18.6%) of ingress hold past the single-message four cycles, which the held-`tlast` rule gives after a unit of several outcomes. On one lane of the small build, 20,000 messages with every outcome at that cycle and 25.2% of lane cycles held | `make test` (`top_legs_throughput_large_1`, `top_legs_rate_1`) |
 | Ingress readiness | `ord_in_tready` low only for initialization, a held `tlast` and egress room, in the cycles the specification gives | predicted from the rule and matched on every cycle of every top-level test of both builds, with random output backpressure in `backpressure`, `random` and their large copies (20,205 lane cycles predicted low for egress room in `backpressure.1`) | `make test` |
 | Combinational paths from an input port to an output port | none | none in either build (29 input and 19 output ports) | `make elab` |
 | Market-data visibility | every order arriving more than 40 cycles after the update | every order with an arrival cycle at least 34 cycles after the update's merge, which is at most 37 cycles after its last beat | `make test` (`top_band_live_1`) |
+| Plan-entry visibility | a status or a re-band of an instrument in auction seen by orders with `A >= U + 34`, and not before | orders at `A = U + 33` checked against the old entry and at `U + 34` against the new one after statuses of every state, and a status and an order on one instrument in the same cycle, on every lane of the large build | `make test` (`top_luld_race_1`, `top_luld_race_large_1`) |
+| Auction collar | bit for bit as specified, rounded at halves up, with the minimum width and saturation | every plan write and its cycle equal to a 64-bit reference in `tb_mrg_luld` (in the large run 76 writes at exactly one half, 66 one below, 3,048 saturated fractions, 5,078 saturated low and 6,995 saturated high edges, 5,903 at the minimum width), and every top-level outcome equal to the model's | `make test` (`tb_mrg_luld`, `tb_mrg_luld_large`, `luld_edges`) |
+| Re-collar after a class commit | every instrument in auction re-collared within the sweep bound of `2 * instruments + 40` cycles | on the large build the last of 32 instruments in auction spread over the range was re-collared at `W + 32,200`, against 32,808 | `make test` (`top_luld_class_large_1`) |
 | Share visibility | a report's share and position effect seen by orders with `R + 16 <= I`, and not before | orders at `I = R + 15` checked without the effect and at `R + 16` with it, for cancelled reports, outside fills and a group's cancel, on both builds, and on four lanes in one cycle on the large build | `make test` (`top_pos_race_1`, `top_pos_race_large_1`) |
 | Share read | the write response of `SEC_READ` at `T + 5 <= W <= T + 10`, the snapshot counting the commits with `C <= W - 4` and the reports with `R <= W - 21` | every read of every top-level test within the bound (471 reads in the CI run of `368bd42`, at `W - T` of 5, 6 and 7) and its six registers equal to the model's snapshot at `W`, the four edges of the counting hit in `pos_read` on both builds | `make test` |
-| Sigma against double precision after warm-up | within 1% or one tick | worst case 0.4% of the allowance over 2,773 trades | `make test` (`vol_numpy`) |
+| Sigma against double precision after warm-up | within 1% or one tick, across auctions as well | worst case 0.4% of the allowance over 2,773 trades without statuses. With auctions, halts, late prints and reopenings, worst case 0.4% of the allowance over the trades after a reopening (772 on the small build, 1,033 on the large and 48,494 in a series from the model), and every print in a gap left the variance unchanged | `make test` (`vol_numpy`) |
 | Floor square root | r^2 <= x < (r+1)^2 | 22,291 values, boundary sweep and random, none outside | `make test` (`tb_mrg_band_sqrt`, `vol_numpy`) |
 | Open-order table fill | committed count with random IDs, no set-full reject | 8,192 random IDs, no `TABLE_FULL` | `make test` (`tb_mrg_oid`) |
 | Line and branch coverage of `rtl/`, and the testbench's cover points, over every unit and top-level run under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.7% of line points (781 of 783) and 99.9% of branch points (847 of 848) in total on commit `98340d1`, as on `368bd42`, every unit at least 98.6% (`pos` 100% of 121 line and 56 branch points), 120 of 120 cover points hit | `make coverage` |
 | Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band proved by k-induction, reserved exposure equal to the sum over open orders to a bound of 24 cycles from reset in CI and 26 at sign-off, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 18 cycles from reset in CI and 24 at sign-off (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled. Per security and side, reserved less released shares equal to the share reservations of the open entries in every cycle to 18 cycles from reset in CI and 19 at sign-off, with its cover reaching a share reject and a fill and a cancel that release shares. `make formal` passed with 22 of 22 runs in the CI runs of `368bd42` and `98340d1`, and `make formal-signoff` with 3 of 3 on `9326df4`, which changes no formal file | `make formal`, `make formal-signoff` |
 | Mutants | every row killed or proved equivalent, at most two waived | of the 94 rows, in the CI run of `98340d1`: 79 killed by their tests and 15 proved equivalent (13 by eqy, m49 and m75 by SymbiYosys on a miter of both designs), none waived and none open | `make mutants` |
-| Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on commit `816fdd1`, which has the RTL of `368bd42`, 1,009,847 cells (113,421 registers) and 21,072 register-file macros, +23 ps by the synthesis estimate of the layout (the same on `54faa93`), worst path from `u_top.u_exec.u_amt.before_part_q` to `before_over_q` of the same unit. On the multi-leg RTL 805,457 cells and +63 ps | `make synth` |
-| Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on commit `816fdd1`, 444,958 cells after synthesis and 594,169 after layout, 471 register-file macros, 585,459 of 585,459 nets routed, 0 violations, setup slack +126.6 ps (slow) and +1,043.7 ps (fast), hold slack +36.0 ps (slow) and +17.0 ps (fast), 2,422 s on three cores. The same figures on `54faa93` | `make pnr-layout` |
-| Equivalence of the routed reduced build with its RTL | every proof passes | on commit `816fdd1`, in one `make -j3 pnr` of 42.5 minutes: the seventeen unit modules (the volatility unit as its four parts, the leg table and its lane part each as its own, and `mrg_pos`) and the top level proved against the RTL at `CFG_PNR`, the longest (`mrg_pos`) in 320 s, and the routed netlist proved against the synthesized one register by register in 32 s | `make pnr` |
+| Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on commit `7d0d2f2`, whose RTL differs from the release's only by the shared carry-save functions and the shared port list of the build tops (which left the reduced build's netlist byte for byte the same), 1,049,431 cells (120,580 registers) and 22,224 register-file macros, +50 ps by the synthesis estimate of the layout, worst path from `u_top.u_exec.u_amt.leg_part_q` to `leg_over_q` of the same unit. The plan path's worst endpoint is the high partial product of `P * f` in `mrg_luld`, from the fraction register, at +7.1 ps with ideal clocks and unbuffered nets, and no plan path is among the estimate's worst. On the positions RTL 1,009,847 cells and +23 ps | `make synth` |
+| Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on commit `597c6fb`, which has the release's RTL, 472,312 cells after synthesis and 621,724 after layout, 475 register-file macros, 615,438 of 615,438 nets routed, 0 violations, setup slack +79.2 ps (slow) and +1,016.5 ps (fast), hold slack +27.9 ps (slow) and +14.7 ps (fast), 1,164 s on three cores | `make pnr-layout` |
+| Equivalence of the routed reduced build with its RTL | every proof passes | not met on commit `597c6fb`, in one `make -j3 pnr`: of the eighteen unit modules (the volatility unit as its four parts, the leg table and its lane part each as its own, `mrg_pos` and `mrg_luld`), seventeen were proved against the RTL at `CFG_PNR` (`mrg_luld` in 7 s, the longest `mrg_pos` in 324 s), the top level in 4 s and the routed netlist against the synthesized one in 29 s, but the proof of `mrg_vol_var` gave no answer within its one-hour limit (3,591 s, 15 compare points open) beside a coverage and formal run, where it took 145 s on `816fdd1` (see the known issues) | `make pnr` |
 | CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within the two-hour limit on 2 cores | 41.8 minutes on 8 cores on commit `98340d1` (306 CPU-minutes), passing with `162 passed, 0 failed`, and 42.5 minutes on `368bd42`. On 2 cores (`taskset -c 0,1`, other work on the other six) the run of the same commit was stopped after 122 minutes, past the two-hour limit, with the mutants, coverage, lint and every formal run passed and 74 of the 160 tests run, none failed (see the known issues and [tools/README.rst](tools/README.rst)) | `.ci/run` |
-| Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on commit `816fdd1`. On the netlist of an earlier multi-leg commit (before the last assertions and the removal of unread lane flops), the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
-| Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on commit `816fdd1`, the small build's netlist and the reduced build's synthesized and routed netlists: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles (small) and 67 cycles (reduced), `STATUS` reads initialization done | `make gl-xstart` |
+| Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on commit `b3f25f0`, which has the release's RTL and testbench. On the netlist of an earlier multi-leg commit, the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
+| Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on commit `b3f25f0`, the small build's netlist: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles, `STATUS` reads initialization done. The reduced build's synthesized and routed netlists were last started from unknown values on `816fdd1` (ready after 67 cycles) | `make gl-xstart` |
 
 The layout, its timing and the equivalence proofs run on the reduced build `mrg_pnr` (configuration `CFG_PNR`), because the small and large builds exceed the size the layout flow handles, and the 128x64 register file, which only they use, left M4 end-to-end spacing violations at the router. The reduced build keeps every unit and every pipeline of the design at one lane each, and the sign-off rules allow reduced sizes past 40,000 cells. The routed netlist is proved equal to the RTL unit by unit: each unit of `mrg_top` (the volatility unit as its four parts) is kept as its own module in synthesis and proved against its RTL at `CFG_PNR`, the top level is proved with the units as boxes, and the routed netlist is proved against the synthesized one register by register. The commands and settings of each step are in [tools/README.rst](tools/README.rst).
 
