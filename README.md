@@ -102,10 +102,17 @@ Release 1.1 adds multi-leg orders to release 1.0: two to four legs on one lane, 
 
 Release 1.2 adds positions across venues to release 1.1: the security of every instrument, a maximum long and a maximum short per security checked for every order, replace and leg in the one commit against the open buy, open sell and position summed over every venue and account, the reasons `POSITION_LONG` and `POSITION_SHORT`, outside fills, the staged share read, and the unit `mrg_pos`. The pass latency stays 20 cycles. The whole CI run passed on commit `368bd42`, and the release is marked on the commit that records its results, which changes documents only (`v1.2` where tags are kept). The synthesis, layout, equivalence and gate-level figures were measured on commit `816fdd1`, which has the release's RTL, with `make pnr` run as one command. Three items of its closure were not met at the release: the CI run misses its time on 8 cores after two attempts and passes the two-hour limit on 2 cores, mutant m75 was open, and the share property is checked formally only to 18 cycles in CI and 19 at sign-off, short of the first released share write. The CI time and the share property are still among the known issues, and m75 has since been proved equivalent.
 
+Release 1.3 adds limit-up and limit-down bands tied to auction state to release 1.2: the status message on the market-data lanes with every malformed case dropped and counted, the states `NONE`, `CONTINUOUS`, `AUCTION` and `HALTED` and `UNKNOWN` after initialization, the published edges taken as they are, the auction collar computed bit for bit from per-class fractions and re-collared by the sweep after a class commit, the instrument's `PLAN_REQUIRED` flag, the reasons `HALTED`, `LIMIT_UP` and `LIMIT_DOWN` for every new order, replace and leg with `PRICE_BAND` still checked in every state, the auction gap in the volatility state, the new registers and counters, and the unit `mrg_luld`. The pass latency stays 20 cycles. The review of the feature is rows 30 to 34 of [doc/design_review.rst](doc/design_review.rst). Two items of its closure are not met, and both are in the known issues: the proof of `mrg_vol_var` in `make pnr` gave no answer within its limit, and the whole CI run was timed on 8 cores only, not pinned to two cores.
+
 ## Known issues
 
 Each line is a failing check, a missed target, a step not yet run or a weakness found by a test, a review or by reading, with its reason. None of them fails CI.
 
+- The proof of the routed reduced build's `mrg_vol_var` against its RTL in `make pnr` ended with no answer after 3,591 s of its one-hour limit on commit `597c6fb` (15 compare points open), while a coverage and formal run shared the machine, so `make pnr` failed there. The same proof took 145 s on `816fdd1`. The unit's class parameters now carry the three auction fields, which it passes on unread. Every other unit, the top level and the routed netlist were proved. This is the first attempt on the plan-band RTL.
+- The whole CI run of release 1.3 was timed on 8 cores only. No run pinned to two cores was made for it, so the two-core figures below are those of earlier commits.
+- The band proof starts at the plan table's write port. The status decode, the status table and the collar arithmetic of `mrg_luld` are checked in simulation only (`tb_mrg_luld` against a 64-bit reference, and every top-level outcome against the model), not formally. The proof of mutant m110 holds both designs with two instruments, takes the status table's read word in a cycle without a read as one unknown shared by both designs, and does not prove that the table size is irrelevant (see [dv/mutants/README.rst](dv/mutants/README.rst)).
+- The cover points of the plan state at an order's check and of a re-band write of an instrument in auction are fed by the testbench from the model's plan writes, because the ports do not show the plan entry. A design that wrote a wrong plan entry is caught by the scored outcomes, not by these points.
+- The partial product of `P * f` in `mrg_luld` meets the clock with 7.1 ps to spare with ideal clocks and unbuffered nets in `make synth` on the large build, which is little margin for a change of corner or synthesis settings.
 - Reserved exposure equal to the sum over open orders is checked by SymbiYosys only as a bounded model check at small sizes, of 24 cycles from reset in `make formal` and 26 in `make formal-signoff`, with its supporting invariants checked in every cycle to a depth of 12 (`make formal`). k-induction did not close in two attempts. The second states a lemma that ties every lookup in flight in `mrg_oid_pipe` and `mrg_oid_commit` to the table (`make formal-oid.prove`), but its own induction step was not decided in 15 minutes, and the invariants that the `mrg_expo` and `mrg_exec_amt` pipelines need are not written. A bounded check that drives one order through new, acknowledged, partial fill, replace, replaced, cancel and cancelled with a second order on the account (`make formal-expo.lifecycle`) did not finish in 20 minutes and runs outside `make formal`. Only its cover, which reaches the whole lifecycle in cycle 29, is part of `make formal`. The same invariants run as concurrent SVA in every top-level test (see [dv/formal/README.rst](dv/formal/README.rst)).
 - The share property (per security and side, reserved less released shares equal to the share reservations of the open entries) is checked formally only as a bounded check at small sizes with every `ENABLE` clear: in every cycle to 18 cycles from reset in `make formal` and to 19 in `make formal-signoff`. Neither depth reaches the first released share write, which lands at the end of cycle 24. A run to 26 cycles (`make formal-share.deep`) gave no answer with two engines in two attempts (36 and 16 minutes), and the group tasks (`make formal-share.groups`) were not decided. Released share totals are therefore checked by the share assertions in every top-level test and by `tb_mrg_pos`, not formally. Outside fills, positions and the share read are not in the formal job.
 - `make formal` runs three bounded checks at a lower depth than at sign-off to shorten CI: the exposure sum to 24 cycles instead of 26, with groups to 18 instead of 24, and the share sum to 18 instead of 19. Runs that need the last cycles (an order issued in cycle 13 or 14 or a report merged in cycle 6 or 7 for the exposure sum, any group report at a quiescent cycle) are checked only by `make formal-signoff`, which is not part of CI. `make -j3 formal-signoff` passed on commit `9326df4` (`formal-signoff: 3 passed, 0 failed`) in 13.6 minutes on six cores shared with other work.
