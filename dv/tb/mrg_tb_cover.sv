@@ -1330,6 +1330,9 @@ module mrg_tb_cover
   cp_reject_group_replace: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectGroupReplace]);
   cp_reject_position_long: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectPositionLong]);
   cp_reject_position_short: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectPositionShort]);
+  cp_reject_halted: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectHalted]);
+  cp_reject_limit_up: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectLimitUp]);
+  cp_reject_limit_down: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRejectLimitDown]);
 
   // Accepted messages on ord_out
   cp_accept_new: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpAcceptNew]);
@@ -1453,4 +1456,18 @@ module mrg_tb_cover
   cp_replace_security_mismatch: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpReplaceSecurityMismatch]);
   cp_outside_malformed: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpOutsideMalformed]);
   cp_pos_fill_races_replaced: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpPosFillRacesReplaced]);
+
+  // Limit-up and limit-down plan
+  cp_md_status: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpMdStatus]);
+  cp_status_malformed: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpStatusMalformed]);
+  cp_plan_unknown_check: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpPlanUnknownCheck]);
+  cp_plan_none_check: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpPlanNoneCheck]);
+  cp_plan_continuous_check: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpPlanContinuousCheck]);
+  cp_plan_auction_check: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpPlanAuctionCheck]);
+  cp_plan_halted_check: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpPlanHaltedCheck]);
+  cp_plan_unknown_required: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpPlanUnknownRequired]);
+  cp_gap_trade: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpGapTrade]);
+  cp_gap_clear: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpGapClear]);
+  cp_status_trade_same_cycle: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpStatusTradeSameCycle]);
+  cp_reband_auction: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRebandAuction]);
 endmodule
