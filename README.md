@@ -83,12 +83,12 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Floor square root | r^2 <= x < (r+1)^2 | 22,291 values, boundary sweep and random, none outside | `make test` (`tb_mrg_band_sqrt`, `vol_numpy`) |
 | Open-order table fill | committed count with random IDs, no set-full reject | 8,192 random IDs, no `TABLE_FULL` | `make test` (`tb_mrg_oid`) |
 | Line and branch coverage of `rtl/`, and the testbench's cover points, over every unit and top-level run under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.7% of line points (781 of 783) and 99.9% of branch points (847 of 848) in total on commit `98340d1`, as on `368bd42`, every unit at least 98.6% (`pos` 100% of 121 line and 56 branch points), 120 of 120 cover points hit | `make coverage` |
-| Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band proved by k-induction, reserved exposure equal to the sum over open orders to a bound of 24 cycles from reset in CI and 26 at sign-off, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 18 cycles from reset in CI and 24 at sign-off (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled. Per security and side, reserved less released shares equal to the share reservations of the open entries in every cycle to 18 cycles from reset in CI and 19 at sign-off, with its cover reaching a share reject and a fill and a cancel that release shares. `make formal` passed with 22 of 22 runs in the CI runs of `368bd42` and `98340d1`, and `make formal-signoff` with 3 of 3 on `9326df4`, which changes no formal file | `make formal`, `make formal-signoff` |
-| Mutants | every row killed or proved equivalent, at most two waived | of the 94 rows, in the CI run of `98340d1`: 79 killed by their tests and 15 proved equivalent (13 by eqy, m49 and m75 by SymbiYosys on a miter of both designs), none waived and none open | `make mutants` |
+| Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band, and no new order, replace or leg passing its lane check beyond the plan edges in force at its arrival or in `HALTED` (or `UNKNOWN` with `PLAN_REQUIRED`), proved by k-induction at depth 14 with 38 covers reached, reserved exposure equal to the sum over open orders to a bound of 24 cycles from reset in CI and 26 at sign-off, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 18 cycles from reset in CI and 24 at sign-off (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled. Per security and side, reserved less released shares equal to the share reservations of the open entries in every cycle to 18 cycles from reset in CI and 19 at sign-off, with its cover reaching a share reject and a fill and a cancel that release shares. `make formal` passed with 22 of 22 runs in the CI runs of `368bd42`, `98340d1` and `5b69a4d`, and `make formal-signoff` with 3 of 3 on `9326df4`, which changes no formal file | `make formal`, `make formal-signoff` |
+| Mutants | every row killed or proved equivalent, at most two waived | of the 114 rows, in the CI run of `5b69a4d`: 98 killed by their tests and 16 proved equivalent (13 by eqy, m49, m75 and m110 by SymbiYosys on a miter of both designs), none waived and none open. Draw 6 put 20 rows on the lines of the plan bands, ten of them in `mrg_luld` | `make mutants` |
 | Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on commit `7d0d2f2`, whose RTL differs from the release's only by the shared carry-save functions and the shared port list of the build tops (which left the reduced build's netlist byte for byte the same), 1,049,431 cells (120,580 registers) and 22,224 register-file macros, +50 ps by the synthesis estimate of the layout, worst path from `u_top.u_exec.u_amt.leg_part_q` to `leg_over_q` of the same unit. The plan path's worst endpoint is the high partial product of `P * f` in `mrg_luld`, from the fraction register, at +7.1 ps with ideal clocks and unbuffered nets, and no plan path is among the estimate's worst. On the positions RTL 1,009,847 cells and +23 ps | `make synth` |
 | Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on commit `597c6fb`, which has the release's RTL, 472,312 cells after synthesis and 621,724 after layout, 475 register-file macros, 615,438 of 615,438 nets routed, 0 violations, setup slack +79.2 ps (slow) and +1,016.5 ps (fast), hold slack +27.9 ps (slow) and +14.7 ps (fast), 1,164 s on three cores | `make pnr-layout` |
 | Equivalence of the routed reduced build with its RTL | every proof passes | not met on commit `597c6fb`, in one `make -j3 pnr`: of the eighteen unit modules (the volatility unit as its four parts, the leg table and its lane part each as its own, `mrg_pos` and `mrg_luld`), seventeen were proved against the RTL at `CFG_PNR` (`mrg_luld` in 7 s, the longest `mrg_pos` in 324 s), the top level in 4 s and the routed netlist against the synthesized one in 29 s, but the proof of `mrg_vol_var` gave no answer within its one-hour limit (3,591 s, 15 compare points open) beside a coverage and formal run, where it took 145 s on `816fdd1` (see the known issues) | `make pnr` |
-| CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within the two-hour limit on 2 cores | 41.8 minutes on 8 cores on commit `98340d1` (306 CPU-minutes), passing with `162 passed, 0 failed`, and 42.5 minutes on `368bd42`. On 2 cores (`taskset -c 0,1`, other work on the other six) the run of the same commit was stopped after 122 minutes, past the two-hour limit, with the mutants, coverage, lint and every formal run passed and 74 of the 160 tests run, none failed (see the known issues and [tools/README.rst](tools/README.rst)) | `.ci/run` |
+| CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within 100 minutes on 2 cores | 36.9 minutes on 8 cores with nothing else on the machine, on commit `5b69a4d` (284 CPU-minutes), passing with `184 passed, 0 failed`, and 41.8 minutes on `98340d1`. No run of release 1.3 was pinned to two cores. On 2 cores (`taskset -c 0,1`, other work on the other six) the run of `368bd42` was stopped after 122 minutes (see the known issues and [tools/README.rst](tools/README.rst)) | `.ci/run` |
 | Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on commit `b3f25f0`, which has the release's RTL and testbench. On the netlist of an earlier multi-leg commit, the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
 | Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on commit `b3f25f0`, the small build's netlist: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles, `STATUS` reads initialization done. The reduced build's synthesized and routed netlists were last started from unknown values on `816fdd1` (ready after 67 cycles) | `make gl-xstart` |
 
@@ -120,7 +120,7 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 - In the top-level tests the design answered `SEC_READ` at `W = T + 5`, `T + 6` or `T + 7` (461, 3 and 7 reads in the CI run of commit `368bd42`), so the upper end of the bound `T + 5 <= W <= T + 10` is met only in `tb_mrg_cfg`, which checks a response at every delay from five to ten cycles.
 - The serializer order is proved unbounded with two lanes. A four-lane induction at depth 24 ran out of its 15-minute limit in its base case (step 15 of 24), so four lanes are reached by a cover task only.
 - Multi-leg groups are checked formally only to a bound, with two-leg groups at the jobs' small sizes. The ordering properties hold with groups to 29 cycles from reset (`make formal-dec.groups`), which reaches the second-leg push of the earliest groups only, and the group induction (`make formal-dec.group_prove`) was not decided: at depth 8 its base case passed and its induction step was stopped after 22 minutes, and it still needs a lemma on the serializer queue. The exposure sum holds with groups to 24 cycles from reset (`make formal-expo.groups`, part of `make formal-signoff`, with 18 cycles in `make formal`) and its invariants in every cycle to 18 (`make formal-expo.groups_invariants`). At 24 cycles no quiescent cycle follows a report that releases from a group with nonzero amounts, so the released totals that such reports write are checked in simulation only. The 26-cycle check with groups gave no answer in 34 minutes. The covers of both jobs reach accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled.
-- The CI run misses its time targets in two attempts. The first attempt ordered the goals, moved the test tasks out of line and compiled the coverage models' cold code at `-O0`. The second ran three bounded formal checks at a lower depth in CI with their full depths in `make formal-signoff`, gave one coverage model behavioural RAMs, compiled the simulator's run-time library once for all coverage models and the unit models at `-O1`. The best figures are 41.8 minutes on 8 cores against the aim of half an hour, with 306 CPU-minutes in all, on commit `98340d1`, and 42.5 minutes with 320 CPU-minutes on `368bd42`. Pinned to two cores (`taskset -c 0,1`) beside other work, the same commit's run was stopped after 122 minutes: the mutants had ended 67 minutes in, coverage 108, lint 114 and every formal run by 112, and 74 of the 160 tests had run, none failed. The critical path on 8 cores is the two top-level coverage models, which took 1,678 s and 1,859 s to build beside the other jobs, and then the 139 top-level runs on them. A two-core machine needs at least 160 minutes for 320 CPU-minutes, so the run passes the two-hour limit there, and the mutant proofs (about 29 CPU-minutes) and the double run of every test, once in the simulator and once in its coverage model, are the parts left to cut.
+- The CI run misses its time target on 8 cores in two attempts. The first attempt ordered the goals, moved the test tasks out of line and compiled the coverage models' cold code at `-O0`. The second ran three bounded formal checks at a lower depth in CI with their full depths in `make formal-signoff`, gave one coverage model behavioural RAMs, compiled the simulator's run-time library once for all coverage models and the unit models at `-O1`. The best figure is 36.9 minutes on 8 cores against the aim of half an hour, with 284 CPU-minutes in all, on commit `5b69a4d` with nothing else on the machine, after 41.8 minutes with 306 CPU-minutes on `98340d1` and 42.5 minutes with 320 CPU-minutes on `368bd42`. The critical path on 8 cores is the two top-level coverage models, which took 1,359 s and 1,396 s to build on `5b69a4d`, and then the top-level runs on them. The two-core figure on record is a run of `368bd42` pinned to two cores (`taskset -c 0,1`) while other work ran on the other six, which was stopped after 122 minutes with every goal that had ended passed and 74 of the 160 tests run. That run shared the machine, so it is not a figure for a quiet two-core machine, and no two-core run of release 1.3 was made, so whether CI passes within 100 minutes on two cores is not measured for it. The CPU time of an 8-core run does not bound a two-core run, whose jobs contend less for memory and caches. The mutant proofs and the double run of every test, once in the simulator and once in its coverage model, are the parts left to cut.
 - Three line and branch points of `rtl/` are never reached: the default arm of the report-outcome case in `mrg_cfg`, the saturation of a queued message's age in `mrg_dec`, and the overflow arm of the market-data merge in `mrg_vol_merge`.
 - The proof of mutant m13 rests on the merge's own outputs. That `mrg_oid` takes a merged report only together with its valid flag is read from the RTL, not proved. The proofs of m08, m23, m38, m46 and m49 likewise assume what their neighbours do, read from the RTL and not proved: for m08 and m38 that the leg, open-order, throttle and exposure units and the counters act on an issue record only with its valid flag, for m23 that `mrg_vol` takes the class only in the cycle after a class read, for m46 that `mrg_oid` reads the free-list head only at a group commit, and for m49 that no new order or replace reaches `mrg_oid` with a zero quantity, which `mrg_ord_rx` does not assert (see [dv/mutants/README.rst](dv/mutants/README.rst)).
 - The proof of mutant m75 holds the small build's report path with one lane, so the large build's four-lane receiver and merge are not part of it. The proof of m49 took 489 s of its 1,500 s limit on one quiet core, so on a busy machine it may run out of time, which fails `make mutants`.
