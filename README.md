@@ -82,7 +82,7 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Sigma against double precision after warm-up | within 1% or one tick, across auctions as well | worst case 0.4% of the allowance over 2,773 trades without statuses. With auctions, halts, late prints and reopenings, worst case 0.4% of the allowance over the trades after a reopening (772 on the small build, 1,033 on the large and 48,494 in a series from the model), and every print in a gap left the variance unchanged | `make test` (`vol_numpy`) |
 | Floor square root | r^2 <= x < (r+1)^2 | 22,291 values, boundary sweep and random, none outside | `make test` (`tb_mrg_band_sqrt`, `vol_numpy`) |
 | Open-order table fill | committed count with random IDs, no set-full reject | 8,192 random IDs, no `TABLE_FULL` | `make test` (`tb_mrg_oid`) |
-| Line and branch coverage of `rtl/`, and the testbench's cover points, over every unit and top-level run under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.7% of line points (781 of 783) and 99.9% of branch points (847 of 848) in total on commit `98340d1`, as on `368bd42`, every unit at least 98.6% (`pos` 100% of 121 line and 56 branch points), 120 of 120 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/`, and the testbench's cover points, over every unit and top-level run under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.8% of line points (838 of 840) and 99.9% of branch points (919 of 920) in total in the CI run of `5b69a4d`, every unit at least 98.6% (`luld` 100% of 25 line and 42 branch points), 120 of 120 cover points hit. On `23fe02a`, which declares the fifteen plan cover points as cover properties, `make -j7 coverage` gave the same line and branch figures and 135 of 135 cover points hit | `make coverage` |
 | Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band, and no new order, replace or leg passing its lane check beyond the plan edges in force at its arrival or in `HALTED` (or `UNKNOWN` with `PLAN_REQUIRED`), proved by k-induction at depth 14 with 38 covers reached, reserved exposure equal to the sum over open orders to a bound of 24 cycles from reset in CI and 26 at sign-off, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 18 cycles from reset in CI and 24 at sign-off (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled. Per security and side, reserved less released shares equal to the share reservations of the open entries in every cycle to 18 cycles from reset in CI and 19 at sign-off, with its cover reaching a share reject and a fill and a cancel that release shares. `make formal` passed with 22 of 22 runs in the CI runs of `368bd42`, `98340d1` and `5b69a4d`, and `make formal-signoff` with 3 of 3 on `9326df4`, which changes no formal file | `make formal`, `make formal-signoff` |
 | Mutants | every row killed or proved equivalent, at most two waived | of the 114 rows, in the CI run of `5b69a4d`: 98 killed by their tests and 16 proved equivalent (13 by eqy, m49, m75 and m110 by SymbiYosys on a miter of both designs), none waived and none open. Draw 6 put 20 rows on the lines of the plan bands, ten of them in `mrg_luld` | `make mutants` |
 | Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on commit `7d0d2f2`, whose RTL differs from the release's only by the shared carry-save functions and the shared port list of the build tops (which left the reduced build's netlist byte for byte the same), 1,049,431 cells (120,580 registers) and 22,224 register-file macros, +50 ps by the synthesis estimate of the layout, worst path from `u_top.u_exec.u_amt.leg_part_q` to `leg_over_q` of the same unit. The plan path's worst endpoint is the high partial product of `P * f` in `mrg_luld`, from the fraction register, at +7.1 ps with ideal clocks and unbuffered nets, and no plan path is among the estimate's worst. On the positions RTL 1,009,847 cells and +23 ps | `make synth` |
@@ -102,7 +102,7 @@ Release 1.1 adds multi-leg orders to release 1.0: two to four legs on one lane, 
 
 Release 1.2 adds positions across venues to release 1.1: the security of every instrument, a maximum long and a maximum short per security checked for every order, replace and leg in the one commit against the open buy, open sell and position summed over every venue and account, the reasons `POSITION_LONG` and `POSITION_SHORT`, outside fills, the staged share read, and the unit `mrg_pos`. The pass latency stays 20 cycles. The whole CI run passed on commit `368bd42`, and the release is marked on the commit that records its results, which changes documents only (`v1.2` where tags are kept). The synthesis, layout, equivalence and gate-level figures were measured on commit `816fdd1`, which has the release's RTL, with `make pnr` run as one command. Three items of its closure were not met at the release: the CI run misses its time on 8 cores after two attempts and passes the two-hour limit on 2 cores, mutant m75 was open, and the share property is checked formally only to 18 cycles in CI and 19 at sign-off, short of the first released share write. The CI time and the share property are still among the known issues, and m75 has since been proved equivalent.
 
-Release 1.3 adds limit-up and limit-down bands tied to auction state to release 1.2: the status message on the market-data lanes with every malformed case dropped and counted, the states `NONE`, `CONTINUOUS`, `AUCTION` and `HALTED` and `UNKNOWN` after initialization, the published edges taken as they are, the auction collar computed bit for bit from per-class fractions and re-collared by the sweep after a class commit, the instrument's `PLAN_REQUIRED` flag, the reasons `HALTED`, `LIMIT_UP` and `LIMIT_DOWN` for every new order, replace and leg with `PRICE_BAND` still checked in every state, the auction gap in the volatility state, the new registers and counters, and the unit `mrg_luld`. The pass latency stays 20 cycles. The review of the feature is rows 30 to 34 of [doc/design_review.rst](doc/design_review.rst). Two items of its closure are not met, and both are in the known issues: the proof of `mrg_vol_var` in `make pnr` gave no answer within its limit, and the whole CI run was timed on 8 cores only, not pinned to two cores.
+Release 1.3 adds limit-up and limit-down bands tied to auction state to release 1.2: the status message on the market-data lanes with every malformed case dropped and counted, the states `NONE`, `CONTINUOUS`, `AUCTION` and `HALTED` and `UNKNOWN` after initialization, the published edges taken as they are, the auction collar computed bit for bit from per-class fractions and re-collared by the sweep after a class commit, the instrument's `PLAN_REQUIRED` flag, the reasons `HALTED`, `LIMIT_UP` and `LIMIT_DOWN` for every new order, replace and leg with `PRICE_BAND` still checked in every state, the auction gap in the volatility state, the new registers and counters, and the unit `mrg_luld`. The pass latency stays 20 cycles. The review of the feature is rows 30 to 34 of [doc/design_review.rst](doc/design_review.rst). The whole CI run passed in a fresh clone on commit `5b69a4d`. The later commits change documents, and declare the plan cover points as cover properties, after which `make coverage` passed again on `23fe02a`. The release is marked on the commit that records these results (`v1.3` where tags are kept). Two items of its closure are not met, and both are in the known issues: the proof of `mrg_vol_var` in `make pnr` gave no answer within its limit, and the whole CI run was timed on 8 cores only, not pinned to two cores.
 
 ## Known issues
 
