@@ -87,7 +87,7 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Mutants | every row killed or proved equivalent, at most two waived | of the 114 rows, in the CI run of `5b69a4d`: 98 killed by their tests and 16 proved equivalent (13 by eqy, m49, m75 and m110 by SymbiYosys on a miter of both designs), none waived and none open. Draw 6 put 20 rows on the lines of the plan bands, ten of them in `mrg_luld` | `make mutants` |
 | Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on commit `7d0d2f2`, whose RTL differs from the release's only by the shared carry-save functions and the shared port list of the build tops (which left the reduced build's netlist byte for byte the same), 1,049,431 cells (120,580 registers) and 22,224 register-file macros, +50 ps by the synthesis estimate of the layout, worst path from `u_top.u_exec.u_amt.leg_part_q` to `leg_over_q` of the same unit. The plan path's worst endpoint is the high partial product of `P * f` in `mrg_luld`, from the fraction register, at +7.1 ps with ideal clocks and unbuffered nets, and no plan path is among the estimate's worst. On the positions RTL 1,009,847 cells and +23 ps | `make synth` |
 | Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on commit `597c6fb`, which has the release's RTL, 472,312 cells after synthesis and 621,724 after layout, 475 register-file macros, 615,438 of 615,438 nets routed, 0 violations, setup slack +79.2 ps (slow) and +1,016.5 ps (fast), hold slack +27.9 ps (slow) and +14.7 ps (fast), 1,164 s on three cores | `make pnr-layout` |
-| Equivalence of the routed reduced build with its RTL | every proof passes | not met on commit `597c6fb`, in one `make -j3 pnr`: of the eighteen unit modules (the volatility unit as its four parts, the leg table and its lane part each as its own, `mrg_pos` and `mrg_luld`), seventeen were proved against the RTL at `CFG_PNR` (`mrg_luld` in 7 s, the longest `mrg_pos` in 324 s), the top level in 4 s and the routed netlist against the synthesized one in 29 s, but the proof of `mrg_vol_var` gave no answer within its one-hour limit (3,591 s, 15 compare points open) beside a coverage and formal run, where it took 145 s on `816fdd1` (see the known issues) | `make pnr` |
+| Equivalence of the routed reduced build with its RTL | every proof passes | not met on commit `597c6fb`, in one `make -j3 pnr`: of the eighteen unit modules (the volatility unit as its four parts, the leg table and its lane part each as its own, `mrg_pos` and `mrg_luld`), seventeen were proved against the RTL at `CFG_PNR` (`mrg_luld` in 7 s, the longest `mrg_pos` in 324 s), the top level in 4 s and the routed netlist against the synthesized one in 29 s, but the proof of `mrg_vol_var` gave no answer within its one-hour limit (3,591 s, 15 compare points open) beside a coverage and formal run, and a second attempt was stopped after 2,520 s with no answer, where it took 145 s on `816fdd1` (see the known issues) | `make pnr` |
 | CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within 100 minutes on 2 cores | 36.9 minutes on 8 cores with nothing else on the machine, on commit `5b69a4d` (284 CPU-minutes), passing with `184 passed, 0 failed`, and 41.8 minutes on `98340d1`. No run of release 1.3 was pinned to two cores. On 2 cores (`taskset -c 0,1`, other work on the other six) the run of `368bd42` was stopped after 122 minutes (see the known issues and [tools/README.rst](tools/README.rst)) | `.ci/run` |
 | Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on commit `b3f25f0`, which has the release's RTL and testbench. On the netlist of an earlier multi-leg commit, the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
 | Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on commit `b3f25f0`, the small build's netlist: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles, `STATUS` reads initialization done. The reduced build's synthesized and routed netlists were last started from unknown values on `816fdd1` (ready after 67 cycles) | `make gl-xstart` |
@@ -108,7 +108,7 @@ Release 1.3 adds limit-up and limit-down bands tied to auction state to release 
 
 Each line is a failing check, a missed target, a step not yet run or a weakness found by a test, a review or by reading, with its reason. None of them fails CI.
 
-- The proof of the routed reduced build's `mrg_vol_var` against its RTL in `make pnr` ended with no answer after 3,591 s of its one-hour limit on commit `597c6fb` (15 compare points open), while a coverage and formal run shared the machine, so `make pnr` failed there. The same proof took 145 s on `816fdd1`. The unit's class parameters now carry the three auction fields, which it passes on unread. Every other unit, the top level and the routed netlist were proved. This is the first attempt on the plan-band RTL.
+- The proof of the routed reduced build's `mrg_vol_var` against its RTL in `make pnr` ended with no answer after 3,591 s of its one-hour limit on commit `597c6fb` (15 compare points open), while a coverage and formal run shared the machine, so `make pnr` failed there. The same proof took 145 s on `816fdd1`. The unit's class parameters now carry the three auction fields, which it passes on unread. Every other unit, the top level and the routed netlist were proved. A second attempt (`make pnr-eqcheck-unit-mrg_vol_var` on the same netlist, which a new synthesis reproduced byte for byte) was stopped with no answer after 2,520 s, beside a coverage run for its first 25 minutes and alone after that. The miss is listed after these two attempts, and the cause is not known.
 - The whole CI run of release 1.3 was timed on 8 cores only. No run pinned to two cores was made for it, so the two-core figures below are those of earlier commits.
 - The band proof starts at the plan table's write port. The status decode, the status table and the collar arithmetic of `mrg_luld` are checked in simulation only (`tb_mrg_luld` against a 64-bit reference, and every top-level outcome against the model), not formally. The proof of mutant m110 holds both designs with two instruments, takes the status table's read word in a cycle without a read as one unknown shared by both designs, and does not prove that the table size is irrelevant (see [dv/mutants/README.rst](dv/mutants/README.rst)).
 - The cover points of the plan state at an order's check and of a re-band write of an instrument in auction are fed by the testbench from the model's plan writes, because the ports do not show the plan entry. A design that wrote a wrong plan entry is caught by the scored outcomes, not by these points.
