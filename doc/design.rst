@@ -709,3 +709,53 @@ The lane receiver of ``mrg_vol`` checks the status fields of beat 0 with the hea
 ``mrg_cfg`` stages ``PLAN_REQUIRED`` (``INS_FLAGS`` bit 2) with the instrument record and the three ``CLS_AUC_`` registers with the class record, so they reach ``class_tab`` with the rest of the class. Counters 14 and 15 count the status strobes of ``mrg_vol``, and ``REJECT_c`` runs to ``c = 28``. ``mrg_luld`` clears its status table in ``instruments`` cycles beside the other tables, and its ``init_done_o`` joins the block's initialization, so the initialization bound is unchanged. The class record is 128 bits wide with the auction fields, which puts 2,048 flops in the class table of ``mrg_cfg_stage`` and 4,096 in the two copies inside ``mrg_vol``.
 
 The top level asserts that every status is counted in its merge cycle, that every trade, quote and re-band operation writes its band and every status its plan entry in ``U + 34`` for its own instrument, and that a plan write and a band write in one cycle name the same instrument.
+
+Self-trade prevention
+---------------------
+
+Self-trade prevention adds one shared unit, ``mrg_stp``, beside ``mrg_expo`` and ``mrg_pos`` on the order stream. It holds the level table of every instrument and the self-trade groups of every account, adds its compares to the one commit loop and chooses the slot of every reference that a commit makes. Every other change is a field carried along an existing pipeline: the instrument, side and price of each leg from the lane part of ``mrg_leg``, the reference of each term in the open-order entry and of each leg in the leg record, and the references that a report removes, which ``mrg_oid`` forms beside its report result.
+
+Interfaces
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Cycle
+     - Content
+   * - ``stp_lane``
+     - ``mrg_leg`` lane part to ``mrg_dec``
+     - ``A + 4``, registered, with ``pos_lane``
+     - ``stp_lane_t`` of the unit completed in ``A``: instrument, side and price of each valid leg (the legs that ``pos_lane`` marks valid), and ``cross`` for a group two of whose legs on one instrument and opposite sides cross
+   * - ``iss_stp``
+     - ``mrg_dec`` to ``mrg_stp``, ``mrg_leg``
+     - ``I + 2``, with ``iss_pos``
+     - ``stp_lane_t`` of the issued unit. No leg is valid for a cancel or a unit issued with kind none.
+   * - ``acct_wr``
+     - ``mrg_cfg`` to ``mrg_stp``
+     - ``W + 1``
+     - ``acct_wr_t`` with ``stp``, the account's group and previous group, reduced by ``mrg_stp`` to ``log2(G)`` bits
+   * - ``stp_reason``
+     - ``mrg_stp`` to ``mrg_dec``
+     - ``C``, combinational
+     - ``SELF_TRADE``, ``STP_LEVELS`` or zero
+   * - ``stp_commit``
+     - ``mrg_stp`` to ``mrg_oid``, ``mrg_leg``
+     - ``C``, combinational, independent of the accept of ``C``
+     - ``stp_commit_t``: for each leg, whether the commit makes a reference and the bank and slot that it joins or claims if accepted. Leg 0 is the new order's live term or the replace's pending term. ``held`` is clear for every leg of a unit whose account has ``g = 0``, for legs that are not valid, and for cancels.
+   * - ``stp_rel``
+     - ``mrg_oid`` to ``mrg_stp``
+     - ``R + 10``, with ``rpt_res``
+     - ``stp_amt_t``: per bank, the instrument row and the references removed from each of its two slots, valid only where an amount is nonzero
+   * - ``stp_snap_req``
+     - ``mrg_cfg`` to ``mrg_stp``
+     - ``T + 1``
+     - ``stp_snap_req_t``: strobe and instrument of an ``STP_READ`` accepted in ``T``
+   * - ``stp_snap_rsp``
+     - ``mrg_stp`` to ``mrg_cfg``
+     - ``X + 3``
+     - ``stp_snap_rsp_t`` of the table read in ``X``, loaded into the snapshot registers at the end of that cycle, which is the write's ``W``
+
+``mrg_oid`` records in each entry whether its live term and its pending term hold a reference, with the bank and slot of each (four bits a term). A new order takes ``stp_commit.legs[0]`` as its live reference and a replace as its pending reference, and a replaced report moves the pending reference to the live one. The shared part of ``mrg_leg`` records the instrument of each leg from ``iss_stp`` and its slot and flag from ``stp_commit`` in the order half of the leg record, and its bank is the leg's index. At a report, ``mrg_oid`` compares the references held before the report with those held after it. For a single order both terms lie in one instrument row, so the removal of each slot is the number of terms that held it before less the number after, 0 to 2. For a group, leg ``j`` removes one reference from its slot in bank ``j`` when it held one and is done or closed after the report.

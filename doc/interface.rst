@@ -1,7 +1,7 @@
 Merenguix-PTR interface specification
 =====================================
 
-Merenguix-PTR is a pre-trade risk gate that sits between a strategy engine and an order-entry TCP engine. Every order, cancel, replace and multi-leg order from the strategy engine is checked against a volatility-scaled price collar, fat-finger limits, per-account exposure, share limits per security, duplicate client order IDs and rate throttles. It is then released unchanged to the TCP engine or answered with a reject message. Execution reports from the TCP engine release or convert the exposure that orders reserved, and trade and quote updates from the feed handler drive the collar.
+Merenguix-PTR is a pre-trade risk gate that sits between a strategy engine and an order-entry TCP engine. Every order, cancel, replace and multi-leg order from the strategy engine is checked against a volatility-scaled price collar, fat-finger limits, per-account exposure, share limits per security, self-trade groups of accounts, duplicate client order IDs and rate throttles. It is then released unchanged to the TCP engine or answered with a reject message. Execution reports from the TCP engine release or convert the exposure that orders reserved, and trade and quote updates from the feed handler drive the collar.
 
 This document states what you see at the ports and registers. It is written so that a reference model and a testbench can be built from it alone. Where a rule gives a cycle, it is exact, not a bound.
 
@@ -49,8 +49,11 @@ Both builds come from one configuration record in ``mrg_pkg`` (``CFG_SMALL`` and
    * - Securities
      - 512
      - 4,096
+   * - Self-trade groups
+     - 16
+     - 64
 
-The reduced build used for the layout (``CFG_PNR``) has 16 leg records and 16 securities.
+The reduced build used for the layout (``CFG_PNR``) has 16 leg records, 16 securities and 4 self-trade groups.
 
 Ports
 -----
@@ -506,10 +509,18 @@ Reject reasons
      - ``LIMIT_DOWN``
      - new (sell), replace (sell), leg (sell)
      - The plan state is ``CONTINUOUS`` or ``AUCTION`` and the price is below the plan's low edge.
+   * - 29
+     - ``SELF_TRADE``
+     - new, replace, group
+     - The order, or a leg of the group, would cross a live level of the account's self-trade group or previous group, or two legs of the group cross each other (see Self-trade prevention).
+   * - 30
+     - ``STP_LEVELS``
+     - new, replace, group
+     - The account has a self-trade group and an order or leg finds no level slot (see Self-trade prevention).
 
 A cancel is checked only for ``MALFORMED``, ``FIELD``, ``UNKNOWN_ORDER`` and ``PENDING``. Cancels pass the kill switch and are never throttled. A replace whose target is a multi-leg order is not checked for ``MISMATCH``, ``PENDING``, ``BUSY`` or exposure, so its reason is the lowest of ``MALFORMED``, ``FIELD``, ``KILL``, ``INSTRUMENT``, ``RESTRICTED``, ``PRICE_BAND``, ``MAX_QTY``, ``MAX_NOTIONAL``, ``THR_SESSION``, ``THR_ACCOUNT``, ``GROUP_REPLACE``, ``HALTED``, ``LIMIT_UP`` and ``LIMIT_DOWN`` that fail.
 
-A group is checked as a whole. Its reason is the lowest code among the lane reasons of all its legs (``MALFORMED`` to ``RESTRICTED``, ``PRICE_BAND`` to ``MAX_NOTIONAL`` and ``HALTED`` to ``LIMIT_DOWN``, each leg on its own instrument) and the group checks at its commit (``DUPLICATE``, ``MAX_NOTIONAL`` on its totals, ``THR_SESSION``, ``THR_ACCOUNT``, ``OPEN_BUY`` to ``SHORT``, ``TABLE_FULL``, ``GROUP_FULL``, ``POSITION_LONG`` and ``POSITION_SHORT``). Every leg of a rejected group carries that reason. ``LEG_SEQUENCE`` is not ranked with the others: the messages of a broken sequence are not checked, and every one of them carries ``LEG_SEQUENCE``. The full order of precedence is therefore the code order from 1 to 20, then ``GROUP_FULL``, ``GROUP_REPLACE``, ``POSITION_LONG``, ``POSITION_SHORT``, ``HALTED``, ``LIMIT_UP`` and ``LIMIT_DOWN``, with ``LEG_SEQUENCE`` replacing every other reason in the units where it applies. A replace whose target is a multi-leg order gets no share check.
+A group is checked as a whole. Its reason is the lowest code among the lane reasons of all its legs (``MALFORMED`` to ``RESTRICTED``, ``PRICE_BAND`` to ``MAX_NOTIONAL`` and ``HALTED`` to ``LIMIT_DOWN``, each leg on its own instrument) and the group checks at its commit (``DUPLICATE``, ``MAX_NOTIONAL`` on its totals, ``THR_SESSION``, ``THR_ACCOUNT``, ``OPEN_BUY`` to ``SHORT``, ``TABLE_FULL``, ``GROUP_FULL``, ``POSITION_LONG``, ``POSITION_SHORT``, ``SELF_TRADE`` and ``STP_LEVELS``). Every leg of a rejected group carries that reason. ``LEG_SEQUENCE`` is not ranked with the others: the messages of a broken sequence are not checked, and every one of them carries ``LEG_SEQUENCE``. The full order of precedence is therefore the code order from 1 to 20, then ``GROUP_FULL``, ``GROUP_REPLACE``, ``POSITION_LONG``, ``POSITION_SHORT``, ``HALTED``, ``LIMIT_UP``, ``LIMIT_DOWN``, ``SELF_TRADE`` and ``STP_LEVELS``, with ``LEG_SEQUENCE`` replacing every other reason in the units where it applies. A replace whose target is a multi-leg order gets no share check and no self-trade check.
 
 Serial order and commit
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -518,9 +529,9 @@ Messages from all order lanes are processed in units as if one unit at a time, i
 
 ``I(k) = max(A(k) + 2, I(k-1) + 1)``
 
-The commit cycle is ``C = I + 9``. At the commit, every check is evaluated against the state left by every earlier commit, of orders and of execution reports (see Execution reports for their commit cycle). If every check passes, the message or group is accepted and its updates (open-order table, leg record, throttles, exposure, share reservations) are applied at once. A rejected unit changes no state, and a unit of a broken sequence is always rejected.
+The commit cycle is ``C = I + 9``. At the commit, every check is evaluated against the state left by every earlier commit, of orders and of execution reports (see Execution reports for their commit cycle). If every check passes, the message or group is accepted and its updates (open-order table, leg record, throttles, exposure, share reservations, level references) are applied at once. A rejected unit changes no state, and a unit of a broken sequence is always rejected.
 
-The instrument record, the band, the plan entry and the security limits that a new order, replace or leg is checked against are those in force in its own arrival cycle (see Visibility). Account limits and throttle parameters are those in force in the unit's issue cycle.
+The instrument record, the band, the plan entry and the security limits that a new order, replace or leg is checked against are those in force in its own arrival cycle (see Visibility). Account limits, throttle parameters and self-trade groups are those in force in the unit's issue cycle.
 
 Pass latency
 ~~~~~~~~~~~~
@@ -963,6 +974,60 @@ Every new order, replace and leg is checked against the plan entry and the ``PLA
 
 The volatility band is checked in every state, ``AUCTION`` included, so an order inside the auction collar and outside the band fails ``PRICE_BAND``. Cancels are never checked for the plan. A group takes the lowest reason over all its legs and its own checks, as for every reason.
 
+Self-trade prevention
+---------------------
+
+A firm that runs several accounts (desks, strategies, client sub-accounts) must never let two of them trade with each other, because such a trade is a wash trade. An exchange prevents this only within one of its own sessions, so the gate does it across every account and session. Each account belongs to a self-trade group, and the gate rejects a new order, replace or leg whose price would cross an open order of the same group on the same instrument and the opposite side. The incoming order is rejected and the resting order stays. The gate cancels nothing.
+
+Groups
+~~~~~~
+
+The account record holds a group ``g`` and a previous group ``g'`` (``ACC_STP``), committed with the account's limits by ``ACC_COMMIT`` and in force for units with ``I >= W + 3``, as the limits are. Each is the low ``log2(G)`` bits of its field, where ``G`` is the build's group count (16 small, 64 large, 4 reduced). Group 0 means none. An account with ``g = 0`` and ``g' = 0`` is never checked and holds no level.
+
+To move an account from group ``x`` to group ``y``, write ``g = y`` and ``g' = x`` in one commit. Once every order that the account opened while it was in ``x`` has closed, write ``g' = 0``. While ``g'`` is set, the account's orders are checked against the levels of both groups, so the account can never trade with its own older orders while it moves. To take an account out of every group, write ``g = 0`` and ``g' = x`` and clear ``g'`` in the same way.
+
+References
+~~~~~~~~~~
+
+A level is a group, an instrument, a side and a price. The references of an open entry are a function of its fields, as its reservation is:
+
+* A single order refers to the level of its live term (its side and live price) and, while a replace is pending, also to the level of its pending term (the replace's price).
+* A multi-leg order refers to the level of every leg that is not done.
+
+Each term and leg refers to a level in the group ``g`` of its account in force at the issue of the unit that made it: the new order or group for the live term and the legs, and the replace for the pending term. A term or leg made while ``g = 0`` holds no reference, whatever ``g`` later becomes. When a replaced report makes the pending term live, its reference becomes the live term's.
+
+Every applied report removes exactly the references held before it and not after it. So a replace reject removes the pending term's reference, a replaced report removes the old live term's, a full fill that completes leg ``j`` removes leg ``j``'s only, a partial fill or a cancel reject removes nothing, and a full fill, a cancel or a reject of the new order removes every reference of the entry. A dropped report removes nothing.
+
+A level is live while at least one reference to it is held.
+
+Level table
+~~~~~~~~~~~
+
+Each instrument has eight level slots, numbered ``k = 2 * b + s`` for slot ``s`` (0 or 1) of bank ``b`` (0 to 3). A slot holds a tag (group, side and price) and a live count, which is the number of references that the slot holds. A slot with a live count of zero is free. Every reference is held by exactly one slot. Two slots of an instrument can hold the same tag when legs of groups made them, and a level is live when any slot with its tag has a nonzero count.
+
+When a unit is accepted, each of its terms and legs that makes a reference takes a slot of its instrument as follows:
+
+* A new order or a replace joins the slot with its tag and a nonzero live count that has the lowest ``k``. If there is none, it claims the lowest free slot of the bank with the most free slots, the highest bank on ties.
+* Leg ``j`` of a group joins the slot of bank ``j`` with its tag and a nonzero live count, the lowest such slot first, or else claims the lowest free slot of bank ``j``.
+
+Joining adds one to the slot's live count. Claiming writes the tag and sets the live count to one. A report lowers the count of each slot by the references that it removes from it, by 0 to 2 per slot (a replace at an unchanged price joins its own level, so a full fill then removes two references from one slot). The table therefore holds up to eight live levels per instrument across all groups and both sides, and a leg finds room only in the two slots of its own bank. Single orders fill the high banks first, so the low banks, which every group uses, stay free longest.
+
+Check
+~~~~~
+
+Let ``g`` and ``g'`` be the groups of the unit's account in force at its issue. When either is nonzero, each leg ``k`` of a new order, replace or group (a new order or replace is leg 0, at its own price) is checked in the unit's commit against the slots of its instrument as they are seen in that cycle (see Visibility):
+
+* A buy at ``p`` crosses a live sell level at ``q <= p``, and a sell at ``p`` crosses a live buy level at ``q >= p``. A leg that crosses a live level of group ``g`` (when ``g`` is nonzero) or of group ``g'`` (when ``g'`` is nonzero) fails ``SELF_TRADE``.
+* A group two of whose legs are on one instrument and opposite sides and cross each other, the buy leg's price at or above the sell leg's, fails ``SELF_TRADE``.
+* When ``g`` is nonzero, a leg that finds neither a slot to join nor a free slot to claim by the rules of Level table fails ``STP_LEVELS``. With ``g = 0`` no slot is needed.
+
+A unit fails when any of its legs fails, and ``SELF_TRADE`` takes precedence over ``STP_LEVELS``. The legs of a group do not see each other's references, because all of them are made in the group's one commit. Levels of other groups, and of an account with ``g = 0`` and ``g' = 0``, never block an order. Cancels are never checked. A replace whose target is a multi-leg order fails ``GROUP_REPLACE`` and gets no self-trade check.
+
+Staged read
+~~~~~~~~~~~
+
+A write of ``STP_READ`` takes a snapshot of the eight slots of instrument ``STP_INDEX``, with the timing of the share read (see Share read): its write response is held until the snapshot is loaded, ``W`` lies between ``T + 5`` and ``T + 10``, and the snapshot counts every order commit with ``C <= W - 4`` and every report with ``R <= W - 21``, and no later ones. It is taken of the ``STP_INDEX`` in force when the write is accepted. Each slot returns its group, side, price and live count, and a free slot returns zero in every field. An index at or above the build's count loads zero into every slot. An ``STP_READ`` written during the initialization waits for its end, as a commit does.
+
 Visibility
 ----------
 
@@ -979,7 +1044,7 @@ Visibility
      - Orders with ``A >= W + 3``, and market-data operations with ``U >= W + 3``
    * - Commit of a class in cycle ``W``
      - Market-data operations with ``U >= W + 3``
-   * - Commit of an account record in cycle ``W`` (limits and throttle)
+   * - Commit of an account record in cycle ``W`` (limits, throttle and self-trade groups)
      - Orders with ``I >= W + 3``
    * - Commit of a session record in cycle ``W``
      - Orders with ``I >= W + 3``
@@ -1001,6 +1066,10 @@ Visibility
      - Outside fills with ``R >= W + 3``
    * - Execution report or outside fill with merge cycle ``R`` (share releases and positions)
      - Orders with ``I >= R + 16``
+   * - Order or group accepted in cycle ``C`` (level references)
+     - Orders and groups committing after ``C``
+   * - Execution report with merge cycle ``R`` (level references removed)
+     - Orders and groups with ``I >= R + 16``
 
 A market-data update or status is therefore seen by every order that arrives 37 or more cycles after its last beat (``U <= A_md + 3``), within the 41-cycle bound.
 
@@ -1027,7 +1096,7 @@ An access to an unmapped address, a write to a read-only register and a read of 
    * - ``0x0004``
      - ``VERSION``
      - RO
-     - ``0x00010300``
+     - ``0x00010400``
      - Interface version
    * - ``0x0008``
      - ``BUILD``
@@ -1154,6 +1223,11 @@ An access to an unmapped address, a write to a read-only register and a read of 
      - WO
      -
      - Any write commits the staged account record
+   * - ``0x0234``
+     - ``ACC_STP``
+     - RW
+     - 0
+     - 5:0 self-trade group ``g``, 13:8 previous group ``g'`` (see Groups)
    * - ``0x0300``
      - ``CLS_INDEX``
      - RW
@@ -1264,13 +1338,33 @@ An access to an unmapped address, a write to a read-only register and a read of 
      - RO
      - 0
      - Snapshot of the open sell
+   * - ``0x0600``
+     - ``STP_INDEX``
+     - RW
+     - 0
+     - 15:0 instrument
+   * - ``0x0604``
+     - ``STP_READ``
+     - WO
+     -
+     - Any write takes a snapshot of the level slots of instrument ``STP_INDEX`` (see Staged read)
+   * - ``0x0610 + 8*k``
+     - ``STP_PRICE_k``
+     - RO
+     - 0
+     - Snapshot of slot ``k`` (0 to 7): price of the level
+   * - ``0x0614 + 8*k``
+     - ``STP_LEVEL_k``
+     - RO
+     - 0
+     - Snapshot of slot ``k``: 18:0 live count, 29:24 group, 31 ``SELL``
    * - ``0x1000`` to ``0x13FC``
      - counters
      - RO
      - 0
      - See Counters
 
-``STATUS`` and ``LEG_FREE`` return the state in the cycle in which the read address is accepted. The share snapshots return what the last ``SEC_READ`` loaded. ``LEG_FREE`` reads 0 while ``INIT_DONE`` is clear. ``INIT_DONE`` covers the leg records, which the initialization frees, so ``LEG_FREE`` reads the build's count once ``INIT_DONE`` is set and no group has been accepted.
+``STATUS`` and ``LEG_FREE`` return the state in the cycle in which the read address is accepted. The share snapshots return what the last ``SEC_READ`` loaded, and the level snapshots what the last ``STP_READ`` loaded. ``LEG_FREE`` reads 0 while ``INIT_DONE`` is clear. ``INIT_DONE`` covers the leg records, which the initialization frees, so ``LEG_FREE`` reads the build's count once ``INIT_DONE`` is set and no group has been accepted.
 
 Bits not listed read as zero and are ignored on writes. An index at or above the build's count is accepted, and its commit changes nothing and starts no re-band sweep. The staging registers keep their values after a commit. Each commit writes its record to every copy of its table in one cycle, so an order sees either the old record or the new one, never a mix. Class records reset to zero (``K`` then takes effect as 4, and the band and the auction collar are 0 ticks wide).
 
@@ -1335,7 +1429,7 @@ Counters are 64 bits wide, wrap to zero after 2^64 - 1 and are cleared only by r
      - Market-data messages dropped as malformed whose first beat has type ``0x32``
    * - ``32 + c``
      - ``REJECT_c``
-     - Rejected messages with reason code ``c`` (1 to 28), each leg counted
+     - Rejected messages with reason code ``c`` (1 to 30), each leg counted
 
 An order outcome is counted at its commit, a report or outside fill at its commit or, when malformed, at its ``tlast``, and a market-data message at its merge or, when malformed, at its ``tlast``. The outcomes of a unit and its group counter are counted together at the unit's commit, so ``ORD_ACCEPTED``, ``ORD_REJECTED`` and ``REJECT_c`` can grow by up to four in one cycle. A report is counted once whether it names a single order or a group.
 
@@ -1346,7 +1440,7 @@ Reset
 
 The AXI4-Lite readies are low in reset and in the first cycle after the block leaves reset, and rise at the end of that cycle, so an access presented in the first cycle is taken in the second. A reset drops any AXI4-Lite access in progress, including an address or data taken without its partner and a commit waiting for the initialization, so the AXI4-Lite master must be reset with the block. The tables held in memory are then cleared by an initialization that takes at most ``instruments + 64`` cycles. Until it ends, ``STATUS.INIT_DONE`` is clear and ``ord_in_tready``, ``rpt_in_tready`` and ``md_in_tready`` are low. A commit written during the initialization waits for its end: its ``bvalid`` is held until the record has been written, and no further write is accepted before that.
 
-After the initialization, every instrument record is not valid and names security 0, every band is not valid, every account limit and throttle parameter is zero, every security limits record is zero with ``ENABLE`` clear, every open buy, open sell and position of a security is zero, every share snapshot is zero, the open-order table is empty, every leg record is free, no group is open, every volatility state is zero, and every plan state is ``UNKNOWN`` with both edges zero. A new order is then rejected until its instrument, its account and a band are set up.
+After the initialization, every instrument record is not valid and names security 0, every band is not valid, every account limit and throttle parameter is zero, every security limits record is zero with ``ENABLE`` clear, every open buy, open sell and position of a security is zero, every share snapshot is zero, every account's self-trade groups are zero, every level slot is free with a zero tag, every level snapshot is zero, the open-order table is empty, every leg record is free, no group is open, every volatility state is zero, and every plan state is ``UNKNOWN`` with both edges zero. A new order is then rejected until its instrument, its account and a band are set up.
 
 Appendix: open-order hash masks
 -------------------------------

@@ -15,6 +15,7 @@ package mrg_pkg;
     int unsigned classes;
     int unsigned leg_records;
     int unsigned securities;
+    int unsigned stp_groups;
   } mrg_cfg_t;
 
   localparam mrg_cfg_t CFG_SMALL = '{
@@ -28,7 +29,8 @@ package mrg_pkg;
       sessions: 16,
       classes: 16,
       leg_records: 1024,
-      securities: 512
+      securities: 512,
+      stp_groups: 16
   };
 
   localparam mrg_cfg_t CFG_LARGE = '{
@@ -42,7 +44,8 @@ package mrg_pkg;
       sessions: 64,
       classes: 16,
       leg_records: 8192,
-      securities: 4096
+      securities: 4096,
+      stp_groups: 64
   };
 
   // Reduced sizes for the layout run
@@ -57,7 +60,8 @@ package mrg_pkg;
       sessions: 4,
       classes: 16,
       leg_records: 16,
-      securities: 16
+      securities: 16,
+      stp_groups: 4
   };
 
   // Fixed widths of message fields and internal records
@@ -140,6 +144,18 @@ package mrg_pkg;
   localparam int unsigned StatusExtLsb = 12;
   localparam int unsigned StatusExtWidth = 4;
   localparam int unsigned StatusPriceLsb = 16;
+
+  // Self-trade prevention. Each instrument has eight level slots in four banks
+  // of two. A slot's live count is its added count less its removed count,
+  // modulo 2^W, where W is wide enough for two references per open-order slot.
+  localparam int unsigned StpGroupWidthMax = 6;
+  localparam int unsigned StpBanks = 4;
+  localparam int unsigned StpBankSlots = 2;
+  localparam int unsigned StpSlots = StpBanks * StpBankSlots;
+  localparam int unsigned StpBankWidth = 2;
+  localparam int unsigned StpSlotWidth = 1;
+  localparam int unsigned StpRemoveWidth = 2;
+  localparam int unsigned StpCountWidthMax = 19;
 
   // Pipeline and visibility constants, in cycles
   localparam int unsigned PassLatency = 20;
@@ -235,15 +251,19 @@ package mrg_pkg;
     RSN_POSITION_SHORT = 8'd25,
     RSN_HALTED        = 8'd26,
     RSN_LIMIT_UP      = 8'd27,
-    RSN_LIMIT_DOWN    = 8'd28
+    RSN_LIMIT_DOWN    = 8'd28,
+    RSN_SELF_TRADE    = 8'd29,
+    RSN_STP_LEVELS    = 8'd30
   } reason_e;
 
   // Reject counters of the single-order set, of the set with multi-leg orders,
-  // of the set with share limits and of the set with the plan reasons
+  // of the set with share limits, of the set with the plan reasons and of the
+  // set with the self-trade reasons
   localparam int unsigned ReasonCount = 21;
   localparam int unsigned GroupReasonCount = 24;
   localparam int unsigned PosReasonCount = 26;
   localparam int unsigned PlanReasonCount = 29;
+  localparam int unsigned StpReasonCount = 31;
 
   // Order kinds inside the pipeline
   typedef enum logic [1:0] {
@@ -422,10 +442,17 @@ package mrg_pkg;
     logic [IntervalWidth-1:0] burst;
   } thr_par_t;
 
+  // Self-trade groups of an account, zero for none
+  typedef struct packed {
+    logic [StpGroupWidthMax-1:0] group;
+    logic [StpGroupWidthMax-1:0] previous;
+  } stp_acct_t;
+
   typedef struct packed {
     logic [AcctWidth-1:0] account;
     acct_lim_t            limits;
     thr_par_t             thr;
+    stp_acct_t            stp;
   } acct_wr_t;
 
   typedef struct packed {
@@ -535,12 +562,21 @@ package mrg_pkg;
     logic                         generation;
   } leg_ref_t;
 
+  // Self-trade level of one leg, recorded at the group's commit. The bank is the
+  // leg's index.
+  typedef struct packed {
+    logic                    held;
+    logic [StpSlotWidth-1:0] slot;
+    logic [InstrWidth-1:0]   instrument;
+  } leg_stp_t;
+
   // Leg record, order half, written at the group's commit
   typedef struct packed {
     logic                                   generation;
     logic [LegCountWidth-1:0]               count;
     leg_terms_t [LegMax-1:0]                legs;
     logic [LegMax-1:0][SecWidth-1:0]        securities;
+    leg_stp_t [LegMax-1:0]                  stp;
   } leg_order_t;
 
   // Leg record, report half of one leg
@@ -677,6 +713,53 @@ package mrg_pkg;
     logic [ShareWidth-1:0] open_buy;
     logic [ShareWidth-1:0] open_sell;
   } pos_snap_rsp_t;
+
+  // Self-trade terms of one leg of a unit, from the lane part in A + 4 and from
+  // the serializer in I + 2. A single new order or replace is leg 0. cross is
+  // set for a group two of whose legs on one instrument and opposite sides
+  // cross each other.
+  typedef struct packed {
+    logic [InstrWidth-1:0] instrument;
+    logic                  sell;
+    logic [PriceWidth-1:0] price;
+  } stp_leg_t;
+
+  typedef struct packed {
+    logic [LegMax-1:0]     valid;
+    logic                  cross;
+    stp_leg_t [LegMax-1:0] legs;
+  } stp_lane_t;
+
+  // Level reference of one term or leg, chosen for the commit in C
+  typedef struct packed {
+    logic                    held;
+    logic [StpBankWidth-1:0] bank;
+    logic [StpSlotWidth-1:0] slot;
+  } stp_ref_t;
+
+  typedef struct packed {stp_ref_t [LegMax-1:0] legs;} stp_commit_t;
+
+  // References removed from one bank's row by a report, 0 to 2 per slot
+  typedef struct packed {
+    logic                                        valid;
+    logic [InstrWidth-1:0]                       instrument;
+    logic [StpBankSlots-1:0][StpRemoveWidth-1:0] amount;
+  } stp_rel_t;
+
+  typedef struct packed {stp_rel_t [StpBanks-1:0] banks;} stp_amt_t;
+
+  // Staged level read of one instrument. A slot with a live count of zero
+  // returns zero in every field.
+  typedef struct packed {logic [InstrWidth-1:0] instrument;} stp_snap_req_t;
+
+  typedef struct packed {
+    logic [StpGroupWidthMax-1:0] group;
+    logic                        sell;
+    logic [PriceWidth-1:0]       price;
+    logic [StpCountWidthMax-1:0] live;
+  } stp_level_t;
+
+  typedef struct packed {stp_level_t [StpSlots-1:0] slots;} stp_snap_rsp_t;
 
   // Counter events of the multi-leg set, one commit per cycle
   typedef struct packed {

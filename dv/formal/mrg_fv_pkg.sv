@@ -22,7 +22,8 @@ package mrg_fv_pkg;
       sessions: 2,
       classes: 16,
       leg_records: 4,
-      securities: 4
+      securities: 4,
+      stp_groups: 4
   };
 
   // Order lanes, instrument table and collar
@@ -37,7 +38,8 @@ package mrg_fv_pkg;
       sessions: 2,
       classes: 16,
       leg_records: 4,
-      securities: 4
+      securities: 4,
+      stp_groups: 4
   };
 
   // Open-order table, exposure and report path, the smallest table the RAMs accept
@@ -52,7 +54,8 @@ package mrg_fv_pkg;
       sessions: 2,
       classes: 16,
       leg_records: 4,
-      securities: 4
+      securities: 4,
+      stp_groups: 4
   };
 
   // Lowest nonzero reason, as the specification ranks rejects

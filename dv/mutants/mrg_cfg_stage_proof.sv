@@ -16,7 +16,8 @@ module mrg_cfg_stage_proof
         sessions: 16,
         classes: 2,
         leg_records: 1024,
-        securities: 512
+        securities: 512,
+        stp_groups: 4
     }
 ) (
     input logic clk,

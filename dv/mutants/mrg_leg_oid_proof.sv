@@ -184,7 +184,8 @@ module mrg_leg_oid_proof
         sessions: 2,
         classes: 16,
         leg_records: 4,
-        securities: 2
+        securities: 2,
+        stp_groups: 4
     }
 ) (
     input logic clk,

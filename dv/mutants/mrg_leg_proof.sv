@@ -15,7 +15,8 @@ module mrg_leg_proof
         sessions: 4,
         classes: 16,
         leg_records: 4,
-        securities: 4
+        securities: 4,
+        stp_groups: 4
     },
     localparam int unsigned FreeWidth = LegRecordWidthMax + 1,
     localparam int unsigned IndexWidth = $clog2(CFG.leg_records),

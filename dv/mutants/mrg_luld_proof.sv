@@ -16,7 +16,8 @@ module mrg_luld_proof
         sessions: 16,
         classes: 16,
         leg_records: 1024,
-        securities: 2
+        securities: 2,
+        stp_groups: 4
     }
 ) (
     input logic clk,

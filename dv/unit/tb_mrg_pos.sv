@@ -17,7 +17,8 @@ module tb_mrg_pos;
       sessions: 4,
       classes: 16,
       leg_records: 16,
-      securities: 4
+      securities: 4,
+      stp_groups: 4
   };
 
   localparam mrg_cfg_t CFG_WIDE = '{
@@ -31,7 +32,8 @@ module tb_mrg_pos;
       sessions: 4,
       classes: 16,
       leg_records: 16,
-      securities: 16
+      securities: 16,
+      stp_groups: 4
   };
 
   // Share terms with quantities of 60 bits and position changes of 63 bits,
