@@ -59,59 +59,68 @@ CI run
    * - Goal
      - What runs in CI
      - Ended after, 8 cores, ``5b69a4d``
+     - Ended after, 2 cores, ``96c35e3``
      - Ended after, 8 cores, ``98340d1``
      - Ended after, 8 cores, ``368bd42``
      - Ended after, 2 cores, ``368bd42``
    * - ``formal-first``
      - ``dec.groups``, the first task of ``FORMAL_RUNS``, started first
      - 9:38
+     - 2:28
      - 11:34
      - 13:32
      - 4:37
    * - ``mutant-base``
      - the 29 tests that the mutant rows name, with the rule of ``make test`` (28 on ``98340d1``, 27 on ``368bd42``)
      - 1:49
+     - 4:14
      - 2:05
      - 2:16
      - 8:39
    * - ``mutants``
      - the 114 rows of ``dv/mutants/mutants.tsv`` (94 on ``98340d1``, 86 on ``368bd42``), with the base results taken from ``mutant-base``
      - 18:45
+     - 38:28
      - 24:08
      - 18:09
      - 66:56
    * - ``coverage``
      - 22 Verilator models, 182 runs and the report (20 models and 160 runs on ``98340d1``, 158 runs on ``368bd42``)
      - 36:52
+     - 72:13
      - 41:44
      - 42:10
      - 107:52
    * - ``formal``
      - the 18 tasks of ``FORMAL_RUNS`` and the four tasks that must fail
      - 35:09
+     - 94:17 (its last run ended at 73:22)
      - 38:36
      - 40:03
      - not ended (its 22 runs ended by 111:53)
    * - ``lint``
      - Verilator and slang on the library and both builds, the ROM and the test tasks
      - 22:54
+     - 74:03
      - 27:37
      - 27:28
      - 113:30
    * - ``test``
      - every test of ``TESTS`` and the two checks, 184 in all (162 on ``98340d1``, 160 on ``368bd42``)
      - 35:54
+     - 94:18
      - 39:45
      - 41:09
      - not ended (74 of 160 run)
    * - ``elab``
      - synthesis lint and the port path check of the library and both builds
      - 35:12
+     - 94:17
      - 38:39
      - 42:27
      - not started
 
-Every run was made in a fresh clone with an empty ``HOME``. The run of commit ``5b69a4d``, which adds the plan bands, took 36.9 minutes on 8 cores with nothing else on the machine, with the package install, and 284 CPU-minutes (266 of user and 18 of system time). It passed with ``184 passed, 0 failed``, ``mutants: 114 rows, 98 killed, 16 proved equivalent``, ``formal: 22 passed, 0 failed`` and coverage at 99.8% of line and 99.9% of branch points. The top-level coverage models took 1,359 s (small) and 1,396 s (large) to build. No run of that commit was pinned to two cores. The run of commit ``98340d1``, which proves every surviving mutant and adds ``legs_report_race``, took 41.8 minutes on 8 cores with the package install, and 306 CPU-minutes. One proof job of other work ran on one core during its first 13 minutes. Every check passed: ``162 passed, 0 failed``, ``formal: 22 passed, 0 failed``, ``mutants: 94 rows, 79 killed, 15 proved equivalent, 0 waived, 0 survived, 0 open`` and the coverage of the README's results table. The mutants ended six minutes later than on ``368bd42``, because four more proofs run, the longest (m49) for 666 s, but they did not lie on the critical path. The 8-core run of ``368bd42`` had the machine to itself and took 42.5 minutes with the package install, and 320 CPU-minutes. The 2-core run was pinned to cores 0 and 1 while other work used the rest of the machine, and was stopped after 122 minutes, past the two-hour limit of a CI run, with every goal that had ended passed and no test failed. The runs are also listed with the whole CI run in ``tools/README.rst``. In the 8-core run every check passed: ``160 passed, 0 failed``, ``formal: 22 passed, 0 failed``, the mutant count of the README and the coverage of its results table.
+Every run was made in a fresh clone with an empty ``HOME``. The run of commit ``5b69a4d``, which adds the plan bands, took 36.9 minutes on 8 cores with nothing else on the machine, with the package install, and 284 CPU-minutes (266 of user and 18 of system time). It passed with ``184 passed, 0 failed``, ``mutants: 114 rows, 98 killed, 16 proved equivalent``, ``formal: 22 passed, 0 failed`` and coverage at 99.8% of line and 99.9% of branch points. The top-level coverage models took 1,359 s (small) and 1,396 s (large) to build. No run of that commit was pinned to two cores. The run of commit ``96c35e3``, which marks release 1.3 and differs from ``5b69a4d`` only in documents and in the plan cover points declared as cover properties, was pinned to cores 0 and 1 (``taskset -c 0,1``) with nothing else on the machine. It passed in 95.7 minutes with the package install, within the 100 minutes asked of two cores, and took 190 CPU-minutes (179 of user and 11 of system time), with the same counts as the 8-core run of ``5b69a4d``. The run of commit ``98340d1``, which proves every surviving mutant and adds ``legs_report_race``, took 41.8 minutes on 8 cores with the package install, and 306 CPU-minutes. One proof job of other work ran on one core during its first 13 minutes. Every check passed: ``162 passed, 0 failed``, ``formal: 22 passed, 0 failed``, ``mutants: 94 rows, 79 killed, 15 proved equivalent, 0 waived, 0 survived, 0 open`` and the coverage of the README's results table. The mutants ended six minutes later than on ``368bd42``, because four more proofs run, the longest (m49) for 666 s, but they did not lie on the critical path. The 8-core run of ``368bd42`` had the machine to itself and took 42.5 minutes with the package install, and 320 CPU-minutes. The 2-core run was pinned to cores 0 and 1 while other work used the rest of the machine, and was stopped after 122 minutes, past the two-hour limit of a CI run, with every goal that had ended passed and no test failed. The runs are also listed with the whole CI run in ``tools/README.rst``. In the 8-core run every check passed: ``160 passed, 0 failed``, ``formal: 22 passed, 0 failed``, the mutant count of the README and the coverage of its results table.
 
 Multi-leg orders in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

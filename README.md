@@ -88,7 +88,7 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on commit `7d0d2f2`, whose RTL differs from the release's only by the shared carry-save functions and the shared port list of the build tops (which left the reduced build's netlist byte for byte the same), 1,049,431 cells (120,580 registers) and 22,224 register-file macros, +50 ps by the synthesis estimate of the layout, worst path from `u_top.u_exec.u_amt.leg_part_q` to `leg_over_q` of the same unit. The plan path's worst endpoint is the high partial product of `P * f` in `mrg_luld`, from the fraction register, at +7.1 ps with ideal clocks and unbuffered nets, and no plan path is among the estimate's worst. On the positions RTL 1,009,847 cells and +23 ps | `make synth` |
 | Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on commit `597c6fb`, which has the release's RTL, 472,312 cells after synthesis and 621,724 after layout, 475 register-file macros, 615,438 of 615,438 nets routed, 0 violations, setup slack +79.2 ps (slow) and +1,016.5 ps (fast), hold slack +27.9 ps (slow) and +14.7 ps (fast), 1,164 s on three cores | `make pnr-layout` |
 | Equivalence of the routed reduced build with its RTL | every proof passes | not met on commit `597c6fb`, in one `make -j3 pnr`: of the eighteen unit modules (the volatility unit as its four parts, the leg table and its lane part each as its own, `mrg_pos` and `mrg_luld`), seventeen were proved against the RTL at `CFG_PNR` (`mrg_luld` in 7 s, the longest `mrg_pos` in 324 s), the top level in 4 s and the routed netlist against the synthesized one in 29 s, but the proof of `mrg_vol_var` gave no answer within its one-hour limit (3,591 s, 15 compare points open) beside a coverage and formal run, and a second attempt was stopped after 2,520 s with no answer, where it took 145 s on `816fdd1` (see the known issues) | `make pnr` |
-| CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within 100 minutes on 2 cores | 36.9 minutes on 8 cores with nothing else on the machine, on commit `5b69a4d` (284 CPU-minutes), passing with `184 passed, 0 failed`, and 41.8 minutes on `98340d1`. No run of release 1.3 was pinned to two cores. On 2 cores (`taskset -c 0,1`, other work on the other six) the run of `368bd42` was stopped after 122 minutes (see the known issues and [tools/README.rst](tools/README.rst)) | `.ci/run` |
+| CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within 100 minutes on 2 cores | 36.9 minutes on 8 cores with nothing else on the machine, on commit `5b69a4d` (284 CPU-minutes), passing with `184 passed, 0 failed`, and 41.8 minutes on `98340d1`. On 2 cores (`taskset -c 0,1`) with nothing else on the machine, 95.7 minutes on commit `96c35e3`, which marks release 1.3 (190 CPU-minutes), passing with the same counts (see [tools/README.rst](tools/README.rst)) | `.ci/run` |
 | Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on commit `b3f25f0`, which has the release's RTL and testbench. On the netlist of an earlier multi-leg commit, the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
 | Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on commit `b3f25f0`, the small build's netlist: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles, `STATUS` reads initialization done. The reduced build's synthesized and routed netlists were last started from unknown values on `816fdd1` (ready after 67 cycles) | `make gl-xstart` |
 
@@ -109,7 +109,6 @@ Release 1.3 adds limit-up and limit-down bands tied to auction state to release 
 Each line is a failing check, a missed target, a step not yet run or a weakness found by a test, a review or by reading, with its reason. None of them fails CI.
 
 - The proof of the routed reduced build's `mrg_vol_var` against its RTL in `make pnr` ended with no answer after 3,591 s of its one-hour limit on commit `597c6fb` (15 compare points open), while a coverage and formal run shared the machine, so `make pnr` failed there. The same proof took 145 s on `816fdd1`. The unit's class parameters now carry the three auction fields, which it passes on unread. Every other unit, the top level and the routed netlist were proved. A second attempt (`make pnr-eqcheck-unit-mrg_vol_var` on the same netlist, which a new synthesis reproduced byte for byte) was stopped with no answer after 2,520 s, beside a coverage run for its first 25 minutes and alone after that. The miss is listed after these two attempts, and the cause is not known.
-- The whole CI run of release 1.3 was timed on 8 cores only. No run pinned to two cores was made for it, so the two-core figures below are those of earlier commits.
 - The band proof starts at the plan table's write port. The status decode, the status table and the collar arithmetic of `mrg_luld` are checked in simulation only (`tb_mrg_luld` against a 64-bit reference, and every top-level outcome against the model), not formally. The proof of mutant m110 holds both designs with two instruments, takes the status table's read word in a cycle without a read as one unknown shared by both designs, and does not prove that the table size is irrelevant (see [dv/mutants/README.rst](dv/mutants/README.rst)).
 - The cover points of the plan state at an order's check and of a re-band write of an instrument in auction are fed by the testbench from the model's plan writes, because the ports do not show the plan entry. A design that wrote a wrong plan entry is caught by the scored outcomes, not by these points.
 - The partial product of `P * f` in `mrg_luld` meets the clock with 7.1 ps to spare with ideal clocks and unbuffered nets in `make synth` on the large build, which is little margin for a change of corner or synthesis settings.
@@ -120,7 +119,7 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 - In the top-level tests the design answered `SEC_READ` at `W = T + 5`, `T + 6` or `T + 7` (461, 3 and 7 reads in the CI run of commit `368bd42`), so the upper end of the bound `T + 5 <= W <= T + 10` is met only in `tb_mrg_cfg`, which checks a response at every delay from five to ten cycles.
 - The serializer order is proved unbounded with two lanes. A four-lane induction at depth 24 ran out of its 15-minute limit in its base case (step 15 of 24), so four lanes are reached by a cover task only.
 - Multi-leg groups are checked formally only to a bound, with two-leg groups at the jobs' small sizes. The ordering properties hold with groups to 29 cycles from reset (`make formal-dec.groups`), which reaches the second-leg push of the earliest groups only, and the group induction (`make formal-dec.group_prove`) was not decided: at depth 8 its base case passed and its induction step was stopped after 22 minutes, and it still needs a lemma on the serializer queue. The exposure sum holds with groups to 24 cycles from reset (`make formal-expo.groups`, part of `make formal-signoff`, with 18 cycles in `make formal`) and its invariants in every cycle to 18 (`make formal-expo.groups_invariants`). At 24 cycles no quiescent cycle follows a report that releases from a group with nonzero amounts, so the released totals that such reports write are checked in simulation only. The 26-cycle check with groups gave no answer in 34 minutes. The covers of both jobs reach accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled.
-- The CI run misses its time target on 8 cores in two attempts. The first attempt ordered the goals, moved the test tasks out of line and compiled the coverage models' cold code at `-O0`. The second ran three bounded formal checks at a lower depth in CI with their full depths in `make formal-signoff`, gave one coverage model behavioural RAMs, compiled the simulator's run-time library once for all coverage models and the unit models at `-O1`. The best figure is 36.9 minutes on 8 cores against the aim of half an hour, with 284 CPU-minutes in all, on commit `5b69a4d` with nothing else on the machine, after 41.8 minutes with 306 CPU-minutes on `98340d1` and 42.5 minutes with 320 CPU-minutes on `368bd42`. The critical path on 8 cores is the two top-level coverage models, which took 1,359 s and 1,396 s to build on `5b69a4d`, and then the top-level runs on them. The two-core figure on record is a run of `368bd42` pinned to two cores (`taskset -c 0,1`) while other work ran on the other six, which was stopped after 122 minutes with every goal that had ended passed and 74 of the 160 tests run. That run shared the machine, so it is not a figure for a quiet two-core machine, and no two-core run of release 1.3 was made, so whether CI passes within 100 minutes on two cores is not measured for it. The CPU time of an 8-core run does not bound a two-core run, whose jobs contend less for memory and caches. The mutant proofs and the double run of every test, once in the simulator and once in its coverage model, are the parts left to cut.
+- The CI run misses its time target on 8 cores in two attempts. The first attempt ordered the goals, moved the test tasks out of line and compiled the coverage models' cold code at `-O0`. The second ran three bounded formal checks at a lower depth in CI with their full depths in `make formal-signoff`, gave one coverage model behavioural RAMs, compiled the simulator's run-time library once for all coverage models and the unit models at `-O1`. The best figure is 36.9 minutes on 8 cores against the aim of half an hour, with 284 CPU-minutes in all, on commit `5b69a4d` with nothing else on the machine, after 41.8 minutes with 306 CPU-minutes on `98340d1` and 42.5 minutes with 320 CPU-minutes on `368bd42`. The critical path on 8 cores is the two top-level coverage models, which took 1,359 s and 1,396 s to build on `5b69a4d`, and then the top-level runs on them. On two cores (`taskset -c 0,1`) with nothing else on the machine, the run of `96c35e3`, which marks release 1.3, passed in 95.7 minutes with 190 CPU-minutes, within the 100 minutes asked of two cores but with less than five minutes to spare, so every check that a later feature adds to CI must come with a cut elsewhere. The mutants ended 38 minutes in and the coverage report 72 minutes in, and the large-build tests ran last. The CPU time of an 8-core run does not bound a two-core run, whose jobs contend less for memory and caches. The mutant proofs and the double run of every test, once in the simulator and once in its coverage model, are the parts left to cut.
 - Three line and branch points of `rtl/` are never reached: the default arm of the report-outcome case in `mrg_cfg`, the saturation of a queued message's age in `mrg_dec`, and the overflow arm of the market-data merge in `mrg_vol_merge`.
 - The proof of mutant m13 rests on the merge's own outputs. That `mrg_oid` takes a merged report only together with its valid flag is read from the RTL, not proved. The proofs of m08, m23, m38, m46 and m49 likewise assume what their neighbours do, read from the RTL and not proved: for m08 and m38 that the leg, open-order, throttle and exposure units and the counters act on an issue record only with its valid flag, for m23 that `mrg_vol` takes the class only in the cycle after a class read, for m46 that `mrg_oid` reads the free-list head only at a group commit, and for m49 that no new order or replace reaches `mrg_oid` with a zero quantity, which `mrg_ord_rx` does not assert (see [dv/mutants/README.rst](dv/mutants/README.rst)).
 - The proof of mutant m75 holds the small build's report path with one lane, so the large build's four-lane receiver and merge are not part of it. The proof of m49 took 489 s of its 1,500 s limit on one quiet core, so on a busy machine it may run out of time, which fails `make mutants`.
