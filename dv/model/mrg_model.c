@@ -24,10 +24,11 @@ typedef struct {
     int set_bits;
     int leg_records;
     int securities;
+    int stp_groups;
 } build_t;
 
-static const build_t build_small = {1, 1, 1, 2048, 64, 16, 1024, 10, 1024, 512};
-static const build_t build_large = {4, 4, 2, 16384, 1024, 64, 8192, 13, 8192, 4096};
+static const build_t build_small = {1, 1, 1, 2048, 64, 16, 1024, 10, 1024, 512, 16};
+static const build_t build_large = {4, 4, 2, 16384, 1024, 64, 8192, 13, 8192, 4096, 64};
 
 /* Unit kinds */
 enum { UNIT_SINGLE, UNIT_GROUP, UNIT_BROKEN, UNIT_TIMEOUT };
@@ -41,6 +42,9 @@ enum { PLAN_UNKNOWN, PLAN_NONE, PLAN_CONTINUOUS, PLAN_AUCTION, PLAN_HALTED };
 #define HALTED 26
 #define LIMIT_UP 27
 #define LIMIT_DOWN 28
+#define SELF_TRADE 29
+#define STP_LEVELS 30
+#define STP_SLOTS 8
 #define READY_RING 4096
 
 static const uint64_t hash_mask[4][13] = {
@@ -121,6 +125,8 @@ typedef struct {
     uint64_t max_short;
     uint32_t interval;
     uint32_t burst;
+    int stp_group;
+    int stp_previous;
 } account_t;
 
 typedef struct {
@@ -226,6 +232,10 @@ typedef struct {
     int group;
     int record;
     int security;
+    int live_held;
+    int live_slot;
+    int pending_held;
+    int pending_slot;
 } entry_t;
 
 /* Leg record of an open group */
@@ -237,6 +247,9 @@ typedef struct {
     uint64_t qty[4];
     int done[4];
     int security[4];
+    int instrument[4];
+    int stp_held[4];
+    int stp_slot[4];
 } leg_record_t;
 
 typedef struct {
@@ -289,6 +302,37 @@ typedef struct {
     long long cycle_w;
     int index;
 } share_read_t;
+
+/* Level slot. live counts every applied event, seen what an order checks against. */
+typedef struct {
+    int group;
+    int sell;
+    uint32_t price;
+} stp_tag_t;
+
+typedef struct {
+    stp_tag_t tag;
+    int live;
+    int seen;
+} stp_level_t;
+
+/* References a report removed from a slot, seen by orders from visible on */
+typedef struct {
+    long long visible;
+    int instrument;
+    int slot;
+    int amount;
+} stp_delta_t;
+
+/* Change of a slot, which a level read with W >= counted includes */
+typedef struct {
+    long long counted;
+    int instrument;
+    int slot;
+    int amount;
+    int claim;
+    stp_tag_t before;
+} stp_change_t;
 
 /* Growable FIFO */
 typedef struct {
@@ -425,6 +469,11 @@ static struct {
     fifo_t share_deltas, share_changes, share_reads;
     i128 snapshot[3];
     long long committed_until;
+
+    stp_level_t *stp;
+    fifo_t stp_deltas, stp_changes, stp_reads;
+    int stp_index;
+    stp_level_t stp_snapshot[STP_SLOTS];
 } model;
 
 /* Counter increments stay listed with the cycle they take effect in, because commits run up to eleven
@@ -621,6 +670,13 @@ static void catch_up_issue(long long issue)
         e->open_sell -= sd->release_sell;
         e->position = saturate(e->position + sd->position_move, SAT63);
         fifo_pop(&model.share_deltas);
+    }
+
+    /* Level removals likewise */
+    stp_delta_t *ld;
+    while ((ld = (stp_delta_t *)fifo_peek(&model.stp_deltas)) && ld->visible <= issue) {
+        model.stp[(size_t)ld->instrument * STP_SLOTS + ld->slot].seen -= ld->amount;
+        fifo_pop(&model.stp_deltas);
     }
 }
 
@@ -1047,6 +1103,208 @@ static void share_prune(long long cycle)
         fifo_pop(&model.share_changes);
 }
 
+/* Level table */
+static stp_level_t *stp_row(int instrument) { return &model.stp[(size_t)instrument * STP_SLOTS]; }
+
+static int stp_same(const stp_tag_t *a, const stp_tag_t *b)
+{
+    return a->group == b->group && a->sell == b->sell && a->price == b->price;
+}
+
+/* A live level of group or previous on the other side, at or through the price */
+static int stp_crosses(int instrument, int group, int previous, int sell, uint32_t price)
+{
+    const stp_level_t *row = stp_row(instrument);
+    for (int k = 0; k < STP_SLOTS; k++) {
+        const stp_tag_t *t = &row[k].tag;
+        if (!row[k].seen || t->sell == sell)
+            continue;
+        if (!((group && t->group == group) || (previous && t->group == previous)))
+            continue;
+        if (sell ? t->price >= price : t->price <= price)
+            return 1;
+    }
+    return 0;
+}
+
+/* Lowest slot from first to last with the tag and a live count */
+static int stp_join(const stp_level_t *row, int first, int last, const stp_tag_t *tag)
+{
+    for (int k = first; k <= last; k++)
+        if (row[k].seen && stp_same(&row[k].tag, tag))
+            return k;
+    return -1;
+}
+
+static int stp_free_in_bank(const stp_level_t *row, int bank)
+{
+    for (int k = 2 * bank; k < 2 * bank + 2; k++)
+        if (!row[k].seen)
+            return k;
+    return -1;
+}
+
+/* Slot of a new order or replace, -1 when the row has no room */
+static int stp_choose(int instrument, const stp_tag_t *tag)
+{
+    const stp_level_t *row = stp_row(instrument);
+    int k = stp_join(row, 0, STP_SLOTS - 1, tag);
+    if (k >= 0)
+        return k;
+
+    /* Bank with the most free slots, the highest on ties */
+    int best = -1, most = 0;
+    for (int bank = 0; bank < STP_SLOTS / 2; bank++) {
+        int free_slots = !row[2 * bank].seen + !row[2 * bank + 1].seen;
+        if (free_slots && free_slots >= most) {
+            most = free_slots;
+            best = bank;
+        }
+    }
+    return best < 0 ? -1 : stp_free_in_bank(row, best);
+}
+
+/* Slot of leg j, in bank j only */
+static int stp_choose_leg(int instrument, int bank, const stp_tag_t *tag)
+{
+    const stp_level_t *row = stp_row(instrument);
+    int k = stp_join(row, 2 * bank, 2 * bank + 1, tag);
+    return k >= 0 ? k : stp_free_in_bank(row, bank);
+}
+
+/* Check of a new order or replace, leg 0 at its own price */
+static int stp_check(int account, int instrument, int sell, uint32_t price, int *slot)
+{
+    const account_t *acc = &model.account[account];
+    *slot = -1;
+    if (!acc->stp_group && !acc->stp_previous)
+        return 0;
+    if (stp_crosses(instrument, acc->stp_group, acc->stp_previous, sell, price))
+        return SELF_TRADE;
+    if (!acc->stp_group)
+        return 0;
+    stp_tag_t tag = {acc->stp_group, sell, price};
+    *slot = stp_choose(instrument, &tag);
+    return *slot < 0 ? STP_LEVELS : 0;
+}
+
+/* Check of every leg of a group, which do not see each other's references */
+static int stp_check_group(const input_t *in, int account, int slot[4])
+{
+    const account_t *acc = &model.account[account];
+    int crossed = 0, short_of = 0;
+
+    for (int j = 0; j < 4; j++)
+        slot[j] = -1;
+    if (!acc->stp_group && !acc->stp_previous)
+        return 0;
+    for (int j = 0; j < in->parts; j++) {
+        const part_t *p = &in->part[j];
+        int instrument = (int)(p->msg.beat[0] >> 48);
+        uint32_t price = (uint32_t)p->msg.beat[1];
+        crossed |= stp_crosses(instrument, acc->stp_group, acc->stp_previous, p->sell, price);
+
+        /* Legs crossing each other, the buy at or above the sell */
+        for (int i = 0; i < j; i++) {
+            const part_t *q = &in->part[i];
+            uint32_t other = (uint32_t)q->msg.beat[1];
+            if ((int)(q->msg.beat[0] >> 48) == instrument && q->sell != p->sell)
+                crossed |= p->sell ? other >= price : price >= other;
+        }
+
+        if (acc->stp_group) {
+            stp_tag_t tag = {acc->stp_group, p->sell, price};
+            slot[j] = stp_choose_leg(instrument, j, &tag);
+            short_of |= slot[j] < 0;
+        }
+    }
+    if (crossed)
+        return SELF_TRADE;
+    return short_of ? STP_LEVELS : 0;
+}
+
+static void stp_log(long long counted, int instrument, int slot, int amount, int claim, const stp_tag_t *before)
+{
+    stp_change_t *c = (stp_change_t *)fifo_push(&model.stp_changes);
+    c->counted = counted;
+    c->instrument = instrument;
+    c->slot = slot;
+    c->amount = amount;
+    c->claim = claim;
+    c->before = *before;
+}
+
+/* Join or claim at a commit. A slot that orders see free holds no reference that a report could still remove. */
+static void stp_take(int instrument, int slot, const stp_tag_t *tag, long long commit)
+{
+    stp_level_t *level = &stp_row(instrument)[slot];
+    int claim = !level->seen;
+    stp_log(commit + 4, instrument, slot, 1, claim, &level->tag);
+    if (claim)
+        level->tag = *tag;
+    level->live++;
+    level->seen++;
+}
+
+/* Removal by a report with merge cycle merge, seen by orders from R + 16 */
+static void stp_remove(int instrument, int slot, int amount, long long merge)
+{
+    if (amount <= 0)
+        return;
+    stp_level_t *level = &stp_row(instrument)[slot];
+    level->live -= amount;
+    stp_delta_t *d = (stp_delta_t *)fifo_push(&model.stp_deltas);
+    d->visible = merge + 16;
+    d->instrument = instrument;
+    d->slot = slot;
+    d->amount = amount;
+    stp_log(merge + 21, instrument, slot, -amount, 0, &level->tag);
+}
+
+/* References of a single order per slot of its instrument */
+static void stp_refs(const entry_t *e, int refs[STP_SLOTS])
+{
+    memset(refs, 0, STP_SLOTS * sizeof(int));
+    if (e->live_held)
+        refs[e->live_slot]++;
+    if (e->replace_pending && e->pending_held)
+        refs[e->pending_slot]++;
+}
+
+/* Level read: the row less every change that the read does not count yet, undone newest first */
+static void stp_read_resolve(int force)
+{
+    const share_read_t *r;
+    while ((r = (const share_read_t *)fifo_peek(&model.stp_reads)) &&
+           (force || r->cycle_w - 4 <= model.committed_until)) {
+        stp_level_t value[STP_SLOTS];
+        memset(value, 0, sizeof(value));
+        if (r->index < model.cfg.instruments) {
+            memcpy(value, stp_row(r->index), sizeof(value));
+            for (size_t i = fifo_count(&model.stp_changes); i > 0; i--) {
+                const stp_change_t *c = (const stp_change_t *)fifo_at(&model.stp_changes, i - 1);
+                if (c->instrument != r->index || c->counted <= r->cycle_w)
+                    continue;
+                value[c->slot].live -= c->amount;
+                if (c->claim)
+                    value[c->slot].tag = c->before;
+            }
+        }
+        for (int k = 0; k < STP_SLOTS; k++)
+            if (!value[k].live)
+                memset(&value[k], 0, sizeof(value[k]));
+        memcpy(model.stp_snapshot, value, sizeof(value));
+        fifo_pop(&model.stp_reads);
+    }
+}
+
+static void stp_prune(long long cycle)
+{
+    const stp_change_t *c;
+    while ((c = (const stp_change_t *)fifo_peek(&model.stp_changes)) && c->counted < cycle - COUNT_KEEP)
+        fifo_pop(&model.stp_changes);
+}
+
 /* Leg records */
 static void push_cycle(fifo_t *f, long long cycle) { *(long long *)fifo_push(f) = cycle; }
 
@@ -1109,8 +1367,11 @@ static void apply_group_report(const input_t *in, entry_t *e)
     }
 
     uint64_t before[4];
-    for (int j = 0; j < g->n; j++)
+    int held[4];
+    for (int j = 0; j < g->n; j++) {
         before[j] = g->qty[j];
+        held[j] = g->stp_held[j] && !g->done[j];
+    }
 
     i128 move = 0;
     int closes = 0;
@@ -1159,6 +1420,11 @@ static void apply_group_report(const input_t *in, entry_t *e)
             shift = g->sell[j] ? -(i128)qty : (i128)qty;
         share_release(g->security[j], g->sell[j] ? 0 : shares, g->sell[j] ? shares : 0, shift, merge);
     }
+
+    /* Levels of the legs that are done or closed now */
+    for (int j = 0; j < g->n; j++)
+        if (held[j] && (closes || g->done[j]))
+            stp_remove(g->instrument[j], g->stp_slot[j], 1, merge);
 
     e->last_applied = merge + 9;
     if (closes) {
@@ -1250,6 +1516,8 @@ static void apply_report(const input_t *in)
 
     i128 before = reservation(e);
     i128 shares_before = share_reservation(e);
+    int refs_before[STP_SLOTS], refs_after[STP_SLOTS];
+    stp_refs(e, refs_before);
     i128 move = 0;
     int closes = 0;
 
@@ -1277,6 +1545,9 @@ static void apply_report(const input_t *in)
         e->replace_pending = 0;
         e->qp = e->up = 0;
         e->live = 1;
+        e->live_held = e->pending_held;
+        e->live_slot = e->pending_slot;
+        e->pending_held = 0;
         break;
     case 0x25:
         if (request == 1) {
@@ -1286,6 +1557,7 @@ static void apply_report(const input_t *in)
         } else {
             e->replace_pending = 0;
             e->qp = e->up = 0;
+            e->pending_held = 0;
         }
         break;
     }
@@ -1312,6 +1584,14 @@ static void apply_report(const input_t *in)
     else
         share_release(e->security, shares, 0, shift, merge);
 
+    /* Both terms lie in the row of the entry's instrument */
+    if (closes)
+        memset(refs_after, 0, sizeof(refs_after));
+    else
+        stp_refs(e, refs_after);
+    for (int k = 0; k < STP_SLOTS; k++)
+        stp_remove(e->instrument, k, refs_before[k] - refs_after[k], merge);
+
     e->last_applied = merge + 9;
     if (closes)
         e->used = 0;
@@ -1331,7 +1611,8 @@ static void throttle_take(uint32_t interval, uint64_t *tat, uint64_t t, int toke
         *tat = (*tat > t ? *tat : t) + (uint64_t)tokens * interval;
 }
 
-static int check_order(const input_t *in, long long commit, entry_t **target_out, i128 *amount_out, uint64_t *unit_out)
+static int check_order(const input_t *in, long long commit, entry_t **target_out, i128 *amount_out, uint64_t *unit_out,
+                       int *stp_slot_out)
 {
     const uint64_t *beat = in->msg.beat;
     int type = (int)(beat[0] & 0xFF);
@@ -1468,7 +1749,10 @@ static int check_order(const input_t *in, long long commit, entry_t **target_out
     if (share)
         return share;
 
-    return plan_check(&model.plan[instrument], ins->plan_required, sell, price);
+    int plan = plan_check(&model.plan[instrument], ins->plan_required, sell, price);
+    if (plan)
+        return plan;
+    return stp_check(account, instrument, sell, price, stp_slot_out);
 }
 
 static void emit_message(const input_t *in, const msg_t *msg, long long message_arrival, int index, int outcomes,
@@ -1505,7 +1789,8 @@ static void commit_order(const input_t *in, long long commit)
     entry_t *target = NULL;
     i128 amount = 0;
     uint64_t unit = 0;
-    int reason = check_order(in, commit, &target, &amount, &unit);
+    int stp_slot = -1;
+    int reason = check_order(in, commit, &target, &amount, &unit, &stp_slot);
 
     if (reason) {
         count(1, 1, commit);
@@ -1520,7 +1805,9 @@ static void commit_order(const input_t *in, long long commit)
     int session = (int)((beat[0] >> 16) & 0xFF);
     int account = (int)((beat[0] >> 32) & 0xFFFF);
     int instrument = (int)(beat[0] >> 48);
+    uint32_t price = (uint32_t)beat[1];
     uint32_t qty = (uint32_t)(beat[1] >> 32);
+    stp_tag_t tag = {model.account[account].stp_group, sell, price};
 
     if (type == 2) {
         target->cancel_pending = 1;
@@ -1541,12 +1828,18 @@ static void commit_order(const input_t *in, long long commit)
             /* Opening counts as an applied report, so a replace within eight cycles is BUSY */
             e->last_applied = commit;
             share_reserve(e->security, sell, qty, commit);
+            e->live_held = stp_slot >= 0;
+            e->live_slot = stp_slot;
         } else {
             share_reserve(target->security, sell, qty > target->ql ? (i128)qty - target->ql : 0, commit);
             target->replace_pending = 1;
             target->qp = qty;
             target->up = unit;
+            target->pending_held = stp_slot >= 0;
+            target->pending_slot = stp_slot;
         }
+        if (stp_slot >= 0)
+            stp_take(instrument, stp_slot, &tag, commit);
 
         exposure_t *sides[2] = {&model.exposure_now[account], &model.exposure_seen[account]};
         for (int i = 0; i < 2; i++) {
@@ -1566,7 +1859,7 @@ static void commit_order(const input_t *in, long long commit)
 }
 
 /* Group checks at the commit */
-static int check_group(const input_t *in, long long commit, i128 total[2])
+static int check_group(const input_t *in, long long commit, i128 total[2], int stp_slot[4])
 {
     const part_t *last = &in->part[in->parts - 1];
     const uint64_t *beat = last->msg.beat;
@@ -1648,14 +1941,17 @@ static int check_group(const input_t *in, long long commit, i128 total[2])
         return POSITION_LONG;
     if (short_fails)
         return POSITION_SHORT;
-    return plan;
+    if (plan)
+        return plan;
+    return stp_check_group(in, account, stp_slot);
 }
 
 static void commit_group(const input_t *in, long long commit)
 {
     i128 total[2] = {0, 0};
+    int stp_slot[4] = {-1, -1, -1, -1};
     int n = in->parts;
-    int reason = check_group(in, commit, total);
+    int reason = check_group(in, commit, total, stp_slot);
 
     if (reason) {
         count(1, n, commit);
@@ -1688,6 +1984,15 @@ static void commit_group(const input_t *in, long long commit)
         g->qty[i] = in->part[i].qty;
         g->security[i] = in->part[i].security;
         share_reserve(in->part[i].security, in->part[i].sell, in->part[i].qty, commit);
+
+        /* Leg i takes its slot in bank i */
+        g->instrument[i] = (int)(in->part[i].msg.beat[0] >> 48);
+        g->stp_held[i] = stp_slot[i] >= 0;
+        g->stp_slot[i] = stp_slot[i];
+        if (stp_slot[i] >= 0) {
+            stp_tag_t tag = {model.account[account].stp_group, in->part[i].sell, (uint32_t)in->part[i].msg.beat[1]};
+            stp_take(g->instrument[i], stp_slot[i], &tag, commit);
+        }
     }
     push_cycle(&model.leg_takes, commit);
 
@@ -2067,6 +2372,9 @@ void mrg_model_init(int build)
     fifo_init(&model.share_deltas, sizeof(share_delta_t));
     fifo_init(&model.share_changes, sizeof(share_change_t));
     fifo_init(&model.share_reads, sizeof(share_read_t));
+    fifo_init(&model.stp_deltas, sizeof(stp_delta_t));
+    fifo_init(&model.stp_changes, sizeof(stp_change_t));
+    fifo_init(&model.stp_reads, sizeof(share_read_t));
 
     /* Lanes idle, every leg record free, no ready sample */
     for (int lane = 0; lane < 4; lane++) {
@@ -2110,6 +2418,10 @@ void mrg_model_init(int build)
     free(model.instrument_report);
     free(model.shares_now);
     free(model.shares_seen);
+    free(model.stp);
+    model.stp = (stp_level_t *)calloc((size_t)n * STP_SLOTS, sizeof(stp_level_t));
+    if (!model.stp)
+        abort();
     model.security_limits = (security_t *)calloc(model.cfg.securities, sizeof(security_t));
     model.instrument_report = (instrument_t *)calloc(n, sizeof(instrument_t));
     model.shares_now = (exposure_t *)calloc(model.cfg.securities, sizeof(exposure_t));
@@ -2152,6 +2464,8 @@ void mrg_model_init(int build)
     model.stage_class_index = model.stage_session_index = 0;
     model.stage_security_index = 0;
     memset(model.snapshot, 0, sizeof(model.snapshot));
+    memset(model.stp_snapshot, 0, sizeof(model.stp_snapshot));
+    model.stp_index = 0;
     model.committed_until = NEVER;
     model.last_issue = model.last_report_merge = model.last_md_merge = NEVER;
     model.sweep_cycle = NEVER;
@@ -2390,7 +2704,13 @@ void mrg_model_write(long long cycle_w, int addr, int data)
         if (model.stage_account_index < model.cfg.accounts) {
             c = history_push(&model.account_history, effective, model.stage_account_index);
             c->rec.account = model.stage_account;
+            c->rec.account.stp_group &= model.cfg.stp_groups - 1;
+            c->rec.account.stp_previous &= model.cfg.stp_groups - 1;
         }
+        break;
+    case 0x0234:
+        model.stage_account.stp_group = value & 0x3F;
+        model.stage_account.stp_previous = (value >> 8) & 0x3F;
         break;
 
     /* Class staging */
@@ -2474,6 +2794,18 @@ void mrg_model_write(long long cycle_w, int addr, int data)
         break;
     }
 
+    /* Level read */
+    case 0x0600:
+        model.stp_index = value & 0xFFFF;
+        break;
+    case 0x0604: {
+        share_read_t *r = (share_read_t *)fifo_push(&model.stp_reads);
+        r->cycle_w = cycle_w;
+        r->index = model.stp_index;
+        stp_read_resolve(0);
+        break;
+    }
+
     default:
         break;
     }
@@ -2493,8 +2825,10 @@ void mrg_model_advance(long long cycle)
     if (cycle + 11 > model.committed_until)
         model.committed_until = cycle + 11;
     share_read_resolve(0);
+    stp_read_resolve(0);
     count_prune(cycle);
     share_prune(cycle);
+    stp_prune(cycle);
 }
 
 int mrg_model_expect(int lane, int stream, svBitVecVal *beats, long long *arrival_cycle)
@@ -2656,4 +2990,39 @@ long long mrg_model_sec_snapshot(int field)
         return 0;
     share_read_resolve(1);
     return (long long)model.snapshot[field];
+}
+
+long long mrg_model_stp_snapshot(int slot, int word)
+{
+    if (!model.ready || slot < 0 || slot >= STP_SLOTS || word < 0 || word > 1)
+        return 0;
+    stp_read_resolve(1);
+    const stp_level_t *level = &model.stp_snapshot[slot];
+    if (word == 0)
+        return (long long)level->tag.price;
+    return (long long)(((uint32_t)level->live & 0x7FFFF) | ((uint32_t)level->tag.group << 24) |
+                       ((uint32_t)level->tag.sell << 31));
+}
+
+int mrg_model_stp_live(int instrument, int slot)
+{
+    if (!model.ready || instrument < 0 || instrument >= model.cfg.instruments || slot < 0 || slot >= STP_SLOTS)
+        return 0;
+    return stp_row(instrument)[slot].live;
+}
+
+int mrg_model_stp_tag(int instrument, int slot, int field)
+{
+    if (!model.ready || instrument < 0 || instrument >= model.cfg.instruments || slot < 0 || slot >= STP_SLOTS)
+        return 0;
+    const stp_level_t *level = &stp_row(instrument)[slot];
+    if (!level->live)
+        return 0;
+    if (field == 0)
+        return level->tag.group;
+    if (field == 1)
+        return level->tag.sell;
+    if (field == 2)
+        return (int)level->tag.price;
+    return 0;
 }

@@ -52,7 +52,7 @@ int mrg_model_expect(int lane, int stream, svBitVecVal *beats, long long *arriva
 int mrg_model_pending(void);
 
 /* Expected counter value (index as in the Counters table, 8 to 11 for the group counters, 12 and 13 for the
-   outside fills, 14 and 15 for the status messages and 32 + c for REJECT_c with c up to 28), for a quiescent
+   outside fills, 14 and 15 for the status messages and 32 + c for REJECT_c with c up to 30), for a quiescent
    block. */
 long long mrg_model_counter(int index);
 
@@ -137,6 +137,23 @@ long long mrg_model_sec_open_buy(int security);
 long long mrg_model_sec_open_sell(int security);
 long long mrg_model_sec_position(int security);
 long long mrg_model_sec_snapshot(int field);
+
+/* Self-trade prevention.
+
+   mrg_model_stp_snapshot: the register value of STP_PRICE_k (word 0) or STP_LEVEL_k (word 1) for slot k as the
+   latest STP_READ loaded it. The STP_READ is the one given to mrg_model_write with its W, of the STP_INDEX last
+   written before it. The snapshot counts every order commit with C <= W - 4 and every report with R <= W - 21,
+   and a free slot reads zero in both words. Valid once mrg_model_advance(W - 15) has been called, and for a W at
+   most 1,024 cycles before the latest cycle advanced.
+
+   mrg_model_stp_live: live count of slot k of an instrument after every event applied so far, report removals
+   included from their commit R + 9.
+
+   mrg_model_stp_tag: group (field 0), side (1, sell) or price (2) of slot k of an instrument, or 0 when the slot
+   is free. */
+long long mrg_model_stp_snapshot(int slot, int word);
+int mrg_model_stp_live(int instrument, int slot);
+int mrg_model_stp_tag(int instrument, int slot, int field);
 
 #ifdef __cplusplus
 }

@@ -6,7 +6,7 @@
 
 static int passed, failed;
 static long long now;
-static long long reject_count[29], accept_count;
+static long long reject_count[31], accept_count;
 
 static void check(int ok, const char *name)
 {
@@ -106,7 +106,7 @@ static int outcome(const sent_t *s, const char *name)
         uint64_t code = (type >= 1 && type <= 4) ? (uint64_t)(0x80 | type) : 0x80;
         uint64_t expect0 = (s->beat[0] & ~0xFF0000FFULL) | code | ((uint64_t)reason << 24);
         check(beat[0] == expect0 && beat[1] == s->beat[1] && beat[2] == s->beat[2] && beat[3] == s->beat[3], name);
-        if (reason >= 1 && reason <= 28)
+        if (reason >= 1 && reason <= 30)
             reject_count[reason]++;
         return reason;
     }
@@ -273,7 +273,7 @@ static int same_slot_ids(uint64_t base, uint64_t *ids, int count)
 }
 
 /* Multi-leg stimulus */
-static long long group_accepts, group_rejects[29];
+static long long group_accepts, group_rejects[31];
 
 static sent_t send_on(int lane, uint64_t beat0, uint32_t price, uint32_t qty, uint64_t id, int nbeats, int keep_ok,
                       long long time_ns, int kill)
@@ -2561,6 +2561,776 @@ static void test_plan_gap(void)
     check(mrg_model_pending() == 0, "no output left");
 }
 
+/* Self-trade prevention */
+static long long stp_tally[2];
+
+/* Write ACC_STP as given and commit the account without limits */
+static void set_stp(int account, uint32_t value)
+{
+    reg(0x0234, value);
+    set_account(account, MAX63, MAX63, MAX63, MAX63, 0, 0);
+}
+
+static void set_groups(int account, int group, int previous)
+{
+    set_stp(account, (uint32_t)group | ((uint32_t)previous << 8));
+}
+
+/* Instruments 20 to 31 banded around 100, accounts 3 and 4 in group 1, 5 in group 2 and 6 in none */
+static void stp_setup(int build)
+{
+    mrg_model_init(build);
+    now = 100;
+    set_class(0, 4, 0x300, 0, 50);
+    for (int i = 20; i <= 31; i++)
+        set_listing(i, 0x01, 1, i);
+    quote_all(20, 31);
+    set_groups(3, 1, 0);
+    set_groups(4, 1, 0);
+    set_groups(5, 2, 0);
+    set_groups(6, 0, 0);
+    mark_counters();
+    for (int c = 0; c < 2; c++)
+        stp_tally[c] = reject_count[SELF_TRADE + c] + group_rejects[SELF_TRADE + c];
+}
+
+static int level_is(int instrument, int slot, int group, int sell, uint32_t price, int live, const char *name)
+{
+    int got[4] = {mrg_model_stp_live(instrument, slot), mrg_model_stp_tag(instrument, slot, 0),
+                  mrg_model_stp_tag(instrument, slot, 1), mrg_model_stp_tag(instrument, slot, 2)};
+    int ok = got[0] == live && got[1] == (live ? group : 0) && got[2] == (live ? sell : 0) &&
+             (uint32_t)got[3] == (live ? price : 0);
+    if (!ok)
+        printf("  %s: slot %d of %d holds group %d side %d price %u count %d, expected %d %d %u %d\n", name, slot,
+               instrument, got[1], got[2], (uint32_t)got[3], got[0], group, sell, price, live);
+    check(ok, name);
+    return ok;
+}
+
+static int free_slots(int instrument)
+{
+    int count = 0;
+    for (int k = 0; k < STP_SLOTS; k++)
+        count += mrg_model_stp_live(instrument, k) == 0;
+    return count;
+}
+
+/* STP_READ with W the current cycle, of the STP_INDEX last written */
+static void stp_read(void)
+{
+    mrg_model_write(now, 0x0604, 0);
+    next(1);
+}
+
+static uint32_t level_word(int group, int sell, int live)
+{
+    return (uint32_t)live | ((uint32_t)group << 24) | ((uint32_t)sell << 31);
+}
+
+static int snap_is(int slot, uint32_t price, uint32_t level, const char *name)
+{
+    long long got[2] = {mrg_model_stp_snapshot(slot, 0), mrg_model_stp_snapshot(slot, 1)};
+    int ok = got[0] == (long long)price && got[1] == (long long)level;
+    if (!ok)
+        printf("  %s: slot %d reads 0x%08llx 0x%08llx, expected 0x%08x 0x%08x\n", name, slot,
+               (unsigned long long)got[0], (unsigned long long)got[1], price, level);
+    check(ok, name);
+    return ok;
+}
+
+/* REJECT_29 and REJECT_30 against the rejects scored since stp_setup */
+static void stp_counters_are(const char *name)
+{
+    long long want[2];
+    for (int c = 0; c < 2; c++)
+        want[c] = reject_count[SELF_TRADE + c] + group_rejects[SELF_TRADE + c] - stp_tally[c];
+    int ok = delta(32 + SELF_TRADE) == want[0] && delta(32 + STP_LEVELS) == want[1];
+    if (!ok)
+        printf("  %s: REJECT_29 %lld, REJECT_30 %lld, expected %lld and %lld\n", name, delta(32 + SELF_TRADE),
+               delta(32 + STP_LEVELS), want[0], want[1]);
+    check(ok, name);
+    check(mrg_model_pending() == 0, "no output left");
+}
+
+/* Interface specification, Self-trade prevention, Check */
+static void test_stp_cross(void)
+{
+    sent_t s, g[2];
+    long long a;
+
+    printf("self-trade: crossing prices\n");
+    stp_setup(0);
+    s = order(1, 0, 3, 20, 100, 10, 0xC000);
+    expect_reason(&s, 0, "group 1 buy at 100");
+    level_is(20, 6, 1, 0, 100, 1, "first level in bank 3");
+
+    /* A sell crosses a buy level at or above it */
+    s = order(1, 1, 4, 20, 100, 10, 0xC001);
+    expect_reason(&s, SELF_TRADE, "sell at the buy level");
+    s = order(1, 1, 4, 20, 99, 10, 0xC002);
+    expect_reason(&s, SELF_TRADE, "sell one tick below the buy level");
+    s = order(1, 1, 4, 20, 101, 10, 0xC003);
+    expect_reason(&s, 0, "sell one tick above the buy level");
+    level_is(20, 4, 1, 1, 101, 1, "bank 2 has the most free slots");
+
+    /* A buy crosses a sell level at or below it */
+    s = order(1, 0, 3, 20, 101, 10, 0xC004);
+    expect_reason(&s, SELF_TRADE, "buy at the sell level");
+    s = order(1, 0, 3, 20, 102, 10, 0xC005);
+    expect_reason(&s, SELF_TRADE, "buy one tick above the sell level");
+    s = order(1, 0, 4, 20, 100, 10, 0xC006);
+    expect_reason(&s, 0, "buy one tick below the sell level");
+    level_is(20, 6, 1, 0, 100, 2, "another account of the group joins the level");
+    level_is(20, 7, 0, 0, 0, 0, "bank 3 slot 1 still free");
+
+    /* Replaces at their new price */
+    s = order(3, 0, 3, 20, 101, 10, 0xC000);
+    expect_reason(&s, SELF_TRADE, "replace onto the sell level");
+    s = order(3, 0, 3, 20, 99, 10, 0xC000);
+    expect_reason(&s, 0, "replace to 99");
+    level_is(20, 2, 1, 0, 99, 1, "pending term claims bank 1");
+    level_is(20, 6, 1, 0, 100, 2, "live term keeps its level");
+
+    /* A cancel with a crossing side and price in its ignored fields */
+    s = order(2, 0, 4, 20, 150, 0, 0xC003);
+    expect_reason(&s, 0, "cancel is never checked");
+    level_is(20, 4, 1, 1, 101, 1, "pending cancel keeps the level");
+
+    /* Other groups and group 0 */
+    s = order(1, 1, 5, 20, 100, 10, 0xC007);
+    expect_reason(&s, 0, "group 2 sell through the group 1 buy");
+    level_is(20, 0, 2, 1, 100, 1, "group 2 level in bank 0");
+    s = order(1, 0, 5, 20, 100, 10, 0xC008);
+    expect_reason(&s, SELF_TRADE, "group 2 buy at its own sell");
+    s = order(1, 0, 6, 20, 150, 10, 0xC009);
+    expect_reason(&s, 0, "group 0 buy through every sell");
+    s = order(1, 1, 6, 20, 50, 10, 0xC00A);
+    expect_reason(&s, 0, "group 0 sell through every buy");
+    check(free_slots(20) == 4, "group 0 holds no level");
+    s = order(1, 0, 6, 21, 120, 10, 0xC00B);
+    expect_reason(&s, 0, "group 0 buy on 21");
+    s = order(1, 1, 3, 21, 110, 10, 0xC00C);
+    expect_reason(&s, 0, "group 1 sell through the group 0 buy");
+    level_is(21, 6, 1, 1, 110, 1, "group 1 level on 21");
+
+    /* Every lower reason wins */
+    printf("self-trade: precedence\n");
+    set_security(22, 1, 5, 5);
+    s = order(1, 1, 3, 22, 100, 1, 0xC010);
+    expect_reason(&s, 0, "sell of 1 on an enabled security");
+    s = order(1, 0, 4, 22, 100, 10, 0xC011);
+    expect_reason(&s, POSITION_LONG, "POSITION_LONG before SELF_TRADE");
+    s = order(1, 0, 4, 22, 100, 5, 0xC012);
+    expect_reason(&s, SELF_TRADE, "SELF_TRADE within the share limit");
+    status(23, 2, 0, 0, 90, 110);
+    next(40);
+    s = order(1, 1, 3, 23, 105, 1, 0xC013);
+    expect_reason(&s, 0, "sell at 105 inside the edges");
+    s = order(1, 0, 4, 23, 111, 1, 0xC014);
+    expect_reason(&s, LIMIT_UP, "LIMIT_UP before SELF_TRADE");
+    s = order(1, 0, 4, 23, 110, 1, 0xC015);
+    expect_reason(&s, SELF_TRADE, "SELF_TRADE at the high edge");
+    a = legs_on(g, 3, 0, 23, 111, 1, 23, 100, 0xC016);
+    expect_pair(g, a, LIMIT_UP, "crossing legs, one above the edge");
+    stp_counters_are("REJECT_29 and REJECT_30 after the crossing cases");
+}
+
+/* Interface specification, Self-trade prevention, Check (groups) */
+static void test_stp_groups(void)
+{
+    sent_t s, g[4];
+    long long a;
+
+    printf("self-trade: groups\n");
+    stp_setup(0);
+    a = legs_on(g, 3, 0, 22, 105, 1, 22, 105, 0xC100);
+    expect_pair(g, a, SELF_TRADE, "legs crossing at one price");
+    a = legs_on(g, 3, 1, 22, 104, 0, 22, 105, 0xC101);
+    expect_pair(g, a, SELF_TRADE, "sell leg one below the buy leg");
+    a = legs_on(g, 3, 1, 22, 105, 0, 22, 104, 0xC102);
+    expect_pair(g, a, 0, "sell leg one above the buy leg");
+    level_is(22, 0, 1, 1, 105, 1, "leg 0 in bank 0");
+    level_is(22, 2, 1, 0, 104, 1, "leg 1 in bank 1");
+    a = legs_on(g, 3, 0, 23, 105, 1, 24, 100, 0xC103);
+    expect_pair(g, a, 0, "legs on two instruments do not cross");
+    level_is(23, 0, 1, 0, 105, 1, "leg 0 on 23");
+    level_is(24, 2, 1, 1, 100, 1, "leg 1 on 24");
+    a = legs_on(g, 6, 0, 25, 105, 1, 25, 105, 0xC104);
+    expect_pair(g, a, 0, "group 0 legs are not checked");
+    check(free_slots(25) == 8, "group 0 legs hold no level");
+
+    /* Legs against live levels */
+    a = legs_on(g, 4, 0, 26, 100, 0, 22, 105, 0xC105);
+    expect_pair(g, a, SELF_TRADE, "leg 1 at a sell level of the group");
+    a = legs_on(g, 5, 0, 22, 105, 1, 22, 104, 0xC106);
+    expect_pair(g, a, SELF_TRADE, "group 2 legs crossing each other");
+    a = legs_on(g, 5, 0, 22, 110, 1, 23, 90, 0xC107);
+    expect_pair(g, a, 0, "group 2 legs through group 1 levels");
+    level_is(22, 1, 2, 0, 110, 1, "group 2 leg 0 in bank 0 slot 1");
+    level_is(23, 2, 2, 1, 90, 1, "group 2 leg 1 in bank 1");
+    check(free_slots(26) == 8, "rejected group holds no level");
+
+    /* A replace of a group gets no self-trade check */
+    s = order(3, 0, 3, 22, 106, 1, 0xC102);
+    expect_reason(&s, 23, "GROUP_REPLACE, not SELF_TRADE");
+    s = order(3, 0, 3, 22, 90, 1, 0xC102);
+    expect_reason(&s, 23, "GROUP_REPLACE at a free price");
+    check(free_slots(22) == 5, "replace of a group takes no slot");
+
+    /* Previous group alone */
+    set_groups(7, 0, 1);
+    a = legs_on(g, 7, 0, 27, 100, 1, 27, 100, 0xC108);
+    expect_pair(g, a, SELF_TRADE, "legs crossing with only a previous group");
+    a = legs_on(g, 7, 0, 22, 106, 0, 27, 100, 0xC109);
+    expect_pair(g, a, SELF_TRADE, "leg through a level of the previous group");
+    a = legs_on(g, 7, 0, 22, 104, 0, 27, 101, 0xC10A);
+    expect_pair(g, a, 0, "previous group alone needs no slot");
+    check(free_slots(22) == 5 && free_slots(27) == 8, "no level without a group");
+
+    /* Four legs, leg j in bank j */
+    static const int sides[4] = {0, 0, 1, 1};
+    static const uint32_t prices[4] = {80, 81, 120, 121};
+    for (int i = 0; i < 4; i++) {
+        g[i] = leg(i, 4, sides[i], 3, 28, prices[i], 1, 0xC10B);
+        a = now;
+        next(4);
+    }
+    for (int i = 0; i < 4; i++)
+        expect_leg(0, &g[i], a, i, 0, "four legs accepted");
+    for (int i = 0; i < 4; i++)
+        level_is(28, 2 * i, 1, sides[i], prices[i], 1, "leg j in slot 0 of bank j");
+    for (int i = 0; i < 4; i++) {
+        g[i] = leg(i, 4, i == 3, 3, 29, i == 3 ? 81 : 80 + (uint32_t)i, 1, 0xC10C);
+        a = now;
+        next(4);
+    }
+    for (int i = 0; i < 4; i++)
+        expect_leg(0, &g[i], a, i, SELF_TRADE, "leg 3 sells at the price of leg 1");
+    check(free_slots(29) == 8, "rejected four legs hold no level");
+    stp_counters_are("REJECT_29 and REJECT_30 counted per leg");
+}
+
+/* Interface specification, Self-trade prevention, Groups (review finding S4) */
+static void test_stp_moves(void)
+{
+    sent_t s;
+
+    printf("self-trade: accounts moving between groups\n");
+    stp_setup(0);
+    set_groups(8, 1, 0);
+    s = order(1, 0, 8, 24, 100, 10, 0xC200);
+    expect_reason(&s, 0, "buy at 100 in group 1");
+    s = order(1, 1, 3, 24, 103, 10, 0xC201);
+    expect_reason(&s, 0, "group 1 sell at 103");
+    level_is(24, 4, 1, 1, 103, 1, "sell at 103 in bank 2");
+
+    /* Moved to group 2 with its buy open */
+    set_groups(8, 2, 1);
+    s = order(1, 1, 8, 24, 100, 10, 0xC202);
+    expect_reason(&s, SELF_TRADE, "own older buy through the previous group");
+    s = order(1, 0, 8, 24, 103, 10, 0xC203);
+    expect_reason(&s, SELF_TRADE, "group 1 sell through the previous group");
+    s = order(1, 0, 8, 24, 95, 10, 0xC204);
+    expect_reason(&s, 0, "buy at 95 in group 2");
+    level_is(24, 2, 2, 0, 95, 1, "new level in the new group");
+    s = order(1, 1, 5, 24, 95, 10, 0xC205);
+    expect_reason(&s, SELF_TRADE, "group 2 sees the moved account");
+
+    /* The old order closes */
+    s = order(2, 0, 8, 24, 0, 0, 0xC200);
+    expect_reason(&s, 0, "cancel of the group 1 buy");
+    report(0x23, 0, 0, 0, 0xC200);
+    next(20);
+    level_is(24, 6, 0, 0, 0, 0, "cancelled report frees the level");
+    s = order(1, 1, 8, 24, 100, 10, 0xC206);
+    expect_reason(&s, 0, "sell at 100 once the older buy closed");
+    level_is(24, 6, 2, 1, 100, 1, "freed slot taken in group 2");
+
+    /* Previous group cleared */
+    s = order(1, 0, 3, 25, 100, 10, 0xC207);
+    expect_reason(&s, 0, "group 1 buy on 25");
+    s = order(1, 1, 8, 25, 100, 10, 0xC208);
+    expect_reason(&s, SELF_TRADE, "previous group still checked");
+    set_groups(8, 2, 0);
+    s = order(1, 1, 8, 25, 100, 10, 0xC209);
+    expect_reason(&s, 0, "previous group cleared");
+    level_is(25, 4, 2, 1, 100, 1, "group 2 sell beside the group 1 buy");
+
+    /* Out of every group */
+    printf("self-trade: account taken out of its group\n");
+    set_groups(10, 1, 0);
+    s = order(1, 0, 10, 26, 100, 10, 0xC210);
+    expect_reason(&s, 0, "buy at 100 in group 1");
+    set_groups(10, 0, 1);
+    s = order(1, 1, 10, 26, 100, 10, 0xC211);
+    expect_reason(&s, SELF_TRADE, "previous group checked with no group");
+    s = order(1, 1, 10, 26, 101, 10, 0xC212);
+    expect_reason(&s, 0, "sell at 101 with no group");
+    check(free_slots(26) == 7, "no level made with no group");
+    s = order(1, 0, 3, 26, 101, 10, 0xC213);
+    expect_reason(&s, 0, "group 1 buy at the ungrouped sell");
+    level_is(26, 4, 1, 0, 101, 1, "buy at 101 in bank 2");
+    set_groups(10, 0, 0);
+    s = order(1, 1, 10, 26, 50, 10, 0xC214);
+    expect_reason(&s, 0, "account without groups is never checked");
+
+    /* Into a group, then a replace and its replaced report */
+    printf("self-trade: account moved into a group\n");
+    set_groups(11, 0, 0);
+    s = order(1, 0, 11, 27, 100, 10, 0xC220);
+    expect_reason(&s, 0, "buy without a group");
+    check(free_slots(27) == 8, "no level");
+    set_groups(11, 1, 0);
+    s = order(3, 0, 11, 27, 102, 10, 0xC220);
+    expect_reason(&s, 0, "replace in group 1");
+    level_is(27, 6, 1, 0, 102, 1, "pending term claims a slot");
+    report(0x24, 0, 0, 0, 0xC220);
+    next(20);
+    level_is(27, 6, 1, 0, 102, 1, "replaced report removes nothing for the old term");
+    s = order(1, 1, 3, 27, 102, 10, 0xC221);
+    expect_reason(&s, SELF_TRADE, "new live term blocks");
+    report(0x22, 0, 102, 10, 0xC220);
+    next(20);
+    level_is(27, 6, 0, 0, 0, 0, "full fill frees it");
+    s = order(1, 1, 3, 27, 102, 10, 0xC222);
+    expect_reason(&s, 0, "level gone");
+    level_is(27, 6, 1, 1, 102, 1, "slot taken by the sell");
+    stp_counters_are("REJECT_29 and REJECT_30 after the moves");
+}
+
+/* Interface specification, Self-trade prevention, References (review findings S2 and S3) */
+static void test_stp_reports(void)
+{
+    sent_t s, g[2];
+    long long a;
+
+    printf("self-trade: replace at an unchanged price\n");
+    stp_setup(0);
+    s = order(1, 0, 3, 20, 100, 10, 0xC300);
+    expect_reason(&s, 0, "buy at 100");
+    next(8);
+    s = order(3, 0, 3, 20, 100, 20, 0xC300);
+    expect_reason(&s, 0, "replace at an unchanged price");
+    level_is(20, 6, 1, 0, 100, 2, "replace joins its own level");
+    report(0x22, 0, 100, 10, 0xC300);
+    next(12);
+    level_is(20, 6, 0, 0, 0, 0, "full fill removes both references");
+    report(0x24, 0, 0, 0, 0xC300);
+    next(20);
+    level_is(20, 6, 0, 0, 0, 0, "late replaced report is unknown");
+    s = order(1, 1, 4, 20, 100, 10, 0xC301);
+    expect_reason(&s, 0, "sell at the freed price");
+    level_is(20, 6, 1, 1, 100, 1, "slot claimed again");
+
+    s = order(1, 0, 3, 21, 100, 10, 0xC302);
+    expect_reason(&s, 0, "buy at 100 on 21");
+    next(8);
+    s = order(3, 0, 3, 21, 100, 5, 0xC302);
+    expect_reason(&s, 0, "replace at an unchanged price on 21");
+    s = order(2, 0, 3, 21, 0, 0, 0xC302);
+    expect_reason(&s, 0, "cancel with the replace pending");
+    report(0x23, 0, 0, 0, 0xC302);
+    next(12);
+    check(free_slots(21) == 8, "cancelled report removes both references");
+
+    /* Replace reject, then a replace to another price and its replaced report */
+    printf("self-trade: replace reports\n");
+    s = order(1, 0, 3, 22, 100, 10, 0xC303);
+    expect_reason(&s, 0, "buy at 100 on 22");
+    next(8);
+    s = order(3, 0, 3, 22, 100, 20, 0xC303);
+    expect_reason(&s, 0, "replace at 100");
+    report(0x25, 3, 0, 0, 0xC303);
+    next(12);
+    level_is(22, 6, 1, 0, 100, 1, "replace reject removes the pending reference");
+    next(8);
+    s = order(3, 0, 3, 22, 98, 10, 0xC303);
+    expect_reason(&s, 0, "replace to 98");
+    level_is(22, 4, 1, 0, 98, 1, "pending term in bank 2");
+    report(0x24, 0, 0, 0, 0xC303);
+    next(12);
+    level_is(22, 6, 0, 0, 0, 0, "replaced report removes the old live term");
+    level_is(22, 4, 1, 0, 98, 1, "pending term now live");
+    next(8);
+    s = order(1, 1, 4, 22, 100, 10, 0xC304);
+    expect_reason(&s, 0, "old price free");
+    level_is(22, 6, 1, 1, 100, 1, "sell at 100 in bank 3");
+    s = order(1, 1, 4, 22, 98, 10, 0xC305);
+    expect_reason(&s, SELF_TRADE, "new price blocks");
+
+    /* Cancel reject, partial fill and a dropped report */
+    printf("self-trade: reports that remove nothing\n");
+    s = order(1, 0, 3, 23, 100, 10, 0xC306);
+    expect_reason(&s, 0, "buy at 100 on 23");
+    s = order(2, 0, 3, 23, 0, 0, 0xC306);
+    expect_reason(&s, 0, "cancel");
+    report(0x25, 2, 0, 0, 0xC306);
+    next(20);
+    level_is(23, 6, 1, 0, 100, 1, "cancel reject removes nothing");
+    s = order(1, 1, 4, 23, 100, 10, 0xC307);
+    expect_reason(&s, SELF_TRADE, "order still live after a cancel reject");
+    report(0x21, 0, 100, 4, 0xC306);
+    report(0x25, 1, 0, 0, 0xC306);
+    next(20);
+    level_is(23, 6, 1, 0, 100, 1, "partial fill and a dropped report remove nothing");
+    s = order(1, 1, 4, 23, 100, 10, 0xC308);
+    expect_reason(&s, SELF_TRADE, "still blocked");
+    report(0x22, 0, 100, 6, 0xC306);
+    next(20);
+    level_is(23, 6, 0, 0, 0, 0, "full fill removes the live reference");
+
+    s = order(1, 0, 3, 24, 100, 10, 0xC309);
+    expect_reason(&s, 0, "buy at 100 on 24");
+    next(8);
+    s = order(3, 0, 3, 24, 101, 10, 0xC309);
+    expect_reason(&s, 0, "replace to 101 while pending new");
+    check(free_slots(24) == 6, "two levels on 24");
+    report(0x25, 1, 0, 0, 0xC309);
+    next(12);
+    check(free_slots(24) == 8, "reject of the new order removes both references");
+
+    /* A fill that completes one leg */
+    printf("self-trade: group reports\n");
+    a = legs_on(g, 3, 0, 25, 100, 1, 25, 110, 0xC310);
+    expect_pair(g, a, 0, "buy at 100 and sell at 110");
+    level_is(25, 0, 1, 0, 100, 1, "leg 0 level");
+    level_is(25, 2, 1, 1, 110, 1, "leg 1 level");
+    report_leg(0x22, 0, 0, 100, 1, 0xC310);
+    next(20);
+    level_is(25, 0, 0, 0, 0, 0, "fill completing leg 0 removes its level");
+    level_is(25, 2, 1, 1, 110, 1, "leg 1 keeps its level");
+    s = order(1, 0, 4, 25, 110, 10, 0xC311);
+    expect_reason(&s, SELF_TRADE, "buy at the resting leg's level");
+    s = order(1, 1, 4, 25, 100, 10, 0xC312);
+    expect_reason(&s, 0, "sell at the done leg's price");
+    level_is(25, 6, 1, 1, 100, 1, "sell in bank 3");
+    report_leg(0x21, 0, 1, 110, 1, 0xC310);
+    report_leg(0x22, 0, 0, 100, 1, 0xC310);
+    report_leg(0x25, 2, 0, 0, 0, 0xC310);
+    next(20);
+    level_is(25, 2, 1, 1, 110, 1, "partial fill, a fill of a done leg and a cancel reject remove nothing");
+    s = order(2, 0, 3, 25, 0, 0, 0xC310);
+    expect_reason(&s, 0, "cancel of the group");
+    report_leg(0x23, 0, 0, 0, 0, 0xC310);
+    next(20);
+    level_is(25, 2, 0, 0, 0, 0, "cancelled report removes the resting leg");
+    level_is(25, 6, 1, 1, 100, 1, "single order untouched");
+
+    a = legs_on(g, 3, 0, 26, 100, 1, 26, 110, 0xC313);
+    expect_pair(g, a, 0, "second pair");
+    report_leg(0x22, 0, 1, 110, 1, 0xC313);
+    report_leg(0x22, 0, 0, 100, 1, 0xC313);
+    next(20);
+    check(free_slots(26) == 8 && !mrg_model_is_open(0xC313), "fill of the last leg closes the group");
+    a = legs_on(g, 3, 0, 27, 100, 1, 27, 110, 0xC314);
+    expect_pair(g, a, 0, "third pair");
+    report_leg(0x25, 1, 0, 0, 0, 0xC314);
+    next(20);
+    check(free_slots(27) == 8, "reject of the new group removes every leg");
+    stp_counters_are("REJECT_29 and REJECT_30 after the reports");
+}
+
+/* Interface specification, Self-trade prevention, Level table (review finding S1) */
+static void test_stp_slots(void)
+{
+    sent_t s, g[4];
+    long long a;
+
+    printf("self-trade: eight levels\n");
+    stp_setup(0);
+    static const int taken[8] = {6, 4, 2, 0, 7, 5, 3, 1};
+    for (int i = 0; i < 8; i++) {
+        s = order(1, 0, 3, 20, 60 + (uint32_t)i, 1, 0xC400 + (uint64_t)i);
+        expect_reason(&s, 0, "eight buys at 60 to 67");
+        level_is(20, taken[i], 1, 0, 60 + (uint32_t)i, 1, "bank with the most free slots, highest on ties");
+    }
+    s = order(1, 0, 3, 20, 68, 1, 0xC408);
+    expect_reason(&s, STP_LEVELS, "ninth level");
+    s = order(1, 0, 4, 20, 63, 1, 0xC409);
+    expect_reason(&s, 0, "joining a live level needs no free slot");
+    level_is(20, 0, 1, 0, 63, 2, "buy at 63 joined");
+    s = order(1, 0, 5, 20, 60, 1, 0xC40A);
+    expect_reason(&s, STP_LEVELS, "every group shares the slots");
+    s = order(1, 1, 3, 20, 66, 1, 0xC40B);
+    expect_reason(&s, SELF_TRADE, "SELF_TRADE before STP_LEVELS");
+    s = order(1, 0, 6, 20, 68, 1, 0xC40C);
+    expect_reason(&s, 0, "group 0 needs no slot");
+    set_groups(7, 0, 1);
+    s = order(1, 0, 7, 20, 68, 1, 0xC40D);
+    expect_reason(&s, 0, "previous group alone needs no slot");
+    s = order(1, 1, 7, 20, 67, 1, 0xC40E);
+    expect_reason(&s, SELF_TRADE, "previous group alone is still checked");
+
+    /* On a full row a leg joins in its own bank only */
+    a = legs_on(g, 3, 0, 20, 67, 0, 20, 62, 0xC40F);
+    expect_pair(g, a, 0, "legs joining levels of their own banks");
+    level_is(20, 1, 1, 0, 67, 2, "leg 0 joined 67 in bank 0");
+    level_is(20, 2, 1, 0, 62, 2, "leg 1 joined 62 in bank 1");
+    a = legs_on(g, 3, 0, 20, 62, 0, 20, 66, 0xC410);
+    expect_pair(g, a, STP_LEVELS, "level of bank 1 not joined by leg 0");
+
+    /* Read the row back */
+    static const uint32_t price[8] = {63, 67, 62, 66, 61, 65, 60, 64};
+    static const int live[8] = {2, 2, 2, 1, 1, 1, 1, 1};
+    reg(0x0600, 20);
+    next(20);
+    stp_read();
+    next(20);
+    for (int k = 0; k < 8; k++)
+        snap_is(k, price[k], level_word(1, 0, live[k]), "full row read back");
+
+    /* S1: a pair between a buy at 50 and a sell at 52 */
+    printf("self-trade: groups after single orders\n");
+    s = order(1, 0, 3, 21, 50, 1, 0xC420);
+    expect_reason(&s, 0, "buy at 50");
+    s = order(1, 1, 3, 21, 52, 1, 0xC421);
+    expect_reason(&s, 0, "sell at 52");
+    a = legs_on(g, 3, 0, 21, 51, 1, 21, 53, 0xC422);
+    expect_pair(g, a, 0, "pair buying at 51 and selling at 53");
+    level_is(21, 0, 1, 0, 51, 1, "leg 0 in bank 0");
+    level_is(21, 2, 1, 1, 53, 1, "leg 1 in bank 1");
+
+    for (int i = 0; i < 6; i++) {
+        s = order(1, 0, 3, 22, 60 + (uint32_t)i, 1, 0xC430 + (uint64_t)i);
+        expect_reason(&s, 0, "six levels on 22");
+    }
+    a = legs_on(g, 3, 0, 22, 70, 0, 22, 71, 0xC436);
+    expect_pair(g, a, 0, "both legs still find room after six levels");
+    level_is(22, 1, 1, 0, 70, 1, "leg 0 in bank 0 slot 1");
+    level_is(22, 3, 1, 0, 71, 1, "leg 1 in bank 1 slot 1");
+    check(free_slots(22) == 0, "row 22 full");
+
+    /* A leg whose bank is full while others have room */
+    for (int i = 0; i < 4; i++) {
+        s = order(1, 0, 3, 23, 60 + (uint32_t)i, 1, 0xC440 + (uint64_t)i);
+        expect_reason(&s, 0, "four levels on 23");
+    }
+    a = legs_on(g, 3, 0, 23, 70, 0, 24, 71, 0xC444);
+    expect_pair(g, a, 0, "leg 0 fills bank 0 of 23");
+    a = legs_on(g, 3, 0, 23, 72, 0, 24, 73, 0xC445);
+    expect_pair(g, a, STP_LEVELS, "bank 0 full, three slots free");
+    check(free_slots(23) == 3 && free_slots(24) == 7, "rejected pair took nothing");
+    s = order(1, 0, 3, 23, 72, 1, 0xC446);
+    expect_reason(&s, 0, "a single order takes another bank");
+    level_is(23, 7, 1, 0, 72, 1, "buy at 72 in bank 3");
+    a = legs_on(g, 3, 0, 24, 74, 0, 23, 75, 0xC447);
+    expect_pair(g, a, 0, "leg 1 takes the last slot of bank 1");
+    level_is(23, 3, 1, 0, 75, 1, "leg 1 in bank 1 slot 1");
+
+    /* Bank 3 of 23 is full and bank 2 has one slot */
+    static const int fourth[2][4] = {{76, 77, 78, 79}, {76, 77, 78, 60}};
+    for (int round = 0; round < 2; round++) {
+        for (int i = 0; i < 4; i++) {
+            g[i] = leg(i, 4, 0, 3, i < 2 ? 25 : 23, (uint32_t)fourth[round][i], 1, 0xC448 + (uint64_t)round);
+            a = now;
+            next(4);
+        }
+        for (int i = 0; i < 4; i++)
+            expect_leg(0, &g[i], a, i, round ? 0 : STP_LEVELS,
+                       round ? "leg 3 joins the level at 60 in bank 3" : "leg 3 finds bank 3 full");
+    }
+    level_is(23, 5, 1, 0, 78, 1, "leg 2 in bank 2 slot 1");
+    level_is(23, 6, 1, 0, 60, 2, "leg 3 joined slot 6");
+    check(free_slots(23) == 0, "row 23 full");
+    stp_counters_are("REJECT_29 and REJECT_30 after the slot cases");
+}
+
+/* Interface specification, Visibility and Self-trade prevention, Staged read */
+static void test_stp_visibility(void)
+{
+    sent_t s, t, g[2];
+    long long a, ar, w;
+
+    printf("self-trade: report removals at R + 15 and R + 16\n");
+    stp_setup(0);
+    s = order(1, 0, 3, 20, 100, 10, 0xC500);
+    expect_reason(&s, 0, "buy at 100 on 20");
+    next(12);
+    ar = now;
+    report(0x22, 0, 100, 10, 0xC500);
+    now = ar + 15;
+    check(mrg_model_stp_live(20, 6) == 0, "count drops at the report's commit");
+    s = order(1, 1, 4, 20, 100, 10, 0xC501);
+    expect_reason(&s, SELF_TRADE, "removal not seen at I = R + 15");
+    next(20);
+    s = order(1, 0, 3, 21, 100, 10, 0xC502);
+    expect_reason(&s, 0, "buy at 100 on 21");
+    next(12);
+    ar = now;
+    report(0x22, 0, 100, 10, 0xC502);
+    now = ar + 16;
+    s = order(1, 1, 4, 21, 100, 10, 0xC503);
+    expect_reason(&s, 0, "removal seen at I = R + 16");
+
+    for (int i = 0; i < 2; i++) {
+        next(20);
+        s = order(1, 0, 3, 22 + i, 100, 10, 0xC504 + (uint64_t)i);
+        expect_reason(&s, 0, "buy at 100");
+        next(12);
+        ar = now;
+        report(0x23, 0, 0, 0, 0xC504 + (uint64_t)i);
+        now = ar + 11 + i;
+        g[0] = leg(0, 2, 1, 4, 27, 100, 1, 0xC506 + (uint64_t)i);
+        now = ar + 15 + i;
+        g[1] = leg(1, 2, 1, 4, 22 + i, 100, 1, 0xC506 + (uint64_t)i);
+        a = now;
+        next(4);
+        expect_pair(g, a, i ? 0 : SELF_TRADE, i ? "group at I = R + 16" : "group at I = R + 15");
+    }
+
+    /* Groups in force for I >= W + 3 */
+    printf("self-trade: account commit at I = W + 2 and W + 3\n");
+    s = order(1, 0, 3, 25, 100, 10, 0xC510);
+    expect_reason(&s, 0, "buy at 100 on 25");
+    set_groups(12, 0, 0);
+    set_groups(13, 0, 0);
+    reg(0x0200, 12);
+    reg(0x0234, 1);
+    w = now;
+    mrg_model_write(w, 0x0230, 1);
+    s = order(1, 1, 12, 25, 100, 10, 0xC511);
+    expect_reason(&s, 0, "groups not in force at I = W + 2");
+    reg(0x0200, 13);
+    w = now;
+    mrg_model_write(w, 0x0230, 1);
+    now = w + 1;
+    s = order(1, 1, 13, 25, 100, 10, 0xC512);
+    expect_reason(&s, SELF_TRADE, "groups in force at I = W + 3");
+    check(free_slots(25) == 7, "order at W + 2 made no level");
+
+    /* Order commits at W - 4 and W - 3 */
+    printf("self-trade: staged read\n");
+    reg(0x0600, 26);
+    next(20);
+    a = now;
+    s = order(1, 0, 3, 26, 100, 10, 0xC520);
+    next(a + 11 + 3 - now);
+    stp_read();
+    next(20);
+    snap_is(6, 0, 0, "commit in W - 3 not counted");
+    stp_read();
+    next(20);
+    snap_is(6, 100, level_word(1, 0, 1), "commit counted later");
+    a = now;
+    t = order(1, 0, 4, 26, 100, 10, 0xC521);
+    next(a + 11 + 4 - now);
+    stp_read();
+    next(20);
+    snap_is(6, 100, level_word(1, 0, 2), "commit in W - 4 counted");
+    expect_reason(&s, 0, "first buy accepted");
+    expect_reason(&t, 0, "second buy accepted");
+
+    /* Reports at W - 20 and W - 21 */
+    ar = now;
+    report(0x22, 0, 100, 10, 0xC520);
+    next(ar + 2 + 20 - now);
+    stp_read();
+    next(20);
+    snap_is(6, 100, level_word(1, 0, 2), "report in W - 20 not counted");
+    ar = now;
+    report(0x22, 0, 100, 10, 0xC521);
+    next(ar + 2 + 21 - now);
+    stp_read();
+    next(20);
+    snap_is(6, 0, 0, "report in W - 21 counted, free slot reads zero");
+    snap_is(0, 0, 0, "unused slot reads zero");
+
+    /* A slot claimed after W reads its earlier level */
+    s = order(1, 0, 3, 26, 100, 10, 0xC522);
+    expect_reason(&s, 0, "buy at 100 claims slot 6");
+    next(12);
+    ar = now;
+    report(0x22, 0, 100, 10, 0xC522);
+    now = ar + 16;
+    t = send(1, 1, 0, 4, 26, 120, 10, 0xC523, 4, 1, 0, 0);
+    next(ar + 22 - now);
+    stp_read();
+    next(20);
+    snap_is(6, 100, level_word(1, 0, 1), "fill at W - 20 and a claim at W + 5 not counted");
+    expect_reason(&t, 0, "sell at 120 takes the freed slot");
+    level_is(26, 6, 1, 1, 120, 1, "slot 6 holds the sell");
+    stp_read();
+    next(20);
+    snap_is(6, 120, level_word(1, 1, 1), "later read shows the sell");
+
+    /* Index at the count, then reset */
+    reg(0x0600, 2048);
+    stp_read();
+    next(20);
+    snap_is(6, 0, 0, "STP_INDEX 2048 reads zero");
+    reg(0x0600, 26);
+    stp_read();
+    next(20);
+    snap_is(6, 120, level_word(1, 1, 1), "STP_INDEX 26 again");
+    stp_counters_are("REJECT_29 and REJECT_30 after the visibility cases");
+    mrg_model_init(0);
+    check(mrg_model_stp_snapshot(6, 0) == 0 && mrg_model_stp_snapshot(6, 1) == 0 && mrg_model_stp_live(26, 6) == 0 &&
+              mrg_model_stp_tag(26, 6, 2) == 0,
+          "reset clears the levels and the snapshot");
+}
+
+/* Interface specification, Self-trade prevention, Groups (widths) and Serial order and commit */
+static void test_stp_builds(void)
+{
+    sent_t s, lanes[4];
+
+    printf("self-trade: group widths of the small build\n");
+    stp_setup(0);
+    s = order(1, 0, 3, 20, 100, 10, 0xC600);
+    expect_reason(&s, 0, "group 1 buy at 100");
+    set_groups(14, 17, 0);
+    s = order(1, 1, 14, 20, 100, 10, 0xC601);
+    expect_reason(&s, SELF_TRADE, "group 17 is group 1");
+    set_groups(15, 16, 0);
+    s = order(1, 1, 15, 20, 100, 10, 0xC602);
+    expect_reason(&s, 0, "group 16 is no group");
+    check(free_slots(20) == 7, "group 16 made no level");
+    set_stp(16, 0x5142);
+    s = order(1, 1, 16, 20, 100, 10, 0xC603);
+    expect_reason(&s, SELF_TRADE, "bits 5:0 and 13:8 only, previous group 17 is 1");
+    s = order(1, 1, 16, 20, 101, 10, 0xC604);
+    expect_reason(&s, 0, "sell at 101 in group 2");
+    level_is(20, 4, 2, 1, 101, 1, "group 2 level");
+    stp_counters_are("REJECT_29 in the small build");
+
+    printf("self-trade: large build, four lanes in one cycle\n");
+    mrg_model_init(1);
+    now = 1000;
+    set_class(0, 4, 0x300, 0, 50);
+    set_listing(16000, 0x01, 1, 4000);
+    quote_all(16000, 16000);
+    set_groups(1000, 33, 0);
+    set_groups(1001, 33, 0);
+    set_groups(1002, 1, 0);
+    set_groups(1003, 1, 0);
+    mark_counters();
+    static const int sides[4] = {0, 1, 1, 0};
+    static const int reasons[4] = {0, SELF_TRADE, 0, SELF_TRADE};
+    for (int lane = 0; lane < 4; lane++)
+        lanes[lane] = send_on(lane, single_beat0(1, sides[lane], 1000 + lane, 16000), 100, 10, 0xC700 + (uint64_t)lane,
+                              4, 1, 0, 0);
+    next(30);
+    int lanes_ok = 1;
+    for (int lane = 0; lane < 4; lane++) {
+        svBitVecVal words[8];
+        long long arrival = 0;
+        int stream = reasons[lane] ? 1 : 0;
+        int ok = mrg_model_expect(lane, stream, words, &arrival) && arrival == lanes[lane].arrival &&
+                 (!reasons[lane] || (int)((words[0] >> 24) & 0xFF) == reasons[lane]);
+        if (!ok)
+            printf("  lane %d: no outcome on stream %d with reason %d\n", lane, stream, reasons[lane]);
+        lanes_ok &= ok;
+    }
+    check(lanes_ok, "each lane sees the commit of the lane before it");
+    check(delta(32 + SELF_TRADE) == 2 && mrg_model_pending() == 0, "REJECT_29 counts both lanes");
+    level_is(16000, 6, 33, 0, 100, 1, "group 33 buy in bank 3");
+    level_is(16000, 4, 1, 1, 100, 1, "group 1 sell in bank 2");
+    reg(0x0600, 16000);
+    stp_read();
+    next(20);
+    snap_is(6, 100, level_word(33, 0, 1), "group 33 read back");
+    snap_is(4, 100, level_word(1, 1, 1), "sell read back");
+}
 
 /* Series with auctions for the double-precision check, one row per trade and per status */
 static uint64_t series_seed = 0x5EED0A0C7105ULL;
@@ -2655,6 +3425,119 @@ static int write_vol_series(const char *path)
     fclose(series_file);
     printf("vol series: %lld trades and %lld statuses written to %s\n", series_trades, series_statuses, path);
     return 0;
+}
+
+/* Level counts against the references of every open entry, tick size 1 so that unit notionals are prices */
+static int stp_refs_agree(int first, int last, int quiet)
+{
+    static int refs[16][STP_SLOTS];
+    int ok = 1;
+
+    memset(refs, 0, sizeof(refs));
+    for (size_t i = 0; i < (size_t)16 * model.cfg.sets; i++) {
+        const entry_t *e = &model.table[i];
+        if (!e->used)
+            continue;
+        if (e->group) {
+            const leg_record_t *g = &model.legs[e->record];
+            for (int j = 0; j < g->n; j++) {
+                if (!g->stp_held[j] || g->done[j])
+                    continue;
+                const stp_tag_t *t = &stp_row(g->instrument[j])[g->stp_slot[j]].tag;
+                ok &= g->stp_slot[j] / 2 == j && t->sell == g->sell[j] && t->price == g->unit[j];
+                refs[g->instrument[j] - first][g->stp_slot[j]]++;
+            }
+            continue;
+        }
+        if (e->live_held) {
+            const stp_tag_t *t = &stp_row(e->instrument)[e->live_slot].tag;
+            ok &= t->sell == e->sell && t->price == e->ul;
+            refs[e->instrument - first][e->live_slot]++;
+        }
+        if (e->replace_pending && e->pending_held) {
+            const stp_tag_t *t = &stp_row(e->instrument)[e->pending_slot].tag;
+            ok &= t->sell == e->sell && t->price == e->up;
+            refs[e->instrument - first][e->pending_slot]++;
+        }
+    }
+    for (int i = first; i <= last; i++)
+        for (int k = 0; k < STP_SLOTS; k++) {
+            const stp_level_t *level = &stp_row(i)[k];
+            int same = level->live == refs[i - first][k] && (!quiet || level->seen == level->live);
+            if (!same)
+                printf("  instrument %d slot %d: count %d seen %d, %d references\n", i, k, level->live, level->seen,
+                       refs[i - first][k]);
+            ok &= same;
+        }
+    return ok;
+}
+
+static void drain_outputs(void)
+{
+    svBitVecVal words[8];
+    long long arrival;
+    for (int stream = 0; stream < 2; stream++)
+        while (mrg_model_expect(0, stream, words, &arrival))
+            ;
+}
+
+/* Interface specification, Self-trade prevention, References and Level table */
+static void test_stp_random(void)
+{
+    enum { STEPS = 6000, IDS = 48 };
+    static const int types[6] = {0x20, 0x21, 0x22, 0x23, 0x24, 0x25};
+    sent_t g[2];
+    int agree = 1, rejected[2] = {0, 0};
+
+    printf("self-trade: random traffic on three instruments\n");
+    stp_setup(0);
+    for (int step = 0; step < STEPS; step++) {
+        int kind = (int)series_draw(20);
+        int account = 3 + (int)series_draw(4);
+        int instrument = 20 + (int)series_draw(3);
+        uint32_t price = 96 + series_draw(9);
+        uint64_t id = 0xD000 + series_draw(IDS);
+
+        if (kind < 6) {
+            order(1, (int)series_draw(2), account, instrument, price, 1 + series_draw(5), id);
+        } else if (kind < 9) {
+            entry_t *e = lookup(id);
+            if (e && !e->group)
+                order(3, e->sell, e->account, e->instrument, price, 1 + series_draw(5), id);
+        } else if (kind < 10) {
+            order(2, 0, account, instrument, 0, 0, id);
+        } else if (kind < 12) {
+            legs_on(g, account, (int)series_draw(2), instrument, price, (int)series_draw(2), 20 + (int)series_draw(3),
+                    96 + series_draw(9), id);
+        } else if (kind < 19) {
+            int type = types[series_draw(6)];
+            uint32_t request = 1 + series_draw(3);
+            report_leg(type, (int)request, (int)series_draw(2), price, 1 + series_draw(4), id);
+        } else {
+            int group = (int)series_draw(3);
+            set_groups(4, group, (int)series_draw(3));
+        }
+
+        /* Tally the self-trade rejects before dropping the outputs */
+        for (int k = 0; k < 2; k++)
+            rejected[k] = (int)delta(32 + SELF_TRADE + k);
+        drain_outputs();
+        for (int i = 20; i <= 22; i++)
+            for (int k = 0; k < STP_SLOTS; k++)
+                agree &= stp_row(i)[k].live >= 0 && stp_row(i)[k].seen >= stp_row(i)[k].live;
+        if (step % 2000 == 0)
+            printf("self-trade random: step %d, %d SELF_TRADE and %d STP_LEVELS so far\n", step, rejected[0],
+                   rejected[1]);
+    }
+    check(agree, "counts never negative and never above what orders see");
+
+    /* Let every report land and be seen, then issue one more unit */
+    next(40);
+    order(2, 0, 3, 20, 0, 0, 0xDFFF);
+    drain_outputs();
+    check(stp_refs_agree(20, 22, 1), "every reference held by exactly one slot of its tag");
+    check(rejected[0] > 100 && rejected[1] > 0, "random traffic reached both reasons");
+    check(mrg_model_pending() == 0, "no output left");
 }
 
 int main(int argc, char **argv)
@@ -3259,6 +4142,15 @@ int main(int argc, char **argv)
     test_plan_status();
     test_plan_checks();
     test_plan_gap();
+
+    test_stp_cross();
+    test_stp_groups();
+    test_stp_moves();
+    test_stp_reports();
+    test_stp_slots();
+    test_stp_visibility();
+    test_stp_builds();
+    test_stp_random();
 
     printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
