@@ -91,6 +91,19 @@ package mrg_tb_pkg;
   import "DPI-C" function longint mrg_model_sec_open_sell(input int security);
   import "DPI-C" function longint mrg_model_sec_position(input int security);
   import "DPI-C" function longint mrg_model_sec_snapshot(input int field);
+  import "DPI-C" function longint mrg_model_stp_snapshot(
+    input int slot,
+    input int word
+  );
+  import "DPI-C" function int mrg_model_stp_live(
+    input int instrument,
+    input int slot
+  );
+  import "DPI-C" function int mrg_model_stp_tag(
+    input int instrument,
+    input int slot,
+    input int field
+  );
 
   typedef bit [255:0] msg_t;
   typedef int unsigned uint_t;
