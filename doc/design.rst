@@ -728,7 +728,7 @@ Interfaces
    * - ``stp_lane``
      - ``mrg_leg`` lane part to ``mrg_dec``
      - ``A + 4``, registered, with ``pos_lane``
-     - ``stp_lane_t`` of the unit completed in ``A``: instrument, side and price of each valid leg (the legs that ``pos_lane`` marks valid), and ``cross`` for a group two of whose legs on one instrument and opposite sides cross
+     - ``stp_lane_t`` of the unit completed in ``A``: instrument, side and price of each valid leg (the legs that ``pos_lane`` marks valid), and ``crossed`` for a group two of whose legs on one instrument and opposite sides cross
    * - ``iss_stp``
      - ``mrg_dec`` to ``mrg_stp``, ``mrg_leg``
      - ``I + 2``, with ``iss_pos``

@@ -715,7 +715,7 @@ package mrg_pkg;
   } pos_snap_rsp_t;
 
   // Self-trade terms of one leg of a unit, from the lane part in A + 4 and from
-  // the serializer in I + 2. A single new order or replace is leg 0. cross is
+  // the serializer in I + 2. A single new order or replace is leg 0. crossed is
   // set for a group two of whose legs on one instrument and opposite sides
   // cross each other.
   typedef struct packed {
@@ -726,7 +726,7 @@ package mrg_pkg;
 
   typedef struct packed {
     logic [LegMax-1:0]     valid;
-    logic                  cross;
+    logic                  crossed;
     stp_leg_t [LegMax-1:0] legs;
   } stp_lane_t;
 
