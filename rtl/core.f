@@ -35,6 +35,9 @@ rtl/mrg_expo.sv
 rtl/mrg_pos_ord.sv
 rtl/mrg_pos_rpt.sv
 rtl/mrg_pos.sv
+rtl/mrg_stp_ord.sv
+rtl/mrg_stp_rpt.sv
+rtl/mrg_stp.sv
 rtl/mrg_thr_bucket.sv
 rtl/mrg_thr.sv
 rtl/mrg_dec_egress.sv
