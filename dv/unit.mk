@@ -41,6 +41,19 @@ tb_mrg_pos_LISTS := dv/unit/tb_mrg_pos.f
 tb_mrg_pos_SEED := 1
 tb_mrg_pos_OPTIONS := +SEED=$(tb_mrg_pos_SEED)
 
+TESTS += tb_mrg_stp tb_mrg_stp_large
+
+tb_mrg_stp_TOP := tb_mrg_stp
+tb_mrg_stp_LISTS := dv/unit/tb_mrg_stp.f
+tb_mrg_stp_SEED := 1
+tb_mrg_stp_OPTIONS := +SEED=$(tb_mrg_stp_SEED)
+
+tb_mrg_stp_large_TOP := tb_mrg_stp
+tb_mrg_stp_large_LISTS := $(tb_mrg_stp_LISTS)
+tb_mrg_stp_large_SEED := 2
+tb_mrg_stp_large_DEFINES := MRG_TB_LARGE
+tb_mrg_stp_large_OPTIONS := +SEED=$(tb_mrg_stp_large_SEED)
+
 TESTS += tb_mrg_thr
 
 tb_mrg_thr_TOP := tb_mrg_thr
