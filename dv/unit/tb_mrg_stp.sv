@@ -720,10 +720,10 @@ module tb_mrg_stp;
         if (int'(got.live) != e.slots[s].live || int'(got.group) != e.slots[s].group ||
             got.sell !== e.slots[s].sell || longint'(got.price) != e.slots[s].price) begin
           errors++;
-          $error({"%s: cycle %0d: read of %0d slot %0d: live %0d group %0d sell %0b price %0d, ",
-                  "expected %0d %0d %0b %0d"}, NAME, cycle, e.instr, s, got.live, got.group,
-                   got.sell, got.price, e.slots[s].live, e.slots[s].group, e.slots[s].sell,
-                   e.slots[s].price);
+          $error(
+              "%s: cycle %0d: read of %0d slot %0d: got %0d %0d %0b %0d, expected %0d %0d %0b %0d",
+              NAME, cycle, e.instr, s, got.live, got.group, got.sell, got.price, e.slots[s].live,
+              e.slots[s].group, e.slots[s].sell, e.slots[s].price);
         end
       end
       snap_expect.delete(cycle);
@@ -754,9 +754,8 @@ module tb_mrg_stp;
     checks++;
     if (int'(reason) != expected) begin
       errors++;
-      $error({"%s: cycle %0d: unit issued in %0d (kind %0d, %0d legs, account %0d, ",
-              "instrument %0d): reason %0d, expected %0d"}, NAME, cycle, u.issue, u.kind, u.legs,
-               u.account, u.instr[0], reason, expected);
+      $error("%s: cycle %0d: unit issued in %0d (kind %0d, %0d legs): reason %0d, expected %0d",
+             NAME, cycle, u.issue, u.kind, u.legs, reason, expected);
     end
     if (u.expected != DontCare && expected != u.expected) begin
       errors++;
@@ -1149,8 +1148,7 @@ module tb_mrg_stp;
         add_snapshot(next_issue + 2, pool_instrument());
       end
       next_issue += (rng.range(0, 3) == 0) ? rng.range(2, 4) : 1;
-      if (n % 2000 == 1999)
-        $display("[%0d] %s: %0d random units scheduled", cycle, NAME, n + 1);
+      if (n % 2000 == 1999) $display("[%0d] %s: %0d random units scheduled", cycle, NAME, n + 1);
     end
     drain();
   endtask
@@ -1220,8 +1218,8 @@ module tb_mrg_stp;
     $display("[%0d] %s: reset in mid-traffic", cycle, NAME);
     reset_and_init();
     begin
-      int unsigned x = fresh_instrument();
-      int unsigned first = cycle;
+      automatic int unsigned x = fresh_instrument();
+      automatic int unsigned first = cycle;
       add_order(first, AcctA, x, 0, 100, Pass);
       set_groups(first, AcctA, 1, 0);
       set_groups(first + 1, AcctB, 1, 0);
