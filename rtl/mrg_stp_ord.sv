@@ -138,6 +138,9 @@ module mrg_stp_ord
     return (leg == 0) ? 0 : StpBanks + leg - 1;
   endfunction
 
+  // The helpers below take the whole unit and read a few of its fields.
+  // verilator lint_off UNUSEDSIGNAL
+
   // Tag of leg k in the unit's group
   function automatic tag_t leg_tag(input unit_t unit, input int unsigned leg);
     tag_t tag;
@@ -195,15 +198,15 @@ module mrg_stp_ord
     return next;
   endfunction
 
-  // Lowest slot of a row with a flag set
+  // Lowest slot of a row with a flag set, 0 when none is
   function automatic logic [StpSlotWidth-1:0] lowest(input logic [StpBankSlots-1:0] flags);
-    return flags[0] ? StpSlotWidth'(0) : StpSlotWidth'(1);
+    return (!flags[0] && flags[1]) ? StpSlotWidth'(1) : StpSlotWidth'(0);
   endfunction
 
   // Check and slot choice of a unit from its view
   function automatic decision_t decide(input view_t view, input unit_t unit,
                                        input logic [LegMax-1:0] on);
-    decision_t decision;
+    decision_t result;
     logic self_trade;
     logic [LegMax-1:0] found;
     logic [StpBanks-1:0][StpBankSlots-1:0] free;
@@ -223,11 +226,11 @@ module mrg_stp_ord
     end
 
     // Join or claim per leg
-    decision.same = '0;
+    result.same = '0;
     found = '0;
     for (int leg = 0; leg < LegMax; leg++) begin
-      decision.refs[leg] = '0;
-      decision.next[leg] = '0;
+      result.refs[leg] = '0;
+      result.next[leg] = '0;
     end
     if (!unit.multi) begin
       for (int bank = 0; bank < StpBanks; bank++) begin
@@ -241,42 +244,42 @@ module mrg_stp_ord
       for (int bank = StpBanks - 1; bank >= 0; bank--) begin
         for (int slot = StpBankSlots - 1; slot >= 0; slot--) begin
           if (view.same[bank][slot]) begin
-            decision.same[0] = 1'b1;
-            decision.refs[0].bank = StpBankWidth'(bank);
-            decision.refs[0].slot = StpSlotWidth'(slot);
+            result.same[0] = 1'b1;
+            result.refs[0].bank = StpBankWidth'(bank);
+            result.refs[0].slot = StpSlotWidth'(slot);
           end
         end
       end
-      found[0] = decision.same[0] || free_count[best] != '0;
-      if (!decision.same[0]) begin
-        decision.refs[0].bank = StpBankWidth'(best);
-        decision.refs[0].slot = lowest(free[best]);
+      found[0] = result.same[0] || free_count[best] != '0;
+      if (!result.same[0]) begin
+        result.refs[0].bank = StpBankWidth'(best);
+        result.refs[0].slot = lowest(free[best]);
       end
-      row = int'(decision.refs[0].bank);
-      decision.next[0] = view.added[row][decision.refs[0].slot] + count_t'(1);
+      row = int'(result.refs[0].bank);
+      result.next[0] = view.added[row][result.refs[0].slot] + count_t'(1);
     end else begin
       for (int leg = 0; leg < LegMax; leg++) begin
         row = own_row(leg);
-        decision.same[leg] = view.same[row] != '0;
-        found[leg] = decision.same[leg] || view.live[row] != '1;
-        decision.refs[leg].bank = StpBankWidth'(leg);
-        decision.refs[leg].slot = decision.same[leg] ? lowest(view.same[row]) :
-            lowest(~view.live[row]);
-        decision.next[leg] = view.added[row][decision.refs[leg].slot] + count_t'(1);
+        result.same[leg] = view.same[row] != '0;
+        found[leg] = result.same[leg] || view.live[row] != '1;
+        result.refs[leg].bank = StpBankWidth'(leg);
+        result.refs[leg].slot = result.same[leg] ? lowest(view.same[row]) : lowest(~view.live[row]);
+        result.next[leg] = view.added[row][result.refs[leg].slot] + count_t'(1);
       end
     end
 
     // References only for legs of a unit in a group
     for (int leg = 0; leg < LegMax; leg++) begin
-      decision.refs[leg].held = on[leg] && unit.group != '0 && found[leg];
-      decision.full[leg] = on[leg] && unit.group != '0 && !found[leg];
+      result.refs[leg].held = on[leg] && unit.group != '0 && found[leg];
+      result.full[leg] = on[leg] && unit.group != '0 && !found[leg];
     end
 
-    if (self_trade) decision.reason = RSN_SELF_TRADE;
-    else if (decision.full != '0) decision.reason = RSN_STP_LEVELS;
-    else decision.reason = RSN_NONE;
-    return decision;
+    if (self_trade) result.reason = RSN_SELF_TRADE;
+    else if (result.full != '0) result.reason = RSN_STP_LEVELS;
+    else result.reason = RSN_NONE;
+    return result;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Pipeline control
   logic [StageCommit:1] valid_q;
@@ -304,7 +307,9 @@ module mrg_stp_ord
   logic last_accept_q;
   decision_t decision;
   write_t write_now;
+  logic [StpBanks-1:0] last_valid_q;
   write_t last_write_q;
+  write_t last_write;
 
   // Shift control along the pipeline
   always_ff @(posedge clk or negedge rst_n) begin
@@ -411,7 +416,7 @@ module mrg_stp_ord
   end
 
   // The read missed the commit of the cycle before, kept with its accept
-  assign view_data = forward(view_read, last_write_q, unit_q[StageData], on_q[StageData]);
+  assign view_data = forward(view_read, last_write, unit_q[StageData], on_q[StageData]);
 
   // Forward the commit of each cycle to every younger unit up to StageLast - 1.
   // The accept only selects the register input.
@@ -487,17 +492,19 @@ module mrg_stp_ord
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_write_q.valid <= '0;
+      last_valid_q <= '0;
     end else begin
-      last_write_q.valid <= wr_en_o;
+      last_valid_q <= wr_en_o;
     end
   end
 
   always_ff @(posedge clk) begin
-    last_write_q.instrument <= write_now.instrument;
-    last_write_q.slot <= write_now.slot;
-    last_write_q.tag <= write_now.tag;
-    last_write_q.added <= write_now.added;
+    last_write_q <= write_now;
+  end
+
+  always_comb begin
+    last_write = last_write_q;
+    last_write.valid = last_valid_q;
   end
 
   // Stage order
@@ -513,7 +520,7 @@ module mrg_stp_ord
   view_t view_expected;
   decision_t decision_expected;
   logic [LegMax-1:0] checked_q;
-  unit_t unit_checked_q;
+  logic [LegMax-1:0][AddrWidth-1:0] checked_instrument_q;
   logic commit_q;
 
   // Track the youngest order half of every slot and the counts each unit read
@@ -542,7 +549,7 @@ module mrg_stp_ord
     end
     view_check_q <= view_last;
     checked_q <= commit ? (on_q[StageCommit] & {LegMax{valid_q[StageCommit]}}) : '0;
-    unit_checked_q <= unit_q[StageCommit];
+    checked_instrument_q <= unit_q[StageCommit].instrument;
     commit_q <= commit;
   end
 
@@ -580,7 +587,8 @@ module mrg_stp_ord
   // Forwarding gives the check every earlier commit exactly
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_q[StageCommit] |-> view_seen.blocks == view_expected.blocks &&
-      view_seen.live == view_expected.live && view_seen.same == view_expected.same)
+      view_seen.live == view_expected.live && view_seen.same == view_expected.same &&
+      view_seen.added == view_expected.added)
   else $error("mrg_stp_ord: view checked is not the youngest table");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -620,8 +628,8 @@ module mrg_stp_ord
           slot_t b;
           logic  live_a;
           logic  live_b;
-          a = shadow_q[unit_checked_q.instrument[leg]][first/StpBankSlots][first%StpBankSlots];
-          b = shadow_q[unit_checked_q.instrument[leg]][second/StpBankSlots][second%StpBankSlots];
+          a = shadow_q[checked_instrument_q[leg]][first/StpBankSlots][first%StpBankSlots];
+          b = shadow_q[checked_instrument_q[leg]][second/StpBankSlots][second%StpBankSlots];
           live_a = a.added != removed_q[StageCommit+1][leg][first/StpBankSlots][first%StpBankSlots];
           live_b = b.added !=
               removed_q[StageCommit+1][leg][second/StpBankSlots][second%StpBankSlots];

@@ -1128,7 +1128,11 @@ module tb_mrg_stp;
       if (!u.multi && (u.kind == KIND_NEW || u.kind == KIND_REPLACE)) u.legs = 1;
       for (int k = 0; k < LegMax; k++) begin
         u.instr[k] = pool_instrument();
-        u.price[k] = 90 + rng.range(0, 20);
+        // Mostly a quiet book with few prices a side, so that levels are
+        // joined, and now and then any price near it
+        if (rng.range(0, 9) < 7)
+          u.price[k] = u.sell[k] ? 104 + rng.range(0, 3) : 93 + rng.range(0, 3);
+        else u.price[k] = 90 + rng.range(0, 20);
       end
       u.other_reject = rng.range(0, 99) < 15;
       add_unit(u);
