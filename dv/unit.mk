@@ -54,6 +54,16 @@ tb_mrg_stp_large_SEED := 2
 tb_mrg_stp_large_DEFINES := MRG_TB_LARGE
 tb_mrg_stp_large_OPTIONS := +SEED=$(tb_mrg_stp_large_SEED)
 
+# The unit from random register and RAM contents, which reset and the clear
+# must bring to a known state
+TESTS += tb_mrg_stp_random_start
+
+tb_mrg_stp_random_start_TOP := tb_mrg_stp
+tb_mrg_stp_random_start_LISTS := $(tb_mrg_stp_LISTS)
+tb_mrg_stp_random_start_SEED := 3
+tb_mrg_stp_random_start_OPTIONS := +SEED=$(tb_mrg_stp_random_start_SEED) \
+	$(call SIM_RANDOM_START,$(tb_mrg_stp_random_start_SEED),mrg_stp)
+
 TESTS += tb_mrg_thr
 
 tb_mrg_thr_TOP := tb_mrg_thr
