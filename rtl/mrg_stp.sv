@@ -287,7 +287,9 @@ module mrg_stp
   if (CFG.accounts > CFG.instruments || CFG.instruments < 2 || CFG.stp_groups < 2 ||
       (1 << AddrWidth) != CFG.instruments || GroupWidth > StpGroupWidthMax ||
       LiveWidth > StpCountWidthMax) begin : g_cfg_check
-    $error("mrg_stp: instruments must be a power of two at or above the account count");
+    $error(
+        "mrg_stp: instruments must be a power of two at or above the accounts, within the widths"
+    );
   end
 
 `ifndef SYNTHESIS
