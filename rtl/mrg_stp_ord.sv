@@ -355,7 +355,7 @@ module mrg_stp_ord
 
   always_comb begin
     unit_rd.multi = multi_q[StageRead];
-    unit_rd.crossing = stp_valid_i && stp_i.cross && unit_new && multi_q[StageRead];
+    unit_rd.crossing = stp_valid_i && stp_i.crossed && unit_new && multi_q[StageRead];
     unit_rd.group = group_q;
     unit_rd.previous = previous_q;
     for (int leg = 0; leg < LegMax; leg++) begin

@@ -639,7 +639,7 @@ module tb_mrg_stp;
       unit_t u = scheduled[stp_at[cycle]];
       stp_valid = 1'b1;
       stp.valid = '0;
-      stp.cross = u.crossing;
+      stp.crossed = u.crossing;
       for (int k = 0; k < u.legs; k++) begin
         stp.valid[k] = 1'b1;
         stp.legs[k].instrument = InstrWidth'(u.instr[k]);
