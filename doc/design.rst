@@ -759,3 +759,62 @@ Interfaces
      - ``stp_snap_rsp_t`` of the table read in ``X``, loaded into the snapshot registers at the end of that cycle, which is the write's ``W``
 
 ``mrg_oid`` records in each entry whether its live term and its pending term hold a reference, with the bank and slot of each (four bits a term). A new order takes ``stp_commit.legs[0]`` as its live reference and a replace as its pending reference, and a replaced report moves the pending reference to the live one. The shared part of ``mrg_leg`` records the instrument of each leg from ``iss_stp`` and its slot and flag from ``stp_commit`` in the order half of the leg record, and its bank is the leg's index. At a report, ``mrg_oid`` compares the references held before the report with those held after it. For a single order both terms lie in one instrument row, so the removal of each slot is the number of terms that held it before less the number after, 0 to 2. For a group, leg ``j`` removes one reference from its slot in bank ``j`` when it held one and is done or closed after the report.
+
+Level table (mrg_stp)
+~~~~~~~~~~~~~~~~~~~~~
+
+``mrg_stp`` holds the self-trade groups of every account and the eight level slots of every instrument. Every table has one writer and is held in the RAM wrapper, and the initialization sweep clears all of them in ``instruments`` cycles (2,048 in the small build, 16,384 in the large). The account table is cleared in the first ``accounts`` cycles of the same sweep.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Writer
+     - Copies
+   * - Groups ``g`` and ``g'`` of each account, ``log2(G)`` bits each
+     - ``acct_wr``, one cycle after it arrives
+     - One, read at issue
+   * - Order half of slot ``s`` of bank ``b``: group, side, 32-bit price and added count
+     - The order commit, one slot per bank
+     - Four, copy ``k`` read at the instrument of leg ``k`` (``mrg_stp_ord``)
+   * - Report half of bank ``b``: the removed counts of its two slots
+     - The report stream
+     - Four order copies and the report copy (``mrg_stp_rpt``)
+
+Counts are ``W = clog2(oid_sets * 16) + 2`` bits wide (16 small, 19 large, 12 reduced) and run modulo ``2^W``, which is wider than twice the open-order slots, so the live count ``added - removed`` never wraps. A slot word is 53 bits in the small build and 58 in the large, and a report row 32 and 38 bits. The order half of a bank is held as one RAM per slot, because a commit writes one slot of a bank and the register files have no write mask. A single RAM per bank would need the other slot's youngest word at the commit. That gives 32 order RAMs, 20 report RAMs and the account table, about 30 Mbit and 12 Mbit in the large build and 4.8 Mbit in the small.
+
+The order stream reads the groups of ``iss.account`` at ``I``, and the account write is placed in ``W + 2``, so a unit with ``I >= W + 3`` sees a commit of ``W`` and one with ``I = W + 2`` does not. In ``I + 2`` each present leg reads copy ``k`` of all eight order slots and all four report rows at its instrument. A slot is live when its added count differs from its removed count, which is an equality and not a subtraction. From the row read, each unit forms a view: for every leg and every slot, whether the slot blocks the leg (live, of group ``g`` or ``g'`` when that group is nonzero, on the other side, and reached by the leg's price), and for the rows that the unit can write (leg 0 in every bank and leg ``j`` in bank ``j``) whether each slot is live, whether it holds the leg's own tag, and its added count.
+
+Every commit between the read and the check is forwarded into the view, per bank and matched by instrument. A commit writes at most one slot per bank, and the written slot is live for every younger unit, because the new reference cannot be removed by a report that the younger unit sees. Forwarding therefore sets the written slot live, takes its added count, and compares the committed leg's tag with the younger leg, all between registers and beside the late accept, which only selects the register input. The commit of ``I + 2`` is missed by the read and is kept in registers with its accept for ``I + 3``.
+
+In ``I + 8`` the unit decides twice, once with the view as it stands and once with the commit of that cycle forwarded, and registers both decisions: the reason, each leg's reference (held, bank and slot) and each leg's added count plus one. In ``C`` the accept of ``C - 1`` selects one of them, so ``reason_o`` and ``commit_o`` are a multiplexer from registers and the commit loop gains only that select. On accept, each written bank receives the leg's tag and the added count plus one. A claimed slot is free, so its added count equals its removed count and the same increment sets it to ``removed + 1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``mrg_stp`` order stream
+   * - ``I``
+     - Kind and group flag. Account groups read at ``iss.account``
+   * - ``I + 1``
+     - Groups registered
+   * - ``I + 2``
+     - ``iss_stp``: each present leg reads copy ``k`` of every order slot and report row at its instrument
+   * - ``I + 3``
+     - Live flags (count equality), blocking flags (32-bit price compare) and own-tag flags of the view. Commit of ``I + 2`` taken from registers, commit of ``I + 3`` forwarded on accept
+   * - ``I + 4`` to ``I + 7``
+     - Commit of the cycle forwarded on accept
+   * - ``I + 8``
+     - Both outcomes of the commit of ``I + 8``: crossing flags, ``SELF_TRADE`` before ``STP_LEVELS``, join or claim per leg and the added count plus one, registered
+   * - ``C = I + 9``
+     - Decision selected by the accept of ``I + 8``. ``reason_o`` and ``commit_o`` from registers. On accept, each bank written at most once
+
+A single order joins the lowest ``k`` with its tag and a nonzero live count, or claims the lowest free slot of the bank with the most free slots, the highest bank on ties. Leg ``j`` of a group joins or claims in bank ``j`` only. With ``g = 0`` no leg holds a reference and no ``STP_LEVELS`` is raised, but the levels of ``g'`` still block. ``crossed`` from the lane part fails ``SELF_TRADE`` only when ``g`` or ``g'`` is nonzero.
+
+The report stream takes ``stp_rel`` in ``R + 10`` and delays it to ``R + 15``, reads the report copy of each bank with a valid amount in ``R + 15``, adds the removal of 0 to 2 to each slot in ``R + 16`` and writes all five copies at the end of ``R + 17``, so the removal is seen by orders with ``I >= R + 16`` and not by ``I = R + 15``. Each bank has the read-modify-write of ``mrg_pos_rpt``: the read misses the reports of ``R - 1`` and ``R - 2`` on its row, which are taken by amount from the row being written and the row written in the cycle before, matched one cycle early.
+
+The staged read registers its request in ``T + 1`` and takes copy 3 of every order slot and report row in the first cycle ``X`` from ``T + 2`` in which no leg 3 reads at ``I + 2``. It subtracts the removed from the added counts in ``X + 1``, clears free slots and an instrument at or above the count in ``X + 2`` and presents ``stp_snap_rsp`` from registers in ``X + 3``, which is ``W``. It therefore counts commits with ``C <= W - 4`` and reports with ``R <= W - 21``.
+
+Every stage holds at most one carry chain. After a read of the tables only the 32-bit price compare and the count equalities follow (about 1.0 ns after the read in ``I + 3``), beside two forwarding multiplexers. A forwarding stage is an instrument compare and a price compare between registers, about 1.2 ns. ``C`` holds a multiplexer, the bank write enables and the forwarding into younger units, which are compare results selected by the slot of the commit. The staged read has one ``W``-bit subtraction after its read in ``X + 1``. The longest path is the loop into ``I + 8``: the decision selected in ``C``, the bank and slot it writes, the forwarding into the unit behind it, that unit's slot choice and a ``W``-bit increment. A synthesis of the unit alone at the reduced size (64 instruments, whose tables are flops), for area and before placement, met the clock with 110 ps to spare by its estimate of the layout, on exactly that path, and estimated about 1.3 ns to spare for a build for speed. The unit has not been placed on its own.
+
+The unit asserts that a removal never exceeds the live count of its slot, that a commit writes each bank at most once and holds references only for valid legs of an account in a group, that no two live levels of one group cross on a row that a committed unit read, that the view checked in ``C`` equals the view formed from the youngest table, that the staged read keeps its bound, and that nothing arrives before ``init_done``. Cover properties count both reasons, a crossing group, a join, a claim, a slot freed by a report and by a removal of two, a full bank, a full row and a full bank beside a leg that found room.
