@@ -13,7 +13,9 @@ module mrg_cfg
     parameter type cnt_grp_ev_t = mrg_pkg::cnt_grp_ev_t,
     parameter type sec_wr_t = mrg_pkg::sec_wr_t,
     parameter type snap_req_t = pos_snap_req_t,
-    parameter type snap_rsp_t = pos_snap_rsp_t
+    parameter type snap_rsp_t = pos_snap_rsp_t,
+    parameter type stp_snap_req_t = mrg_pkg::stp_snap_req_t,
+    parameter type stp_snap_rsp_t = mrg_pkg::stp_snap_rsp_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,6 +49,8 @@ module mrg_cfg
     input logic [LegRecordWidthMax:0] leg_free_i,
     input logic snap_valid_i,
     input snap_rsp_t snap_i,
+    input logic stp_snap_valid_i,
+    input stp_snap_rsp_t stp_snap_i,
 
     output logic                            ins_wr_valid_o,
     output ins_wr_t                         ins_wr_o,
@@ -58,6 +62,8 @@ module mrg_cfg
     output sec_wr_t                         sec_wr_o,
     output logic                            snap_valid_o,
     output snap_req_t                       snap_o,
+    output logic                            stp_snap_valid_o,
+    output stp_snap_req_t                   stp_snap_o,
     output class_t    [    CFG.classes-1:0] class_tab_o,
     output logic                            sweep_trigger_o,
     output logic                            kill_reg_o,
@@ -65,7 +71,7 @@ module mrg_cfg
 );
 
   localparam logic [31:0] IdValue = 32'h4D52_4750;
-  localparam logic [31:0] VersionValue = 32'h0001_0300;
+  localparam logic [31:0] VersionValue = 32'h0001_0400;
 
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
@@ -88,9 +94,14 @@ module mrg_cfg
   localparam int unsigned CntStApplied = 14;
   localparam int unsigned CntStMalformed = 15;
   localparam int unsigned CntRejectBase = 32;
-  localparam int unsigned CounterCount = CntRejectBase + PlanReasonCount;
+  localparam int unsigned CounterCount = CntRejectBase + StpReasonCount;
   localparam int unsigned CounterIndexWidth = 7;
   localparam int unsigned CounterSlots = 1 << $clog2(CounterCount);
+
+  // Level snapshot slot index and STP_LEVEL_k fields
+  localparam int unsigned StpSlotIndexWidth = $clog2(StpSlots);
+  localparam int unsigned StpGroupLsb = 24;
+  localparam int unsigned StpSellBit = 31;
 
   // Staging registers
   cfg_staged_t                             staged;
@@ -122,12 +133,17 @@ module mrg_cfg
   logic                                    wr_known;
   logic                                    wr_read_only;
 
-  // Share read state
+  // Staged read state, for the share read or the level read in flight
+  logic                                    commit_now_read;
   logic                                    read_now;
+  logic                                    read_done;
+  logic                                    read_stp_q;
   logic                                    snap_wait;
   logic                                    snap_wait_d;
   logic                                    snap_zero_q;
+  logic                                    stp_zero_q;
   snap_rsp_t                               snapshot_q;
+  stp_snap_rsp_t                           stp_snapshot_q;
 
   // Read channel state
   logic                                    arready_q;
@@ -141,6 +157,10 @@ module mrg_cfg
   logic                                    rd_write_only;
   logic         [                    31:0] counter_snapshot;
   logic                                    rd_counter_lo;
+  logic                                    wr_stp_snap;
+  logic                                    rd_stp_snap;
+  logic         [   StpSlotIndexWidth-1:0] rd_stp_slot;
+  logic         [                    31:0] rd_stp_word;
 
   // Counters
   // Slots past the last counter stay zero and are never read
@@ -180,13 +200,15 @@ module mrg_cfg
     if (s_axil_wvalid && wready_q) wdata_q <= s_axil_wdata;
   end
 
-  // Refuse the next write until the response of this one has been taken. A share read
+  // Refuse the next write until the response of this one has been taken. A staged read
   // holds its response until the snapshot has been loaded.
   assign commit_wait_d = commit_wait ? !init_done_i : wr_fire && wr_is_commit && !init_done_i;
-  assign read_now = commit_now && (commit_now_kind == COMMIT_READ);
-  assign snap_wait_d = read_now || (snap_wait && !snap_valid_i);
+  assign commit_now_read = (commit_now_kind == COMMIT_READ) || (commit_now_kind == COMMIT_STP_READ);
+  assign read_now = commit_now && commit_now_read;
+  assign read_done = read_stp_q ? stp_snap_valid_i : snap_valid_i;
+  assign snap_wait_d = read_now || (snap_wait && !read_done);
   assign bvalid_d = (bvalid_q && !s_axil_bready) || (wr_fire && !wr_is_commit) ||
-      (commit_now && (commit_now_kind != COMMIT_READ)) || (snap_wait && snap_valid_i);
+      (commit_now && !commit_now_read) || (snap_wait && read_done);
 
   // Readies stay low in reset, so no access is taken while the logic behind them is held
   always_ff @(posedge clk or negedge rst_n) begin
@@ -198,6 +220,10 @@ module mrg_cfg
       wready_q  <= !w_held_d && !bvalid_d && !commit_wait_d && !snap_wait_d;
     end
   end
+
+  // Level snapshot range, word aligned
+  assign wr_stp_snap = wr_addr >= AddrStpSnapBase && wr_addr < AddrStpSnapLimit &&
+      wr_addr[1:0] == 2'b00;
 
   // Decode the write address
   always_comb begin
@@ -218,7 +244,7 @@ module mrg_cfg
           AddrClsFactor, AddrClsMinWidth, AddrClsMaxWidth, AddrClsAucFraction, AddrClsAucStep,
           AddrClsAucMin, AddrSesIndex, AddrSesThrInterval, AddrSesThrBurst, AddrSecIndex,
           AddrSecFlags, AddrSecMaxLongLo, AddrSecMaxLongHi, AddrSecMaxShortLo,
-          AddrSecMaxShortHi: begin
+          AddrSecMaxShortHi, AddrAccStp, AddrStpIndex: begin
       end
       AddrInsCommit: begin
         wr_is_commit   = 1'b1;
@@ -244,8 +270,12 @@ module mrg_cfg
         wr_is_commit   = 1'b1;
         wr_commit_kind = COMMIT_READ;
       end
+      AddrStpRead: begin
+        wr_is_commit   = 1'b1;
+        wr_commit_kind = COMMIT_STP_READ;
+      end
       default: begin
-        wr_read_only = wr_addr >= AddrCounterBase && wr_addr < AddrCounterLimit;
+        wr_read_only = (wr_addr >= AddrCounterBase && wr_addr < AddrCounterLimit) || wr_stp_snap;
         wr_known     = wr_read_only;
       end
     endcase
@@ -264,7 +294,7 @@ module mrg_cfg
     end
   end
 
-  // Write response, held commits and the share read in flight
+  // Write response, held commits and the staged read in flight
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bvalid_q         <= 1'b0;
@@ -287,15 +317,24 @@ module mrg_cfg
   // Load the snapshot in the cycle of its response, zero for an index past the count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snap_zero_q <= 1'b0;
-      snapshot_q  <= '0;
+      read_stp_q     <= 1'b0;
+      snap_zero_q    <= 1'b0;
+      stp_zero_q     <= 1'b0;
+      snapshot_q     <= '0;
+      stp_snapshot_q <= '0;
     end else begin
       if (read_now) begin
+        read_stp_q  <= commit_now_kind == COMMIT_STP_READ;
         snap_zero_q <= 32'(staged.sec_index) >= CFG.securities;
+        stp_zero_q  <= 32'(staged.stp_index) >= CFG.instruments;
       end
 
-      if (snap_wait && snap_valid_i) begin
+      if (snap_wait && !read_stp_q && snap_valid_i) begin
         snapshot_q <= snap_zero_q ? '0 : snap_i;
+      end
+
+      if (snap_wait && read_stp_q && stp_snap_valid_i) begin
+        stp_snapshot_q <= stp_zero_q ? '0 : stp_snap_i;
       end
     end
   end
@@ -309,6 +348,7 @@ module mrg_cfg
       .class_t   (class_t),
       .sec_wr_t  (sec_wr_t),
       .snap_req_t(snap_req_t),
+      .stp_snap_req_t(stp_snap_req_t),
       .staged_t  (cfg_staged_t)
   ) u_stage (
       .clk            (clk),
@@ -329,6 +369,8 @@ module mrg_cfg
       .sec_wr_o       (sec_wr_o),
       .snap_valid_o   (snap_valid_o),
       .snap_o         (snap_o),
+      .stp_snap_valid_o(stp_snap_valid_o),
+      .stp_snap_o     (stp_snap_o),
       .class_tab_o    (class_tab_o),
       .sweep_trigger_o(sweep_trigger_o),
       .kill_reg_o     (kill_reg_o),
@@ -368,7 +410,7 @@ module mrg_cfg
         end
       end
 
-      for (int rsn = 1; rsn < PlanReasonCount; rsn++) begin
+      for (int rsn = 1; rsn < StpReasonCount; rsn++) begin
         if (cnt_ev_q.ord_valid && cnt_ev_q.ord_reason == ReasonWidth'(rsn)) begin
           counter[CntRejectBase+rsn] <= counter[CntRejectBase+rsn] + outcomes;
         end
@@ -434,6 +476,24 @@ module mrg_cfg
   // Every address of the counter range reads, and an unlisted counter reads zero
   assign rd_counter_word  = (32'(rd_counter_index) < CounterSlots) ? counter[rd_counter_slot] : '0;
 
+  // Pick the slot and word of a level snapshot read. The base is a multiple of eight, so
+  // address bit 2 selects the word.
+  assign rd_stp_snap = s_axil_araddr >= AddrStpSnapBase && s_axil_araddr < AddrStpSnapLimit &&
+      s_axil_araddr[1:0] == 2'b00;
+  assign rd_stp_slot = s_axil_araddr[3+:StpSlotIndexWidth] -
+      AddrStpSnapBase[3+:StpSlotIndexWidth];
+
+  always_comb begin
+    rd_stp_word = '0;
+    if (s_axil_araddr[2]) begin
+      rd_stp_word[StpCountWidthMax-1:0] = stp_snapshot_q.slots[rd_stp_slot].live;
+      rd_stp_word[StpGroupLsb+:StpGroupWidthMax] = stp_snapshot_q.slots[rd_stp_slot].group;
+      rd_stp_word[StpSellBit] = stp_snapshot_q.slots[rd_stp_slot].sell;
+    end else begin
+      rd_stp_word = stp_snapshot_q.slots[rd_stp_slot].price;
+    end
+  end
+
   always_comb begin
     rd_value      = '0;
     rd_known      = 1'b1;
@@ -478,6 +538,10 @@ module mrg_cfg
       AddrAccShortHi: rd_value = {1'b0, staged.acc_limits.max_short[62:32]};
       AddrAccThrInterval: rd_value = staged.acc_thr.interval;
       AddrAccThrBurst: rd_value = staged.acc_thr.burst;
+      AddrAccStp: begin
+        rd_value[StpGroupWidthMax-1:0] = staged.acc_stp.group;
+        rd_value[StpPreviousLsb+:StpGroupWidthMax] = staged.acc_stp.previous;
+      end
       AddrClsIndex: rd_value = 32'(staged.cls_index);
       AddrClsK: rd_value = 32'(staged.cls_staged.k);
       AddrClsFactor: rd_value = 32'(staged.cls_staged.factor);
@@ -501,7 +565,9 @@ module mrg_cfg
       AddrSecOpenBuyHi: rd_value = snapshot_q.open_buy[63:32];
       AddrSecOpenSellLo: rd_value = snapshot_q.open_sell[31:0];
       AddrSecOpenSellHi: rd_value = snapshot_q.open_sell[63:32];
-      AddrInsCommit, AddrAccCommit, AddrClsCommit, AddrSesCommit, AddrSecCommit, AddrSecRead: begin
+      AddrStpIndex: rd_value = 32'(staged.stp_index);
+      AddrInsCommit, AddrAccCommit, AddrClsCommit, AddrSesCommit, AddrSecCommit, AddrSecRead,
+          AddrStpRead: begin
         rd_write_only = 1'b1;
       end
       default: begin
@@ -509,6 +575,10 @@ module mrg_cfg
         if (s_axil_araddr >= AddrCounterBase && s_axil_araddr < AddrCounterLimit) begin
           rd_known = 1'b1;
           rd_value = rd_counter_lo ? rd_counter_word[31:0] : counter_snapshot;
+        end
+        if (rd_stp_snap) begin
+          rd_known = 1'b1;
+          rd_value = rd_stp_word;
         end
       end
     endcase
@@ -575,7 +645,7 @@ module mrg_cfg
   else $error("write accepted with a response outstanding");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_now && (commit_now_kind != COMMIT_READ) |=> s_axil_bvalid)
+      commit_now && !commit_now_read |=> s_axil_bvalid)
   else $error("commit without its write response");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -661,7 +731,7 @@ module mrg_cfg
       (cnt_ev_q.st_malformed & ~cnt_ev_q.md_malformed) == '0)
   else $error("malformed status not counted as market data, lanes %b", cnt_ev_q.st_malformed);
 
-  // Count the cycles of a share read from its request, which the response must end in time
+  // Count the cycles of a staged read from its request, which the response must end in time
   localparam int unsigned SnapFirst = SnapReadToRsp + 2;
   localparam int unsigned SnapAgeWidth = $clog2(SnapBound + 2);
 
@@ -677,19 +747,32 @@ module mrg_cfg
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) read_now |=> snap_valid_o && snap_wait)
-  else $error("share read without its request");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_now |=> snap_wait && (read_stp_q ? stp_snap_valid_o && !snap_valid_o :
+                                 snap_valid_o && !stp_snap_valid_o))
+  else $error("staged read without its request");
 
-  assert property (@(posedge clk) disable iff (!rst_n) snap_valid_i |-> snap_wait)
+  assert property (@(posedge clk) disable iff (!rst_n) snap_valid_i |-> snap_wait && !read_stp_q)
   else $error("share snapshot without a read");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      snap_valid_i |-> snap_age_q >= SnapAgeWidth'(SnapFirst))
-  else $error("share snapshot %0d cycles after its read, before %0d", snap_age_q, SnapFirst);
+      stp_snap_valid_i |-> snap_wait && read_stp_q)
+  else $error("level snapshot without a read");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_done |-> snap_age_q >= SnapAgeWidth'(SnapFirst))
+  else $error("staged snapshot %0d cycles after its read, before %0d", snap_age_q, SnapFirst);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       snap_wait |-> snap_age_q <= SnapAgeWidth'(SnapBound))
-  else $error("share snapshot not returned within %0d cycles", SnapBound);
+  else $error("staged snapshot not returned within %0d cycles", SnapBound);
+
+  // A free slot of the level table returns zero in every field
+  for (genvar slot = 0; slot < StpSlots; slot++) begin : g_stp_free_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stp_snap_valid_i && stp_snap_i.slots[slot].live == '0 |-> stp_snap_i.slots[slot] == '0)
+    else $error("level snapshot slot %0d free with a nonzero tag", slot);
+  end
 `endif
 
 endmodule

@@ -36,6 +36,7 @@ package mrg_cfg_pkg;
   localparam logic [15:0] AddrAccThrInterval = 16'h0228;
   localparam logic [15:0] AddrAccThrBurst = 16'h022C;
   localparam logic [15:0] AddrAccCommit = 16'h0230;
+  localparam logic [15:0] AddrAccStp = 16'h0234;
   localparam logic [15:0] AddrClsIndex = 16'h0300;
   localparam logic [15:0] AddrClsK = 16'h0304;
   localparam logic [15:0] AddrClsFactor = 16'h0308;
@@ -63,17 +64,26 @@ package mrg_cfg_pkg;
   localparam logic [15:0] AddrSecOpenBuyHi = 16'h052C;
   localparam logic [15:0] AddrSecOpenSellLo = 16'h0530;
   localparam logic [15:0] AddrSecOpenSellHi = 16'h0534;
+  localparam logic [15:0] AddrStpIndex = 16'h0600;
+  localparam logic [15:0] AddrStpRead = 16'h0604;
+  localparam logic [15:0] AddrStpSnapBase = 16'h0610;
+  localparam logic [15:0] AddrStpSnapLimit = 16'h0650;
   localparam logic [15:0] AddrCounterBase = 16'h1000;
   localparam logic [15:0] AddrCounterLimit = 16'h1400;
 
-  // Commit kinds. A share read waits for the initialization as a commit does.
+  // Previous group in ACC_STP
+  localparam int unsigned StpPreviousLsb = 8;
+
+  // Commit kinds. The share read and the level read wait for the initialization as a
+  // commit does.
   typedef enum logic [2:0] {
-    COMMIT_INS  = 3'd0,
-    COMMIT_ACC  = 3'd1,
-    COMMIT_CLS  = 3'd2,
-    COMMIT_SES  = 3'd3,
-    COMMIT_SEC  = 3'd4,
-    COMMIT_READ = 3'd5
+    COMMIT_INS      = 3'd0,
+    COMMIT_ACC      = 3'd1,
+    COMMIT_CLS      = 3'd2,
+    COMMIT_SES      = 3'd3,
+    COMMIT_SEC      = 3'd4,
+    COMMIT_READ     = 3'd5,
+    COMMIT_STP_READ = 3'd6
   } commit_kind_e;
 
   // Staging registers, read back through the register map
@@ -92,12 +102,14 @@ package mrg_cfg_pkg;
     logic [AcctWidth-1:0]       acc_index;
     acct_lim_t                  acc_limits;
     thr_par_t                   acc_thr;
+    stp_acct_t                  acc_stp;
     logic [ClassWidth-1:0]      cls_index;
     class_rec_t                 cls_staged;
     logic [SessWidth-1:0]       ses_index;
     thr_par_t                   ses_thr;
     logic [SecWidth-1:0]        sec_index;
     sec_lim_t                   sec_limits;
+    logic [InstrWidth-1:0]      stp_index;
   } cfg_staged_t;
 
 endpackage

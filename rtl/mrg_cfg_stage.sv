@@ -11,6 +11,7 @@ module mrg_cfg_stage
     parameter type class_t = class_rec_t,
     parameter type sec_wr_t = mrg_pkg::sec_wr_t,
     parameter type snap_req_t = pos_snap_req_t,
+    parameter type stp_snap_req_t = mrg_pkg::stp_snap_req_t,
     parameter type staged_t = cfg_staged_t
 ) (
     input logic clk,
@@ -35,6 +36,8 @@ module mrg_cfg_stage
     output sec_wr_t                         sec_wr_o,
     output logic                            snap_valid_o,
     output snap_req_t                       snap_o,
+    output logic                            stp_snap_valid_o,
+    output stp_snap_req_t                   stp_snap_o,
     output class_t    [    CFG.classes-1:0] class_tab_o,
     output logic                            sweep_trigger_o,
     output logic                            kill_reg_o,
@@ -61,12 +64,14 @@ module mrg_cfg_stage
       staged_q.acc_index        <= '0;
       staged_q.acc_limits       <= '0;
       staged_q.acc_thr          <= '0;
+      staged_q.acc_stp          <= '0;
       staged_q.cls_index        <= '0;
       staged_q.cls_staged       <= '0;
       staged_q.ses_index        <= '0;
       staged_q.ses_thr          <= '0;
       staged_q.sec_index        <= '0;
       staged_q.sec_limits       <= '0;
+      staged_q.stp_index        <= '0;
     end else if (wr_valid_i) begin
       unique case (wr_addr_i)
         AddrCtrl:             staged_q.ctrl_kill <= wr_data_i[0];
@@ -94,6 +99,10 @@ module mrg_cfg_stage
         AddrAccShortHi:       staged_q.acc_limits.max_short[62:32] <= wr_data_i[30:0];
         AddrAccThrInterval:   staged_q.acc_thr.interval <= wr_data_i;
         AddrAccThrBurst:      staged_q.acc_thr.burst <= wr_data_i;
+        AddrAccStp: begin
+          staged_q.acc_stp.group    <= wr_data_i[StpGroupWidthMax-1:0];
+          staged_q.acc_stp.previous <= wr_data_i[StpPreviousLsb+:StpGroupWidthMax];
+        end
         AddrClsIndex:         staged_q.cls_index <= wr_data_i[ClassWidth-1:0];
         AddrClsK:             staged_q.cls_staged.k <= wr_data_i[KWidth-1:0];
         AddrClsFactor:        staged_q.cls_staged.factor <= wr_data_i[FactorWidth-1:0];
@@ -111,6 +120,7 @@ module mrg_cfg_stage
         AddrSecMaxLongHi:     staged_q.sec_limits.max_long[62:32] <= wr_data_i[30:0];
         AddrSecMaxShortLo:    staged_q.sec_limits.max_short[31:0] <= wr_data_i;
         AddrSecMaxShortHi:    staged_q.sec_limits.max_short[62:32] <= wr_data_i[30:0];
+        AddrStpIndex:         staged_q.stp_index <= wr_data_i[InstrWidth-1:0];
         default: begin
         end
       endcase
@@ -171,6 +181,7 @@ module mrg_cfg_stage
       acct_wr_o.account <= staged_q.acc_index;
       acct_wr_o.limits <= staged_q.acc_limits;
       acct_wr_o.thr <= staged_q.acc_thr;
+      acct_wr_o.stp <= staged_q.acc_stp;
       sess_wr_o.session <= staged_q.ses_index;
       sess_wr_o.thr <= staged_q.ses_thr;
       sec_wr_o.security <= staged_q.sec_index;
@@ -178,6 +189,18 @@ module mrg_cfg_stage
 
       // Read security 0 for an index past the count, whose snapshot loads zero
       snap_o.security <= (32'(staged_q.sec_index) < CFG.securities) ? staged_q.sec_index : '0;
+    end
+  end
+
+  // Level read request, with instrument 0 for an index past the count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stp_snap_valid_o <= 1'b0;
+      stp_snap_o       <= '0;
+    end else begin
+      stp_snap_valid_o <= commit_i && commit_kind_i == COMMIT_STP_READ;
+      stp_snap_o.instrument <= (32'(staged_q.stp_index) < CFG.instruments) ?
+          staged_q.stp_index : '0;
     end
   end
 
@@ -210,7 +233,8 @@ module mrg_cfg_stage
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {ins_wr_valid_o, acct_wr_valid_o, sess_wr_valid_o, sec_wr_valid_o, snap_valid_o}
+      {ins_wr_valid_o, acct_wr_valid_o, sess_wr_valid_o, sec_wr_valid_o, snap_valid_o,
+       stp_snap_valid_o}
   ))
   else $error("two commits in one cycle");
 `endif

@@ -20,7 +20,7 @@
 #define MRG_LEG_FREE                0x002Cu
 
 #define MRG_ID_VALUE                0x4D524750u
-#define MRG_VERSION_VALUE           0x00010300u
+#define MRG_VERSION_VALUE           0x00010400u
 #define MRG_CTRL_KILL               (1u << 0)
 #define MRG_STATUS_INIT_DONE        (1u << 0)
 #define MRG_STATUS_KILL_ACTIVE      (1u << 1)
@@ -64,6 +64,10 @@
 #define MRG_ACC_THR_INTERVAL        0x0228u
 #define MRG_ACC_THR_BURST           0x022Cu
 #define MRG_ACC_COMMIT              0x0230u
+#define MRG_ACC_STP                 0x0234u
+
+#define MRG_ACC_STP_GROUP(g)        ((uint32_t)(g) & 0x3Fu)
+#define MRG_ACC_STP_PREVIOUS(g)     (((uint32_t)(g) & 0x3Fu) << 8)
 
 /* Class staging */
 #define MRG_CLS_INDEX               0x0300u
@@ -103,6 +107,18 @@
 
 #define MRG_SEC_INDEX_MASK          0xFFFFu
 #define MRG_SEC_FLAGS_ENABLE        (1u << 0)
+
+/* Self-trade level read */
+#define MRG_STP_INDEX               0x0600u
+#define MRG_STP_READ                0x0604u
+#define MRG_STP_PRICE(k)            (0x0610u + 8u * (uint32_t)(k))
+#define MRG_STP_LEVEL(k)            (0x0614u + 8u * (uint32_t)(k))
+#define MRG_STP_SLOTS               8u
+
+#define MRG_STP_INDEX_MASK          0xFFFFu
+#define MRG_STP_LEVEL_LIVE(v)       ((v) & 0x7FFFFu)
+#define MRG_STP_LEVEL_GROUP(v)      (((v) >> 24) & 0x3Fu)
+#define MRG_STP_LEVEL_SELL          (1u << 31)
 
 /* Counters, 64 bits each; read the low word first */
 #define MRG_COUNTER_LO(i)           (0x1000u + 8u * (uint32_t)(i))
@@ -155,7 +171,9 @@ enum mrg_reason {
   MRG_RSN_POSITION_SHORT = 25,
   MRG_RSN_HALTED = 26,
   MRG_RSN_LIMIT_UP = 27,
-  MRG_RSN_LIMIT_DOWN = 28
+  MRG_RSN_LIMIT_DOWN = 28,
+  MRG_RSN_SELF_TRADE = 29,
+  MRG_RSN_STP_LEVELS = 30
 };
 
 /* Message types */

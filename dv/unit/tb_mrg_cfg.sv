@@ -9,17 +9,23 @@ module tb_mrg_cfg;
   localparam mrg_cfg_t CFG = CFG_SMALL;
   localparam int unsigned InitCycles = 40;
   localparam int unsigned RandomReads = 200;
+  localparam int unsigned RandomLevelReads = 100;
   localparam int unsigned WatchdogCycles = 100000;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
 
   // Register map of the specification
   localparam logic [15:0] RegVersion = 16'h0004;
+  localparam logic [15:0] RegInstruments = 16'h000C;
   localparam logic [15:0] RegSecurities = 16'h001C;
   localparam logic [15:0] RegInsIndex = 16'h0100;
   localparam logic [15:0] RegInsFlags = 16'h0104;
   localparam logic [15:0] RegInsCommit = 16'h0118;
   localparam logic [15:0] RegInsSecurity = 16'h011C;
+  localparam logic [15:0] RegAccIndex = 16'h0200;
+  localparam logic [15:0] RegAccCommit = 16'h0230;
+  localparam logic [15:0] RegAccStp = 16'h0234;
+  localparam logic [15:0] RegAccUnmapped = 16'h0238;
   localparam logic [15:0] RegClsIndex = 16'h0300;
   localparam logic [15:0] RegClsK = 16'h0304;
   localparam logic [15:0] RegClsFactor = 16'h0308;
@@ -44,6 +50,13 @@ module tb_mrg_cfg;
   localparam logic [15:0] RegSecOpenBuyHi = 16'h052C;
   localparam logic [15:0] RegSecOpenSellLo = 16'h0530;
   localparam logic [15:0] RegSecOpenSellHi = 16'h0534;
+  localparam logic [15:0] RegStpIndex = 16'h0600;
+  localparam logic [15:0] RegStpRead = 16'h0604;
+  localparam logic [15:0] RegStpPriceBase = 16'h0610;
+  localparam logic [15:0] RegStpLevelBase = 16'h0614;
+  localparam logic [15:0] RegStpLast = 16'h064C;
+  localparam int unsigned StpSlotCount = 8;
+  localparam int unsigned CntOrdRejected = 1;
   localparam int unsigned CntRptApplied = 2;
   localparam int unsigned CntRptUnknown = 4;
   localparam int unsigned CntOutApplied = 12;
@@ -53,9 +66,13 @@ module tb_mrg_cfg;
   localparam int unsigned CntStApplied = 14;
   localparam int unsigned CntStMalformed = 15;
   localparam int unsigned CntRejectBase = 32;
+  localparam int unsigned CntSelfTrade = 61;
+  localparam int unsigned CntStpLevels = 62;
+  localparam int unsigned CntFirstUnlisted = 63;
 
   tb_mrg_rng rng = new(0);
   tb_mrg_rng responder = new(1);
+  tb_mrg_rng level_responder = new(2);
 
   logic clk;
   logic rst_n;
@@ -90,6 +107,10 @@ module tb_mrg_cfg;
   sec_wr_t sec_wr;
   logic snap_req_valid;
   pos_snap_req_t snap_req;
+  logic stp_snap_req_valid;
+  stp_snap_req_t stp_snap_req;
+  logic stp_snap_rsp_valid;
+  stp_snap_rsp_t stp_snap_rsp;
   class_rec_t [CFG.classes-1:0] class_tab;
   logic sweep_trigger;
   logic kill_reg;
@@ -137,6 +158,8 @@ module tb_mrg_cfg;
       .leg_free_i     ('0),
       .snap_valid_i   (snap_rsp_valid),
       .snap_i         (snap_rsp),
+      .stp_snap_valid_i(stp_snap_rsp_valid),
+      .stp_snap_i     (stp_snap_rsp),
       .ins_wr_valid_o (ins_wr_valid),
       .ins_wr_o       (ins_wr),
       .acct_wr_valid_o(acct_wr_valid),
@@ -147,6 +170,8 @@ module tb_mrg_cfg;
       .sec_wr_o       (sec_wr),
       .snap_valid_o   (snap_req_valid),
       .snap_o         (snap_req),
+      .stp_snap_valid_o(stp_snap_req_valid),
+      .stp_snap_o     (stp_snap_req),
       .class_tab_o    (class_tab),
       .sweep_trigger_o(sweep_trigger),
       .kill_reg_o     (kill_reg),
@@ -177,11 +202,20 @@ module tb_mrg_cfg;
   int unsigned sweep_count;
   int unsigned bvalid_cycle;
   bit write_ready_in_read;
+  int unsigned acct_wr_cycle;
+  acct_wr_t acct_wr_seen;
+  int unsigned stp_req_cycle;
+  int unsigned stp_req_count;
+  stp_snap_req_t stp_req_seen;
+  int unsigned stp_rsp_cycle;
+  stp_snap_rsp_t stp_rsp_sent;
 
-  // Delay of the share table from request to response, settable per read
+  // Delay of the share and level tables from request to response, settable per read
   int unsigned snap_delay;
   int unsigned snap_due;
   bit snap_pending;
+  int unsigned stp_due;
+  bit stp_pending;
 
   function automatic void check(input bit ok, input string what);
     checks++;
@@ -195,11 +229,41 @@ module tb_mrg_cfg;
     cycle <= cycle + 1;
   end
 
-  // Watch the strobes and answer share reads
+  // Level table response with a quarter of the slots free. A free slot returns zero in every
+  // field, and a live one a nonzero count.
+  function automatic stp_snap_rsp_t random_levels();
+    stp_snap_rsp_t levels;
+    levels = '0;
+    for (int slot = 0; slot < StpSlotCount; slot++) begin
+      if (level_responder.range(0, 3) != 0) begin
+        levels.slots[slot].group = StpGroupWidthMax'(level_responder.next32());
+        levels.slots[slot].sell = 1'(level_responder.next32());
+        levels.slots[slot].price = level_responder.next32();
+        levels.slots[slot].live = StpCountWidthMax'(level_responder.range(1, (1 << StpCountWidthMax) - 1));
+      end
+    end
+    return levels;
+  endfunction
+
+  // Register value of STP_LEVEL_k
+  function automatic logic [31:0] level_word(input stp_level_t level);
+    logic [31:0] word;
+    word = '0;
+    word[18:0] = level.live;
+    word[29:24] = level.group;
+    word[31] = level.sell;
+    return word;
+  endfunction
+
+  // Watch the strobes and answer share and level reads
   initial begin : monitor
     snap_pending = 1'b0;
     snap_rsp_valid = 1'b0;
     snap_rsp = '0;
+    stp_pending = 1'b0;
+    stp_snap_rsp_valid = 1'b0;
+    stp_snap_rsp = '0;
+    stp_req_count = 0;
     snap_req_count = 0;
     sec_wr_count = 0;
     sweep_count = 0;
@@ -214,10 +278,21 @@ module tb_mrg_cfg;
         snap_pending = 1'b1;
         snap_due = cycle + snap_delay;
       end
+      if (stp_snap_req_valid) begin
+        stp_req_cycle = cycle;
+        stp_req_seen  = stp_snap_req;
+        stp_req_count++;
+        stp_pending = 1'b1;
+        stp_due = cycle + snap_delay;
+      end
       if (sec_wr_valid) begin
         sec_wr_cycle = cycle;
         sec_wr_seen  = sec_wr;
         sec_wr_count++;
+      end
+      if (acct_wr_valid) begin
+        acct_wr_cycle = cycle;
+        acct_wr_seen  = acct_wr;
       end
       if (ins_wr_valid) begin
         ins_wr_cycle = cycle;
@@ -225,7 +300,7 @@ module tb_mrg_cfg;
       end
       if (sweep_trigger) sweep_count++;
       if (bvalid && bready) bvalid_cycle = cycle;
-      if (snap_pending && (awready || wready)) write_ready_in_read = 1'b1;
+      if ((snap_pending || stp_pending) && (awready || wready)) write_ready_in_read = 1'b1;
       #0.2;
       snap_rsp_valid = 1'b0;
       snap_rsp = {responder.next64(), responder.next64(), responder.next64()};
@@ -234,6 +309,14 @@ module tb_mrg_cfg;
         snap_rsp_sent  = snap_rsp;
         snap_rsp_cycle = cycle;
         snap_pending   = 1'b0;
+      end
+      stp_snap_rsp_valid = 1'b0;
+      stp_snap_rsp = random_levels();
+      if (stp_pending && cycle == stp_due) begin
+        stp_snap_rsp_valid = 1'b1;
+        stp_rsp_sent  = stp_snap_rsp;
+        stp_rsp_cycle = cycle;
+        stp_pending   = 1'b0;
       end
     end
   end
@@ -357,6 +440,47 @@ module tb_mrg_cfg;
     read_expect(RegSecOpenSellHi, expected.open_sell[63:32]);
   endtask
 
+  // A level read, as the share read: request in T + 1, response held until the snapshot and
+  // the 16 snapshot registers loaded. The table answers delay cycles after the request.
+  task automatic level_read(input int unsigned instrument, input int unsigned delay,
+                            input bit during_init);
+    logic [1:0] resp;
+    int unsigned accepted;
+    int unsigned response;
+    int unsigned requests;
+    int unsigned share_requests;
+    bit in_range = instrument < CFG.instruments;
+    stp_snap_rsp_t expected;
+
+    snap_delay = delay;
+    requests = stp_req_count;
+    share_requests = snap_req_count;
+    write_ok(RegStpIndex, instrument);
+    write_ready_in_read = 1'b0;
+    axi_write(RegStpRead, rng.next32(), resp, accepted, response);
+    check(resp == RespOkay, "STP_READ answered with an error");
+    check(stp_req_count == requests + 1, "STP_READ made no level request or more than one");
+    check(snap_req_count == share_requests, "STP_READ made a share request");
+    if (!during_init) begin
+      check(stp_req_cycle == accepted + 1, $sformatf(
+            "level request in %0d for a write accepted in %0d", stp_req_cycle, accepted));
+    end
+    check(int'(stp_req_seen.instrument) == (in_range ? instrument : 0), $sformatf(
+          "level request for instrument %0d, index %0d", stp_req_seen.instrument, instrument));
+    check(response == stp_rsp_cycle + 1, $sformatf(
+          "bvalid in %0d for a level snapshot in %0d", response, stp_rsp_cycle));
+    if (!during_init) begin
+      check(response >= accepted + 6 && response <= accepted + 11, $sformatf(
+            "STP_READ accepted in %0d answered in %0d", accepted, response));
+    end
+    check(!write_ready_in_read, "write channel ready while the level read was held");
+    expected = in_range ? stp_rsp_sent : '0;
+    for (int slot = 0; slot < StpSlotCount; slot++) begin
+      read_expect(RegStpPriceBase + 16'(8 * slot), expected.slots[slot].price);
+      read_expect(RegStpLevelBase + 16'(8 * slot), level_word(expected.slots[slot]));
+    end
+  endtask
+
   // Present one counter event for a cycle
   task automatic count_event(input cnt_ev_t ev, input logic [LegCountWidth-1:0] outcomes);
     @(posedge clk);
@@ -385,6 +509,7 @@ module tb_mrg_cfg;
     class_rec_t [CFG.classes-1:0] classes_before;
     class_rec_t expected_class;
     int unsigned class_index;
+    int unsigned instrument;
 
     $display("tb_mrg_cfg: seed %0d", plusarg_seed());
     checks = 0;
@@ -422,7 +547,8 @@ module tb_mrg_cfg;
 
     // Identification and sizes
     $display("[%0d] version, counts and staging registers", cycle);
-    read_expect(RegVersion, 32'h0001_0300);
+    read_expect(RegVersion, 32'h0001_0400);
+    read_expect(RegInstruments, CFG.instruments);
     read_expect(RegSecurities, CFG.securities);
 
     // Staging registers read back with their listed bits only
@@ -448,6 +574,49 @@ module tb_mrg_cfg;
     check(resp == RespSlvErr, "write of SEC_POSITION_LO accepted");
     axi_write(RegSecurities, 32'h1, resp, accepted, response);
     check(resp == RespSlvErr, "write of SECURITIES accepted");
+
+    // Self-trade groups and the level read registers
+    $display("[%0d] self-trade registers", cycle);
+    read_expect(RegAccStp, '0);
+    read_expect(RegStpIndex, '0);
+    write_ok(RegAccStp, 32'hFFFF_FFFF);
+    read_expect(RegAccStp, 32'h0000_3F3F);
+    write_ok(RegAccStp, 32'h1234_0A05);
+    read_expect(RegAccStp, 32'h0000_0A05);
+    write_ok(RegStpIndex, 32'hABCD_0456);
+    read_expect(RegStpIndex, 32'h0000_0456);
+    read_expect(RegStpRead, '0, RespSlvErr);
+    for (int slot = 0; slot < StpSlotCount; slot++) begin
+      read_expect(RegStpPriceBase + 16'(8 * slot), '0);
+      read_expect(RegStpLevelBase + 16'(8 * slot), '0);
+    end
+    axi_write(RegStpPriceBase, 32'h1, resp, accepted, response);
+    check(resp == RespSlvErr, "write of STP_PRICE_0 accepted");
+    axi_write(RegStpLast, 32'h1, resp, accepted, response);
+    check(resp == RespSlvErr, "write of STP_LEVEL_7 accepted");
+    read_expect(16'h0608, '0, RespSlvErr);
+    read_expect(16'h060C, '0, RespSlvErr);
+    read_expect(16'h0612, '0, RespSlvErr);
+    read_expect(RegStpLast + 16'h4, '0, RespSlvErr);
+    read_expect(RegAccUnmapped, '0, RespSlvErr);
+    axi_write(16'h0608, 32'h1, resp, accepted, response);
+    check(resp == RespSlvErr, "write of 0x0608 accepted");
+
+    // Account commit carries both groups unreduced, with the limits
+    write_ok(RegAccIndex, 3);
+    write_ok(RegAccStp, 32'h0000_2A15);
+    axi_write(RegAccCommit, '0, resp, accepted, response);
+    check(
+        resp == RespOkay && acct_wr_cycle == response && acct_wr_seen.account == 3 &&
+          acct_wr_seen.stp.group == 6'h15 && acct_wr_seen.stp.previous == 6'h2A,
+        $sformatf(
+          "account commit in %0d with groups %h and %h, response in %0d",
+          acct_wr_cycle,
+          acct_wr_seen.stp.group,
+          acct_wr_seen.stp.previous,
+          response
+        ));
+    read_expect(RegAccStp, 32'h0000_2A15);
 
     // Security commit in W + 1, and none past the count
     $display("[%0d] security and instrument commits", cycle);
@@ -558,6 +727,40 @@ module tb_mrg_cfg;
       share_read(security, rng.range(SnapReadToRsp + 1, SnapBound - 1), 1'b0);
     end
 
+    // Level reads at every delay the specification allows, past the count, and mixed with
+    // share reads
+    $display("[%0d] level reads, responses %0d to %0d cycles after the write", cycle,
+             SnapReadToRsp + 2, SnapBound);
+    for (int delay = SnapReadToRsp + 1; delay < SnapBound; delay++) begin
+      level_read(rng.range(0, CFG.instruments - 1), delay, 1'b0);
+    end
+    level_read(CFG.instruments, 4, 1'b0);
+    level_read(16'hFFFF, 9, 1'b0);
+    level_read(CFG.instruments - 1, 5, 1'b0);
+    level_read(0, 7, 1'b0);
+    for (int k = 0; k < RandomLevelReads; k++) begin
+      if (rng.range(0, 1) == 0) begin
+        instrument = (rng.range(0, 9) == 0) ? rng.range(CFG.instruments, 16'hFFFF) :
+            rng.range(0, CFG.instruments - 1);
+        level_read(instrument, rng.range(SnapReadToRsp + 1, SnapBound - 1), 1'b0);
+      end else begin
+        share_read(rng.range(0, CFG.securities - 1), rng.range(SnapReadToRsp + 1, SnapBound - 1),
+                   1'b0);
+      end
+    end
+
+    // Each staged read leaves the other's snapshot alone
+    level_read(12, 6, 1'b0);
+    share_read(2, 5, 1'b0);
+    for (int slot = 0; slot < StpSlotCount; slot++) begin
+      read_expect(RegStpPriceBase + 16'(8 * slot), stp_rsp_sent.slots[slot].price);
+      read_expect(RegStpLevelBase + 16'(8 * slot), level_word(stp_rsp_sent.slots[slot]));
+    end
+    level_read(40, 9, 1'b0);
+    read_expect(RegSecPositionLo, snap_rsp_sent.position[31:0]);
+    read_expect(RegSecOpenBuyHi, snap_rsp_sent.open_buy[63:32]);
+    read_expect(RegSecOpenSellLo, snap_rsp_sent.open_sell[31:0]);
+
     // Outside fills and the share reasons in their counters
     $display("[%0d] counters", cycle);
     ev = '0;
@@ -584,6 +787,11 @@ module tb_mrg_cfg;
     count_event(ev, 2);
     ev.ord_reason = RSN_LIMIT_DOWN;
     count_event(ev, 3);
+    ev.ord_reason = RSN_SELF_TRADE;
+    count_event(ev, 3);
+    count_event(ev, 1);
+    ev.ord_reason = RSN_STP_LEVELS;
+    count_event(ev, 2);
 
     // Statuses count as market data and on their own
     ev = '0;
@@ -619,8 +827,14 @@ module tb_mrg_cfg;
     check(value == 2, $sformatf("REJECT_27 %0d, expected 2", value));
     read_counter(CntRejectBase + RSN_LIMIT_DOWN, value);
     check(value == 3, $sformatf("REJECT_28 %0d, expected 3", value));
-    read_counter(CntRejectBase + 29, value);
-    check(value == 0, $sformatf("counter 61 %0d, expected 0", value));
+    read_counter(CntSelfTrade, value);
+    check(value == 4, $sformatf("REJECT_29 %0d, expected 4", value));
+    read_counter(CntStpLevels, value);
+    check(value == 2, $sformatf("REJECT_30 %0d, expected 2", value));
+    read_counter(CntFirstUnlisted, value);
+    check(value == 0, $sformatf("counter 63 %0d, expected 0", value));
+    read_counter(CntOrdRejected, value);
+    check(value == 21, $sformatf("ORD_REJECTED %0d, expected 21", value));
     read_counter(CntMdApplied, value);
     check(value == 5, $sformatf("MD_APPLIED %0d, expected 5", value));
     read_counter(CntStApplied, value);
@@ -630,10 +844,11 @@ module tb_mrg_cfg;
     read_counter(CntStMalformed, value);
     check(value == 3, $sformatf("ST_MALFORMED %0d, expected 3", value));
 
-    // Reset clears the snapshot
+    // Reset clears the snapshots, and starts the initialization again
     $display("[%0d] reset", cycle);
     #0.3;
     rst_n = 1'b0;
+    init_done = 1'b0;
     repeat (2) @(posedge clk);
     #0.5;
     rst_n = 1'b1;
@@ -643,8 +858,30 @@ module tb_mrg_cfg;
     read_expect(RegInsFlags, '0);
     read_expect(RegClsAucFraction, '0);
     read_expect(RegClsAucMin, '0);
+    read_expect(RegAccStp, '0);
+    read_expect(RegStpIndex, '0);
+    for (int slot = 0; slot < StpSlotCount; slot++) begin
+      read_expect(RegStpPriceBase + 16'(8 * slot), '0);
+      read_expect(RegStpLevelBase + 16'(8 * slot), '0);
+    end
+    read_counter(CntSelfTrade, value);
+    check(value == 0, $sformatf("REJECT_29 %0d after reset", value));
 
-    $display("tb_mrg_cfg: %0d share requests", snap_req_count);
+    // A level read written during the initialization waits for its end
+    $display("[%0d] level read during the initialization", cycle);
+    fork
+      begin
+        repeat (InitCycles) @(posedge clk);
+        #0.2;
+        init_done  = 1'b1;
+        init_cycle = cycle;
+      end
+    join_none
+    level_read(9, 8, 1'b1);
+    check(stp_req_cycle == init_cycle + 1, $sformatf(
+          "level request in %0d for an initialization ending in %0d", stp_req_cycle, init_cycle));
+
+    $display("tb_mrg_cfg: %0d share requests, %0d level requests", snap_req_count, stp_req_count);
     $display("tb_mrg_cfg: %0d checks, %0d errors", checks, errors);
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors == 0) $display("TEST PASSED");
