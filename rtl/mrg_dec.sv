@@ -12,6 +12,7 @@ module mrg_dec
     parameter type giss_t = grp_iss_t,
     parameter type cnt_grp_t = cnt_grp_ev_t,
     parameter type pos_t = pos_lane_t,
+    parameter type stp_t = stp_lane_t,
     localparam int unsigned L = CFG.ord_lanes
 ) (
     input logic clk,
@@ -29,9 +30,10 @@ module mrg_dec
     input logic  [L-1:0] unit_bank_i,
     input grp_t  [L-1:0] grp_lane_i,
 
-    // Share terms of each unit from the lane parts in A + 4
+    // Share and self-trade terms of each unit from the lane parts in A + 4
     input logic [L-1:0] pos_valid_i,
     input pos_t [L-1:0] pos_i,
+    input stp_t [L-1:0] stp_i,
 
     output logic  iss_valid_o,
     output iss_t  iss_o,
@@ -41,12 +43,14 @@ module mrg_dec
     output grp_t  iss_grp_lane_o,
     output logic  iss_pos_valid_o,
     output pos_t  iss_pos_o,
+    output stp_t  iss_stp_o,
 
     input  logic [ReasonWidth-1:0] oid_reason_i,
     input  logic [ReasonWidth-1:0] thr_reason_i,
     input  logic [ReasonWidth-1:0] expo_reason_i,
     input  logic [ReasonWidth-1:0] leg_reason_i,
     input  logic [ReasonWidth-1:0] pos_reason_i,
+    input  logic [ReasonWidth-1:0] stp_reason_i,
     output logic                   commit_valid_o,
     output logic                   commit_accept_o,
 
@@ -420,10 +424,12 @@ module mrg_dec
   assign iss_lane_o = lane_res_now[track_q[LaneResultOffset].lane];
   assign iss_grp_lane_o = grp_lane_now[track_q[LaneResultOffset].lane];
 
-  // Share terms, held per lane from A + 4 until I + 2. The lane's next unit brings its own no
-  // earlier than A + 8, and I + 2 is at most A + 7.
+  // Share and self-trade terms, held per lane from A + 4 until I + 2. The lane's next unit
+  // brings its own no earlier than A + 8, and I + 2 is at most A + 7.
   pos_t [           L-1:0] pos_q;
   pos_t                    pos_now;
+  stp_t [           L-1:0] stp_q;
+  stp_t                    stp_now;
   logic [           L-1:0] pos_held_q;
   logic [           L-1:0] pos_take;
   logic [LaneSelWidth-1:0] pos_lane;
@@ -434,13 +440,17 @@ module mrg_dec
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < L; lane++) begin
-      if (pos_valid_i[lane]) pos_q[lane] <= pos_i[lane];
+      if (pos_valid_i[lane]) begin
+        pos_q[lane] <= pos_i[lane];
+        stp_q[lane] <= stp_i[lane];
+      end
     end
   end
 
   // Terms arriving in the cycle they are needed go straight through
   always_comb begin
     pos_now = pos_valid_i[pos_lane] ? pos_i[pos_lane] : pos_q[pos_lane];
+    stp_now = pos_valid_i[pos_lane] ? stp_i[pos_lane] : stp_q[pos_lane];
     for (int lane = 0; lane < L; lane++) begin
       pos_take[lane] = track_valid_q[PosIssueOffset] && (pos_lane == LaneSelWidth'(lane));
     end
@@ -457,6 +467,7 @@ module mrg_dec
   // No leg goes on for a cancel or a unit issued with kind none
   assign iss_pos_valid_o = track_valid_q[PosIssueOffset];
   assign iss_pos_o = pos_shares ? pos_now : '0;
+  assign iss_stp_o = pos_shares ? stp_now : '0;
 
   // Commit
 
@@ -464,6 +475,7 @@ module mrg_dec
   logic   [ReasonWidth-1:0] commit_reason;
   logic   [ReasonWidth-1:0] commit_expo_reason;
   logic   [ReasonWidth-1:0] commit_pos_reason;
+  logic   [ReasonWidth-1:0] commit_stp_reason;
 
   assign commit_track = track_q[CommitOffset];
   assign commit_valid_o = track_valid_q[CommitOffset];
@@ -471,22 +483,29 @@ module mrg_dec
   // Accept is the block's critical loop, so it takes the registered lane pass and the
   // unit reasons only
   assign commit_accept_o = commit_pass_q && (oid_reason_i == '0) && (thr_reason_i == '0) &&
-      (expo_reason_i == '0) && (leg_reason_i == '0) && (pos_reason_i == '0);
+      (expo_reason_i == '0) && (leg_reason_i == '0) && (pos_reason_i == '0) &&
+      (stp_reason_i == '0);
 
-  // A replace of a group is not checked for exposure or shares
+  // A replace of a group is not checked for exposure, shares or self-trade
   assign commit_expo_reason = (oid_reason_i == RSN_GROUP_REPLACE) ? RSN_NONE : expo_reason_i;
   assign commit_pos_reason = (oid_reason_i == RSN_GROUP_REPLACE) ? RSN_NONE : pos_reason_i;
+  assign commit_stp_reason = (oid_reason_i == RSN_GROUP_REPLACE) ? RSN_NONE : stp_reason_i;
 
   assign commit_reason = lowest_reason(
       lowest_reason(
-          commit_track.reason, oid_reason_i
+          lowest_reason(
+              commit_track.reason, oid_reason_i
+          ),
+          lowest_reason(
+              thr_reason_i, commit_expo_reason
+          )
       ),
       lowest_reason(
           lowest_reason(
-              thr_reason_i, commit_expo_reason
+              leg_reason_i, commit_pos_reason
           ),
-          lowest_reason(
-              leg_reason_i, commit_pos_reason))
+          commit_stp_reason
+      )
   );
 
   assign cnt_valid_o = commit_valid_o;

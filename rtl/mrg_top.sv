@@ -90,10 +90,11 @@ module mrg_top
   logic leg_init_done;
   logic pos_init_done;
   logic luld_init_done;
+  logic stp_init_done;
   logic init_done;
 
   assign init_done = ref_init_done & oid_init_done & expo_init_done & thr_init_done &
-      vol_init_done & leg_init_done & pos_init_done & luld_init_done;
+      vol_init_done & leg_init_done & pos_init_done & luld_init_done & stp_init_done;
 
   // Configuration commits
   logic                                ins_wr_valid;
@@ -129,6 +130,11 @@ module mrg_top
   logic                                snap_rsp_valid;
   pos_snap_rsp_t                       snap_rsp;
 
+  // Level table reads
+  logic                                stp_snap_req_valid;
+  stp_snap_req_t                       stp_snap_req;
+  logic                                stp_snap_rsp_valid;
+  stp_snap_rsp_t                       stp_snap_rsp;
 
   // Delay the kill bit so it takes effect three cycles after its write
   always_ff @(posedge clk or negedge rst_sync_n) begin
@@ -156,6 +162,7 @@ module mrg_top
   sec_lim_t      [L-1:0] sec_rsp;
   logic          [L-1:0] pos_lane_valid;
   pos_lane_t     [L-1:0] pos_lane;
+  stp_lane_t     [L-1:0] stp_lane;
 
   // Lane parts of mrg_leg
   ord_leg_t      [L-1:0] leg;
@@ -233,7 +240,8 @@ module mrg_top
         .bank_req_t(leg_bank_req_t),
         .bank_rsp_t(leg_bank_rsp_t),
         .lim_t     (sec_lim_t),
-        .pos_t     (pos_lane_t)
+        .pos_t     (pos_lane_t),
+        .stp_t     (stp_lane_t)
     ) u_leg_lane (
         .clk         (clk),
         .rst_n       (rst_sync_n),
@@ -257,7 +265,8 @@ module mrg_top
         .security_i  (ref_rsp[lane].instr.security),
         .sec_rsp_i   (sec_rsp[lane]),
         .pos_valid_o (pos_lane_valid[lane]),
-        .pos_o       (pos_lane[lane])
+        .pos_o       (pos_lane[lane]),
+        .stp_o       (stp_lane[lane])
     );
   end
 
@@ -331,6 +340,9 @@ module mrg_top
   logic                        iss_pos_valid;
   pos_lane_t                   iss_pos;
   logic      [ReasonWidth-1:0] pos_reason;
+  stp_lane_t                   iss_stp;
+  logic      [ReasonWidth-1:0] stp_reason;
+  stp_commit_t                 stp_commit;
 
   mrg_dec #(
       .CFG(CFG),
@@ -341,7 +353,8 @@ module mrg_top
       .grp_t(grp_lane_t),
       .giss_t(grp_iss_t),
       .cnt_grp_t(cnt_grp_ev_t),
-      .pos_t(pos_lane_t)
+      .pos_t(pos_lane_t),
+      .stp_t(stp_lane_t)
   ) u_dec (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -381,9 +394,12 @@ module mrg_top
       .cnt_grp_o       (cnt_grp_ev),
       .pos_valid_i     (pos_lane_valid),
       .pos_i           (pos_lane),
+      .stp_i           (stp_lane),
       .iss_pos_valid_o (iss_pos_valid),
       .iss_pos_o       (iss_pos),
-      .pos_reason_i    (pos_reason)
+      .iss_stp_o       (iss_stp),
+      .pos_reason_i    (pos_reason),
+      .stp_reason_i    (stp_reason)
   );
 
   // Leg table
@@ -406,7 +422,9 @@ module mrg_top
       .rpt_req_t  (leg_rpt_req_t),
       .rpt_rsp_t  (leg_rpt_rsp_t),
       .report_wr_t(leg_report_wr_t),
-      .pos_t      (pos_lane_t)
+      .pos_t      (pos_lane_t),
+      .stp_lane_t  (stp_lane_t),
+      .stp_commit_t(stp_commit_t)
   ) u_leg (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -428,7 +446,10 @@ module mrg_top
       .report_wr_i    (leg_wr),
       .free_count_o   (leg_free),
       .iss_pos_valid_i(iss_pos_valid),
-      .iss_pos_i      (iss_pos)
+      .iss_pos_i      (iss_pos),
+      .iss_stp_valid_i(iss_pos_valid),
+      .iss_stp_i      (iss_stp),
+      .stp_commit_i   (stp_commit)
   );
 
   // Open-order table
@@ -440,6 +461,8 @@ module mrg_top
   oid_rpt_res_t                   rpt_res;
   logic         [RptLegWidth-1:0] rpt_leg;
   grp_rpt_res_t                   grp_rpt_res;
+  logic                           stp_rel_valid;
+  stp_amt_t                       stp_rel;
 
   mrg_oid #(
       .CFG        (CFG),
@@ -455,7 +478,9 @@ module mrg_top
       .rec_rsp_t  (leg_rpt_rsp_t),
       .rec_wr_t   (leg_report_wr_t),
       .grp_res_t  (grp_rpt_res_t),
-      .pos_t      (pos_lane_t)
+      .pos_t      (pos_lane_t),
+      .stp_commit_t(stp_commit_t),
+      .stp_amt_t  (stp_amt_t)
   ) u_oid (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -483,7 +508,10 @@ module mrg_top
       .leg_wr_o        (leg_wr),
       .grp_res_o       (grp_rpt_res),
       .iss_pos_valid_i (iss_pos_valid),
-      .iss_pos_i       (iss_pos)
+      .iss_pos_i       (iss_pos),
+      .stp_commit_i    (stp_commit),
+      .stp_rel_valid_o (stp_rel_valid),
+      .stp_rel_o       (stp_rel)
   );
 
   // Execution reports
@@ -624,6 +652,40 @@ module mrg_top
       .snap_o         (snap_rsp)
   );
 
+  // Self-trade levels
+  mrg_stp #(
+      .CFG         (CFG),
+      .iss_t       (ord_iss_t),
+      .grp_iss_t   (grp_iss_t),
+      .stp_lane_t  (stp_lane_t),
+      .acct_wr_t   (acct_wr_t),
+      .stp_commit_t(stp_commit_t),
+      .stp_amt_t   (stp_amt_t),
+      .snap_req_t  (stp_snap_req_t),
+      .snap_rsp_t  (stp_snap_rsp_t)
+  ) u_stp (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .init_done_o    (stp_init_done),
+      .acct_wr_valid_i(acct_wr_valid),
+      .acct_wr_i      (acct_wr),
+      .iss_valid_i    (iss_valid),
+      .iss_i          (iss),
+      .grp_iss_i      (grp_iss),
+      .stp_valid_i    (iss_pos_valid),
+      .stp_i          (iss_stp),
+      .reason_o       (stp_reason),
+      .commit_o       (stp_commit),
+      .commit_valid_i (commit_valid),
+      .commit_accept_i(commit_accept),
+      .rel_valid_i    (stp_rel_valid),
+      .rel_i          (stp_rel),
+      .snap_valid_i   (stp_snap_req_valid),
+      .snap_i         (stp_snap_req),
+      .snap_valid_o   (stp_snap_rsp_valid),
+      .snap_o         (stp_snap_rsp)
+  );
+
   // Volatility, band and plan
   logic       vol_res_valid;
   vol_res_t   vol_res;
@@ -707,7 +769,9 @@ module mrg_top
       .cnt_grp_ev_t(cnt_grp_ev_t),
       .sec_wr_t    (sec_wr_t),
       .snap_req_t  (pos_snap_req_t),
-      .snap_rsp_t  (pos_snap_rsp_t)
+      .snap_rsp_t  (pos_snap_rsp_t),
+      .stp_snap_req_t(stp_snap_req_t),
+      .stp_snap_rsp_t(stp_snap_rsp_t)
   ) u_cfg (
       .clk            (clk),
       .rst_n          (rst_sync_n),
@@ -752,7 +816,11 @@ module mrg_top
       .snap_valid_o   (snap_req_valid),
       .snap_o         (snap_req),
       .snap_valid_i   (snap_rsp_valid),
-      .snap_i         (snap_rsp)
+      .snap_i         (snap_rsp),
+      .stp_snap_valid_o(stp_snap_req_valid),
+      .stp_snap_o     (stp_snap_req),
+      .stp_snap_valid_i(stp_snap_rsp_valid),
+      .stp_snap_i     (stp_snap_rsp)
   );
 
 `ifndef SYNTHESIS
@@ -817,6 +885,75 @@ module mrg_top
       plan_wr_valid && band_wr_valid |-> plan_wr.instrument == band_wr.instrument)
   else
     $error("mrg_top: plan and band writes for %0d and %0d", plan_wr.instrument, band_wr.instrument);
+
+  // Self-trade terms come with the share terms and mark the same legs
+  for (genvar lane = 0; lane < L; lane++) begin : g_stp_lane_check
+    a_stp_lane_legs :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        pos_lane_valid[lane] |-> stp_lane[lane].valid == pos_lane[lane].valid)
+    else
+      $error(
+          "mrg_top: lane %0d self-trade legs %b, share legs %b",
+          lane,
+          stp_lane[lane].valid,
+          pos_lane[lane].valid
+      );
+  end
+
+  // A self-trade reason only in a commit, and only one of its own
+  a_stp_reason_commit :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      stp_reason != RSN_NONE |-> commit_valid)
+  else $error("mrg_top: self-trade reason %0d outside a commit", stp_reason);
+
+  a_stp_reason_code :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      stp_reason inside {RSN_NONE, RSN_SELF_TRADE, RSN_STP_LEVELS})
+  else $error("mrg_top: self-trade reason %0d", stp_reason);
+
+  // A commit makes a reference only for a valid leg of its unit, and leg j of a group only in
+  // bank j. The unit's legs left the decision unit in I + 2 and its group flag in I.
+  localparam int unsigned StpCommitDelay = CommitOffset - PosIssueOffset;
+
+  for (genvar leg_index = 0; leg_index < LegMax; leg_index++) begin : g_stp_commit_check
+    a_stp_held_leg :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        commit_valid && stp_commit.legs[leg_index].held |->
+        $past(iss_stp.valid[leg_index], StpCommitDelay))
+    else $error("mrg_top: reference made for leg %0d, which is not valid", leg_index);
+
+    a_stp_held_bank :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        commit_valid && stp_commit.legs[leg_index].held && $past(grp_iss.group, CommitOffset) |->
+        stp_commit.legs[leg_index].bank == StpBankWidth'(leg_index))
+    else
+      $error(
+          "mrg_top: group leg %0d takes a slot of bank %0d",
+          leg_index,
+          stp_commit.legs[leg_index].bank
+      );
+  end
+
+  // References are removed only by an applied report, and only where an amount is nonzero
+  a_stp_rel_applied :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+      stp_rel_valid |-> rpt_res_valid && rpt_res.outcome == RPT_OUT_APPLIED)
+  else $error("mrg_top: references removed without an applied report");
+
+  logic [StpBanks-1:0] stp_rel_banks;
+
+  a_stp_rel_some :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) stp_rel_valid |-> stp_rel_banks != '0)
+  else $error("mrg_top: report removes no reference");
+
+  for (genvar bank = 0; bank < StpBanks; bank++) begin : g_stp_rel_check
+    assign stp_rel_banks[bank] = stp_rel.banks[bank].valid;
+
+    a_stp_rel_amount :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+        stp_rel_valid && stp_rel.banks[bank].valid |-> stp_rel.banks[bank].amount != '0)
+    else $error("mrg_top: bank %0d removes nothing from its row", bank);
+  end
 `endif
 
 endmodule
