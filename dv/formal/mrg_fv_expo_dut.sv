@@ -142,6 +142,9 @@ module mrg_fv_expo_dut
       .iss_lane_i     (iss_lane_i),
       .iss_pos_valid_i(iss_pos_valid_i),
       .iss_pos_i      (iss_pos_i),
+      .iss_stp_valid_i(iss_pos_valid_i),
+      .iss_stp_i      ('0),
+      .stp_commit_i   ('0),
       .bank_req_o     (bank_req),
       .bank_rsp_i     (bank_rsp_i),
       .alloc_o        (leg_alloc),
@@ -224,7 +227,10 @@ module mrg_fv_expo_dut
       .leg_req_o       (leg_req),
       .leg_rsp_i       (leg_rsp),
       .leg_wr_o        (leg_wr),
-      .grp_res_o       (grp_res)
+      .grp_res_o       (grp_res),
+      .stp_commit_i    ('0),
+      .stp_rel_valid_o (),
+      .stp_rel_o       ()
   );
 
   // Report amounts, behind the lane receivers and merge of the report path

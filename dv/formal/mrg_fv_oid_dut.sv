@@ -80,7 +80,10 @@ module mrg_fv_oid_dut
       .leg_req_o       (),
       .leg_rsp_i       ('0),
       .leg_wr_o        (),
-      .grp_res_o       ()
+      .grp_res_o       (),
+      .stp_commit_i    ('0),
+      .stp_rel_valid_o (),
+      .stp_rel_o       ()
   );
 
   // Bring out the table

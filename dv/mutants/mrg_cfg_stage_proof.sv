@@ -76,6 +76,8 @@ module mrg_cfg_stage_proof
       .sec_wr_o       (sec_wr_o),
       .snap_valid_o   (snap_valid),
       .snap_o         (snap),
+      .stp_snap_valid_o(),
+      .stp_snap_o     (),
       .class_tab_o    (class_tab_o),
       .sweep_trigger_o(sweep_trigger_o),
       .kill_reg_o     (kill_reg_o),

@@ -115,7 +115,10 @@ module mrg_leg_oid_pair
       .report_wr_i    (leg_wr_o),
       .free_count_o   (free_count_o),
       .iss_pos_valid_i(iss_pos_valid_i),
-      .iss_pos_i      (iss_pos_i)
+      .iss_pos_i      (iss_pos_i),
+      .iss_stp_valid_i(iss_pos_valid_i),
+      .iss_stp_i      ('0),
+      .stp_commit_i   ('0)
   );
 
   // verilator lint_off PINCONNECTEMPTY
@@ -161,7 +164,10 @@ module mrg_leg_oid_pair
       .leg_wr_o        (leg_wr_o),
       .grp_res_o       (grp_res_o),
       .iss_pos_valid_i (iss_pos_valid_i),
-      .iss_pos_i       (iss_pos_i)
+      .iss_pos_i       (iss_pos_i),
+      .stp_commit_i    ('0),
+      .stp_rel_valid_o (),
+      .stp_rel_o       ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
