@@ -52,22 +52,22 @@ module mrg_cfg
     input logic stp_snap_valid_i,
     input stp_snap_rsp_t stp_snap_i,
 
-    output logic                            ins_wr_valid_o,
-    output ins_wr_t                         ins_wr_o,
-    output logic                            acct_wr_valid_o,
-    output acct_wr_t                        acct_wr_o,
-    output logic                            sess_wr_valid_o,
-    output sess_wr_t                        sess_wr_o,
-    output logic                            sec_wr_valid_o,
-    output sec_wr_t                         sec_wr_o,
-    output logic                            snap_valid_o,
-    output snap_req_t                       snap_o,
-    output logic                            stp_snap_valid_o,
-    output stp_snap_req_t                   stp_snap_o,
-    output class_t    [    CFG.classes-1:0] class_tab_o,
-    output logic                            sweep_trigger_o,
-    output logic                            kill_reg_o,
-    output logic      [LegTimeoutWidth-1:0] leg_timeout_o
+    output logic                                ins_wr_valid_o,
+    output ins_wr_t                             ins_wr_o,
+    output logic                                acct_wr_valid_o,
+    output acct_wr_t                            acct_wr_o,
+    output logic                                sess_wr_valid_o,
+    output sess_wr_t                            sess_wr_o,
+    output logic                                sec_wr_valid_o,
+    output sec_wr_t                             sec_wr_o,
+    output logic                                snap_valid_o,
+    output snap_req_t                           snap_o,
+    output logic                                stp_snap_valid_o,
+    output stp_snap_req_t                       stp_snap_o,
+    output class_t        [    CFG.classes-1:0] class_tab_o,
+    output logic                                sweep_trigger_o,
+    output logic                                kill_reg_o,
+    output logic          [LegTimeoutWidth-1:0] leg_timeout_o
 );
 
   localparam logic [31:0] IdValue = 32'h4D52_4750;
@@ -104,70 +104,70 @@ module mrg_cfg
   localparam int unsigned StpSellBit = 31;
 
   // Staging registers
-  cfg_staged_t                             staged;
+  cfg_staged_t                              staged;
 
   // Write channel state
-  logic                                    awready_q;
-  logic                                    wready_q;
-  logic                                    aw_held_q;
-  logic         [                    15:0] awaddr_q;
-  logic                                    w_held_q;
-  logic         [                    31:0] wdata_q;
-  logic                                    aw_have;
-  logic                                    w_have;
-  logic         [                    15:0] wr_addr;
-  logic         [                    31:0] wr_data;
-  logic                                    bvalid_d;
-  logic                                    commit_wait_d;
-  logic                                    aw_held_d;
-  logic                                    w_held_d;
-  logic                                    wr_fire;
-  logic                                    bvalid_q;
-  logic         [                     1:0] bresp_q;
-  logic                                    commit_wait;
-  commit_kind_e                            commit_wait_kind;
-  logic                                    commit_now;
-  commit_kind_e                            commit_now_kind;
-  logic                                    wr_is_commit;
-  commit_kind_e                            wr_commit_kind;
-  logic                                    wr_known;
-  logic                                    wr_read_only;
+  logic                                     awready_q;
+  logic                                     wready_q;
+  logic                                     aw_held_q;
+  logic          [                    15:0] awaddr_q;
+  logic                                     w_held_q;
+  logic          [                    31:0] wdata_q;
+  logic                                     aw_have;
+  logic                                     w_have;
+  logic          [                    15:0] wr_addr;
+  logic          [                    31:0] wr_data;
+  logic                                     bvalid_d;
+  logic                                     commit_wait_d;
+  logic                                     aw_held_d;
+  logic                                     w_held_d;
+  logic                                     wr_fire;
+  logic                                     bvalid_q;
+  logic          [                     1:0] bresp_q;
+  logic                                     commit_wait;
+  commit_kind_e                             commit_wait_kind;
+  logic                                     commit_now;
+  commit_kind_e                             commit_now_kind;
+  logic                                     wr_is_commit;
+  commit_kind_e                             wr_commit_kind;
+  logic                                     wr_known;
+  logic                                     wr_read_only;
 
   // Staged read state, for the share read or the level read in flight
-  logic                                    commit_now_read;
-  logic                                    read_now;
-  logic                                    read_done;
-  logic                                    read_stp_q;
-  logic                                    snap_wait;
-  logic                                    snap_wait_d;
-  logic                                    snap_zero_q;
-  logic                                    stp_zero_q;
-  snap_rsp_t                               snapshot_q;
-  stp_snap_rsp_t                           stp_snapshot_q;
+  logic                                     commit_now_read;
+  logic                                     read_now;
+  logic                                     read_done;
+  logic                                     read_stp_q;
+  logic                                     snap_wait;
+  logic                                     snap_wait_d;
+  logic                                     snap_zero_q;
+  logic                                     stp_zero_q;
+  snap_rsp_t                                snapshot_q;
+  stp_snap_rsp_t                            stp_snapshot_q;
 
   // Read channel state
-  logic                                    arready_q;
-  logic                                    rvalid_d;
-  logic                                    rd_fire;
-  logic                                    rvalid_q;
-  logic         [                    31:0] rdata_q;
-  logic         [                     1:0] rresp_q;
-  logic         [                    31:0] rd_value;
-  logic                                    rd_known;
-  logic                                    rd_write_only;
-  logic         [                    31:0] counter_snapshot;
-  logic                                    rd_counter_lo;
-  logic                                    wr_stp_snap;
-  logic                                    rd_stp_snap;
-  logic         [   StpSlotIndexWidth-1:0] rd_stp_slot;
-  logic         [                    31:0] rd_stp_word;
+  logic                                     arready_q;
+  logic                                     rvalid_d;
+  logic                                     rd_fire;
+  logic                                     rvalid_q;
+  logic          [                    31:0] rdata_q;
+  logic          [                     1:0] rresp_q;
+  logic          [                    31:0] rd_value;
+  logic                                     rd_known;
+  logic                                     rd_write_only;
+  logic          [                    31:0] counter_snapshot;
+  logic                                     rd_counter_lo;
+  logic                                     wr_stp_snap;
+  logic                                     rd_stp_snap;
+  logic          [   StpSlotIndexWidth-1:0] rd_stp_slot;
+  logic          [                    31:0] rd_stp_word;
 
   // Counters
   // Slots past the last counter stay zero and are never read
-  logic         [                    63:0] counter          [CounterSlots];
-  logic         [   CounterIndexWidth-1:0] rd_counter_index;
-  logic         [$clog2(CounterSlots)-1:0] rd_counter_slot;
-  logic         [                    63:0] rd_counter_word;
+  logic          [                    63:0] counter          [CounterSlots];
+  logic          [   CounterIndexWidth-1:0] rd_counter_index;
+  logic          [$clog2(CounterSlots)-1:0] rd_counter_slot;
+  logic          [                    63:0] rd_counter_word;
 
   // Take address and data in either order and write once both are in
   assign aw_have = aw_held_q || (s_axil_awvalid && awready_q);
@@ -341,40 +341,40 @@ module mrg_cfg
 
   // Staging registers and commits
   mrg_cfg_stage #(
-      .CFG       (CFG),
-      .ins_wr_t  (ins_wr_t),
-      .acct_wr_t (acct_wr_t),
-      .sess_wr_t (sess_wr_t),
-      .class_t   (class_t),
-      .sec_wr_t  (sec_wr_t),
-      .snap_req_t(snap_req_t),
+      .CFG           (CFG),
+      .ins_wr_t      (ins_wr_t),
+      .acct_wr_t     (acct_wr_t),
+      .sess_wr_t     (sess_wr_t),
+      .class_t       (class_t),
+      .sec_wr_t      (sec_wr_t),
+      .snap_req_t    (snap_req_t),
       .stp_snap_req_t(stp_snap_req_t),
-      .staged_t  (cfg_staged_t)
+      .staged_t      (cfg_staged_t)
   ) u_stage (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .wr_valid_i     (wr_fire),
-      .wr_addr_i      (wr_addr),
-      .wr_data_i      (wr_data),
-      .commit_i       (commit_now),
-      .commit_kind_i  (commit_now_kind),
-      .staged_o       (staged),
-      .ins_wr_valid_o (ins_wr_valid_o),
-      .ins_wr_o       (ins_wr_o),
-      .acct_wr_valid_o(acct_wr_valid_o),
-      .acct_wr_o      (acct_wr_o),
-      .sess_wr_valid_o(sess_wr_valid_o),
-      .sess_wr_o      (sess_wr_o),
-      .sec_wr_valid_o (sec_wr_valid_o),
-      .sec_wr_o       (sec_wr_o),
-      .snap_valid_o   (snap_valid_o),
-      .snap_o         (snap_o),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wr_valid_i      (wr_fire),
+      .wr_addr_i       (wr_addr),
+      .wr_data_i       (wr_data),
+      .commit_i        (commit_now),
+      .commit_kind_i   (commit_now_kind),
+      .staged_o        (staged),
+      .ins_wr_valid_o  (ins_wr_valid_o),
+      .ins_wr_o        (ins_wr_o),
+      .acct_wr_valid_o (acct_wr_valid_o),
+      .acct_wr_o       (acct_wr_o),
+      .sess_wr_valid_o (sess_wr_valid_o),
+      .sess_wr_o       (sess_wr_o),
+      .sec_wr_valid_o  (sec_wr_valid_o),
+      .sec_wr_o        (sec_wr_o),
+      .snap_valid_o    (snap_valid_o),
+      .snap_o          (snap_o),
       .stp_snap_valid_o(stp_snap_valid_o),
-      .stp_snap_o     (stp_snap_o),
-      .class_tab_o    (class_tab_o),
-      .sweep_trigger_o(sweep_trigger_o),
-      .kill_reg_o     (kill_reg_o),
-      .leg_timeout_o  (leg_timeout_o)
+      .stp_snap_o      (stp_snap_o),
+      .class_tab_o     (class_tab_o),
+      .sweep_trigger_o (sweep_trigger_o),
+      .kill_reg_o      (kill_reg_o),
+      .leg_timeout_o   (leg_timeout_o)
   );
 
   // Register the events because the order reason arrives late in its cycle
@@ -467,21 +467,11 @@ module mrg_cfg
     end
   end
 
-  // Decode the read address
-  assign rd_fire          = s_axil_arvalid && s_axil_arready;
-  assign rd_counter_index = s_axil_araddr[CounterIndexWidth+2:3];
-  assign rd_counter_slot  = rd_counter_index[$clog2(CounterSlots)-1:0];
-  assign rd_counter_lo    = !s_axil_araddr[2];
-
-  // Every address of the counter range reads, and an unlisted counter reads zero
-  assign rd_counter_word  = (32'(rd_counter_index) < CounterSlots) ? counter[rd_counter_slot] : '0;
-
   // Pick the slot and word of a level snapshot read. The base is a multiple of eight, so
   // address bit 2 selects the word.
   assign rd_stp_snap = s_axil_araddr >= AddrStpSnapBase && s_axil_araddr < AddrStpSnapLimit &&
       s_axil_araddr[1:0] == 2'b00;
-  assign rd_stp_slot = s_axil_araddr[3+:StpSlotIndexWidth] -
-      AddrStpSnapBase[3+:StpSlotIndexWidth];
+  assign rd_stp_slot = s_axil_araddr[3+:StpSlotIndexWidth] - AddrStpSnapBase[3+:StpSlotIndexWidth];
 
   always_comb begin
     rd_stp_word = '0;
@@ -493,6 +483,15 @@ module mrg_cfg
       rd_stp_word = stp_snapshot_q.slots[rd_stp_slot].price;
     end
   end
+
+  // Decode the read address
+  assign rd_fire          = s_axil_arvalid && s_axil_arready;
+  assign rd_counter_index = s_axil_araddr[CounterIndexWidth+2:3];
+  assign rd_counter_slot  = rd_counter_index[$clog2(CounterSlots)-1:0];
+  assign rd_counter_lo    = !s_axil_araddr[2];
+
+  // Every address of the counter range reads, and an unlisted counter reads zero
+  assign rd_counter_word  = (32'(rd_counter_index) < CounterSlots) ? counter[rd_counter_slot] : '0;
 
   always_comb begin
     rd_value      = '0;
@@ -755,8 +754,7 @@ module mrg_cfg
   assert property (@(posedge clk) disable iff (!rst_n) snap_valid_i |-> snap_wait && !read_stp_q)
   else $error("share snapshot without a read");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stp_snap_valid_i |-> snap_wait && read_stp_q)
+  assert property (@(posedge clk) disable iff (!rst_n) stp_snap_valid_i |-> snap_wait && read_stp_q)
   else $error("level snapshot without a read");
 
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -26,22 +26,22 @@ module mrg_cfg_stage
 
     output staged_t staged_o,
 
-    output logic                            ins_wr_valid_o,
-    output ins_wr_t                         ins_wr_o,
-    output logic                            acct_wr_valid_o,
-    output acct_wr_t                        acct_wr_o,
-    output logic                            sess_wr_valid_o,
-    output sess_wr_t                        sess_wr_o,
-    output logic                            sec_wr_valid_o,
-    output sec_wr_t                         sec_wr_o,
-    output logic                            snap_valid_o,
-    output snap_req_t                       snap_o,
-    output logic                            stp_snap_valid_o,
-    output stp_snap_req_t                   stp_snap_o,
-    output class_t    [    CFG.classes-1:0] class_tab_o,
-    output logic                            sweep_trigger_o,
-    output logic                            kill_reg_o,
-    output logic      [LegTimeoutWidth-1:0] leg_timeout_o
+    output logic                                ins_wr_valid_o,
+    output ins_wr_t                             ins_wr_o,
+    output logic                                acct_wr_valid_o,
+    output acct_wr_t                            acct_wr_o,
+    output logic                                sess_wr_valid_o,
+    output sess_wr_t                            sess_wr_o,
+    output logic                                sec_wr_valid_o,
+    output sec_wr_t                             sec_wr_o,
+    output logic                                snap_valid_o,
+    output snap_req_t                           snap_o,
+    output logic                                stp_snap_valid_o,
+    output stp_snap_req_t                       stp_snap_o,
+    output class_t        [    CFG.classes-1:0] class_tab_o,
+    output logic                                sweep_trigger_o,
+    output logic                                kill_reg_o,
+    output logic          [LegTimeoutWidth-1:0] leg_timeout_o
 );
 
   staged_t                       staged_q;
@@ -233,8 +233,14 @@ module mrg_cfg_stage
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {ins_wr_valid_o, acct_wr_valid_o, sess_wr_valid_o, sec_wr_valid_o, snap_valid_o,
-       stp_snap_valid_o}
+      {
+        ins_wr_valid_o,
+        acct_wr_valid_o,
+        sess_wr_valid_o,
+        sec_wr_valid_o,
+        snap_valid_o,
+        stp_snap_valid_o
+      }
   ))
   else $error("two commits in one cycle");
 `endif

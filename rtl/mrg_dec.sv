@@ -497,15 +497,10 @@ module mrg_dec
               commit_track.reason, oid_reason_i
           ),
           lowest_reason(
-              thr_reason_i, commit_expo_reason
-          )
+              thr_reason_i, commit_expo_reason)
       ),
       lowest_reason(
-          lowest_reason(
-              leg_reason_i, commit_pos_reason
-          ),
-          commit_stp_reason
-      )
+          lowest_reason(leg_reason_i, commit_pos_reason), commit_stp_reason)
   );
 
   assign cnt_valid_o = commit_valid_o;

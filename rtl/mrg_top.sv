@@ -325,24 +325,24 @@ module mrg_top
   );
 
   // Decision, serializer and egress
-  logic                        iss_valid;
-  ord_iss_t                    iss;
-  logic                        iss_lane_valid;
-  lane_res_t                   iss_lane;
-  logic      [ReasonWidth-1:0] oid_reason;
-  logic      [ReasonWidth-1:0] thr_reason;
-  logic      [ReasonWidth-1:0] expo_reason;
-  logic                        commit_valid;
-  logic                        commit_accept;
-  logic      [ReasonWidth-1:0] leg_reason;
-  grp_iss_t                    grp_iss;
-  grp_lane_t                   iss_grp_lane;
-  logic                        iss_pos_valid;
-  pos_lane_t                   iss_pos;
-  logic      [ReasonWidth-1:0] pos_reason;
-  stp_lane_t                   iss_stp;
-  logic      [ReasonWidth-1:0] stp_reason;
-  stp_commit_t                 stp_commit;
+  logic                          iss_valid;
+  ord_iss_t                      iss;
+  logic                          iss_lane_valid;
+  lane_res_t                     iss_lane;
+  logic        [ReasonWidth-1:0] oid_reason;
+  logic        [ReasonWidth-1:0] thr_reason;
+  logic        [ReasonWidth-1:0] expo_reason;
+  logic                          commit_valid;
+  logic                          commit_accept;
+  logic        [ReasonWidth-1:0] leg_reason;
+  grp_iss_t                      grp_iss;
+  grp_lane_t                     iss_grp_lane;
+  logic                          iss_pos_valid;
+  pos_lane_t                     iss_pos;
+  logic        [ReasonWidth-1:0] pos_reason;
+  stp_lane_t                     iss_stp;
+  logic        [ReasonWidth-1:0] stp_reason;
+  stp_commit_t                   stp_commit;
 
   mrg_dec #(
       .CFG(CFG),
@@ -411,18 +411,18 @@ module mrg_top
   leg_report_wr_t leg_wr;
 
   mrg_leg #(
-      .CFG        (CFG),
-      .iss_t      (ord_iss_t),
-      .grp_t      (grp_iss_t),
-      .lane_t     (lane_res_t),
-      .bank_req_t (leg_bank_req_t),
-      .bank_rsp_t (leg_bank_rsp_t),
-      .alloc_t    (leg_alloc_t),
-      .order_wr_t (leg_order_wr_t),
-      .rpt_req_t  (leg_rpt_req_t),
-      .rpt_rsp_t  (leg_rpt_rsp_t),
-      .report_wr_t(leg_report_wr_t),
-      .pos_t      (pos_lane_t),
+      .CFG         (CFG),
+      .iss_t       (ord_iss_t),
+      .grp_t       (grp_iss_t),
+      .lane_t      (lane_res_t),
+      .bank_req_t  (leg_bank_req_t),
+      .bank_rsp_t  (leg_bank_rsp_t),
+      .alloc_t     (leg_alloc_t),
+      .order_wr_t  (leg_order_wr_t),
+      .rpt_req_t   (leg_rpt_req_t),
+      .rpt_rsp_t   (leg_rpt_rsp_t),
+      .report_wr_t (leg_report_wr_t),
+      .pos_t       (pos_lane_t),
       .stp_lane_t  (stp_lane_t),
       .stp_commit_t(stp_commit_t)
   ) u_leg (
@@ -465,22 +465,22 @@ module mrg_top
   stp_amt_t                       stp_rel;
 
   mrg_oid #(
-      .CFG        (CFG),
-      .iss_t      (ord_iss_t),
-      .lane_t     (lane_res_t),
-      .look_t     (oid_look_t),
-      .rpt_t      (rpt_iss_t),
-      .rpt_res_t  (oid_rpt_res_t),
-      .grp_t      (grp_iss_t),
-      .alloc_t    (leg_alloc_t),
-      .order_rec_t(leg_order_wr_t),
-      .rec_req_t  (leg_rpt_req_t),
-      .rec_rsp_t  (leg_rpt_rsp_t),
-      .rec_wr_t   (leg_report_wr_t),
-      .grp_res_t  (grp_rpt_res_t),
-      .pos_t      (pos_lane_t),
+      .CFG         (CFG),
+      .iss_t       (ord_iss_t),
+      .lane_t      (lane_res_t),
+      .look_t      (oid_look_t),
+      .rpt_t       (rpt_iss_t),
+      .rpt_res_t   (oid_rpt_res_t),
+      .grp_t       (grp_iss_t),
+      .alloc_t     (leg_alloc_t),
+      .order_rec_t (leg_order_wr_t),
+      .rec_req_t   (leg_rpt_req_t),
+      .rec_rsp_t   (leg_rpt_rsp_t),
+      .rec_wr_t    (leg_report_wr_t),
+      .grp_res_t   (grp_rpt_res_t),
+      .pos_t       (pos_lane_t),
       .stp_commit_t(stp_commit_t),
-      .stp_amt_t  (stp_amt_t)
+      .stp_amt_t   (stp_amt_t)
   ) u_oid (
       .clk             (clk),
       .rst_n           (rst_sync_n),
@@ -760,67 +760,67 @@ module mrg_top
 
   // Registers and counters
   mrg_cfg #(
-      .CFG         (CFG),
-      .ins_wr_t    (instr_wr_t),
-      .acct_wr_t   (acct_wr_t),
-      .sess_wr_t   (sess_wr_t),
-      .class_t     (class_rec_t),
-      .cnt_ev_t    (cnt_ev_t),
-      .cnt_grp_ev_t(cnt_grp_ev_t),
-      .sec_wr_t    (sec_wr_t),
-      .snap_req_t  (pos_snap_req_t),
-      .snap_rsp_t  (pos_snap_rsp_t),
+      .CFG           (CFG),
+      .ins_wr_t      (instr_wr_t),
+      .acct_wr_t     (acct_wr_t),
+      .sess_wr_t     (sess_wr_t),
+      .class_t       (class_rec_t),
+      .cnt_ev_t      (cnt_ev_t),
+      .cnt_grp_ev_t  (cnt_grp_ev_t),
+      .sec_wr_t      (sec_wr_t),
+      .snap_req_t    (pos_snap_req_t),
+      .snap_rsp_t    (pos_snap_rsp_t),
       .stp_snap_req_t(stp_snap_req_t),
       .stp_snap_rsp_t(stp_snap_rsp_t)
   ) u_cfg (
-      .clk            (clk),
-      .rst_n          (rst_sync_n),
-      .s_axil_awaddr  (s_axil_awaddr),
-      .s_axil_awprot  (s_axil_awprot),
-      .s_axil_awvalid (s_axil_awvalid),
-      .s_axil_awready (s_axil_awready),
-      .s_axil_wdata   (s_axil_wdata),
-      .s_axil_wstrb   (s_axil_wstrb),
-      .s_axil_wvalid  (s_axil_wvalid),
-      .s_axil_wready  (s_axil_wready),
-      .s_axil_bresp   (s_axil_bresp),
-      .s_axil_bvalid  (s_axil_bvalid),
-      .s_axil_bready  (s_axil_bready),
-      .s_axil_araddr  (s_axil_araddr),
-      .s_axil_arprot  (s_axil_arprot),
-      .s_axil_arvalid (s_axil_arvalid),
-      .s_axil_arready (s_axil_arready),
-      .s_axil_rdata   (s_axil_rdata),
-      .s_axil_rresp   (s_axil_rresp),
-      .s_axil_rvalid  (s_axil_rvalid),
-      .s_axil_rready  (s_axil_rready),
-      .init_done_i    (init_done),
-      .kill_state_i   (kill_state),
-      .sweep_busy_i   (sweep_busy),
-      .cnt_ev_i       (cnt_ev),
-      .cnt_grp_ev_i   (cnt_grp_ev),
-      .group_open_i   (group_open),
-      .leg_free_i     (leg_free),
-      .ins_wr_valid_o (ins_wr_valid),
-      .ins_wr_o       (ins_wr),
-      .acct_wr_valid_o(acct_wr_valid),
-      .acct_wr_o      (acct_wr),
-      .sess_wr_valid_o(sess_wr_valid),
-      .sess_wr_o      (sess_wr),
-      .class_tab_o    (class_tab),
-      .sweep_trigger_o(sweep_trigger),
-      .kill_reg_o     (kill_reg),
-      .leg_timeout_o  (leg_timeout),
-      .sec_wr_valid_o (sec_wr_valid),
-      .sec_wr_o       (sec_wr),
-      .snap_valid_o   (snap_req_valid),
-      .snap_o         (snap_req),
-      .snap_valid_i   (snap_rsp_valid),
-      .snap_i         (snap_rsp),
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awprot   (s_axil_awprot),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arprot   (s_axil_arprot),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .init_done_i     (init_done),
+      .kill_state_i    (kill_state),
+      .sweep_busy_i    (sweep_busy),
+      .cnt_ev_i        (cnt_ev),
+      .cnt_grp_ev_i    (cnt_grp_ev),
+      .group_open_i    (group_open),
+      .leg_free_i      (leg_free),
+      .ins_wr_valid_o  (ins_wr_valid),
+      .ins_wr_o        (ins_wr),
+      .acct_wr_valid_o (acct_wr_valid),
+      .acct_wr_o       (acct_wr),
+      .sess_wr_valid_o (sess_wr_valid),
+      .sess_wr_o       (sess_wr),
+      .class_tab_o     (class_tab),
+      .sweep_trigger_o (sweep_trigger),
+      .kill_reg_o      (kill_reg),
+      .leg_timeout_o   (leg_timeout),
+      .sec_wr_valid_o  (sec_wr_valid),
+      .sec_wr_o        (sec_wr),
+      .snap_valid_o    (snap_req_valid),
+      .snap_o          (snap_req),
+      .snap_valid_i    (snap_rsp_valid),
+      .snap_i          (snap_rsp),
       .stp_snap_valid_o(stp_snap_req_valid),
-      .stp_snap_o     (stp_snap_req),
+      .stp_snap_o      (stp_snap_req),
       .stp_snap_valid_i(stp_snap_rsp_valid),
-      .stp_snap_i     (stp_snap_rsp)
+      .stp_snap_i      (stp_snap_rsp)
   );
 
 `ifndef SYNTHESIS
@@ -902,8 +902,7 @@ module mrg_top
 
   // A self-trade reason only in a commit, and only one of its own
   a_stp_reason_commit :
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
-      stp_reason != RSN_NONE |-> commit_valid)
+  assert property (@(posedge clk) disable iff (!rst_sync_n) stp_reason != RSN_NONE |-> commit_valid)
   else $error("mrg_top: self-trade reason %0d outside a commit", stp_reason);
 
   a_stp_reason_code :
@@ -919,13 +918,16 @@ module mrg_top
     a_stp_held_leg :
     assert property (@(posedge clk) disable iff (!rst_sync_n)
         commit_valid && stp_commit.legs[leg_index].held |->
-        $past(iss_stp.valid[leg_index], StpCommitDelay))
+        $past(
+        iss_stp.valid[leg_index], StpCommitDelay
+    ))
     else $error("mrg_top: reference made for leg %0d, which is not valid", leg_index);
 
     a_stp_held_bank :
     assert property (@(posedge clk) disable iff (!rst_sync_n)
-        commit_valid && stp_commit.legs[leg_index].held && $past(grp_iss.group, CommitOffset) |->
-        stp_commit.legs[leg_index].bank == StpBankWidth'(leg_index))
+        commit_valid && stp_commit.legs[leg_index].held && $past(
+        grp_iss.group, CommitOffset
+    ) |-> stp_commit.legs[leg_index].bank == StpBankWidth'(leg_index))
     else
       $error(
           "mrg_top: group leg %0d takes a slot of bank %0d",

@@ -128,54 +128,54 @@ module tb_mrg_cfg;
       .snap_req_t  (pos_snap_req_t),
       .snap_rsp_t  (pos_snap_rsp_t)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_axil_awaddr  (awaddr),
-      .s_axil_awprot  (3'd0),
-      .s_axil_awvalid (awvalid),
-      .s_axil_awready (awready),
-      .s_axil_wdata   (wdata),
-      .s_axil_wstrb   (4'hF),
-      .s_axil_wvalid  (wvalid),
-      .s_axil_wready  (wready),
-      .s_axil_bresp   (bresp),
-      .s_axil_bvalid  (bvalid),
-      .s_axil_bready  (bready),
-      .s_axil_araddr  (araddr),
-      .s_axil_arprot  (3'd0),
-      .s_axil_arvalid (arvalid),
-      .s_axil_arready (arready),
-      .s_axil_rdata   (rdata),
-      .s_axil_rresp   (rresp),
-      .s_axil_rvalid  (rvalid),
-      .s_axil_rready  (rready),
-      .init_done_i    (init_done),
-      .kill_state_i   (1'b0),
-      .sweep_busy_i   (1'b0),
-      .cnt_ev_i       (cnt_ev),
-      .cnt_grp_ev_i   (cnt_grp_ev),
-      .group_open_i   (1'b0),
-      .leg_free_i     ('0),
-      .snap_valid_i   (snap_rsp_valid),
-      .snap_i         (snap_rsp),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axil_awaddr   (awaddr),
+      .s_axil_awprot   (3'd0),
+      .s_axil_awvalid  (awvalid),
+      .s_axil_awready  (awready),
+      .s_axil_wdata    (wdata),
+      .s_axil_wstrb    (4'hF),
+      .s_axil_wvalid   (wvalid),
+      .s_axil_wready   (wready),
+      .s_axil_bresp    (bresp),
+      .s_axil_bvalid   (bvalid),
+      .s_axil_bready   (bready),
+      .s_axil_araddr   (araddr),
+      .s_axil_arprot   (3'd0),
+      .s_axil_arvalid  (arvalid),
+      .s_axil_arready  (arready),
+      .s_axil_rdata    (rdata),
+      .s_axil_rresp    (rresp),
+      .s_axil_rvalid   (rvalid),
+      .s_axil_rready   (rready),
+      .init_done_i     (init_done),
+      .kill_state_i    (1'b0),
+      .sweep_busy_i    (1'b0),
+      .cnt_ev_i        (cnt_ev),
+      .cnt_grp_ev_i    (cnt_grp_ev),
+      .group_open_i    (1'b0),
+      .leg_free_i      ('0),
+      .snap_valid_i    (snap_rsp_valid),
+      .snap_i          (snap_rsp),
       .stp_snap_valid_i(stp_snap_rsp_valid),
-      .stp_snap_i     (stp_snap_rsp),
-      .ins_wr_valid_o (ins_wr_valid),
-      .ins_wr_o       (ins_wr),
-      .acct_wr_valid_o(acct_wr_valid),
-      .acct_wr_o      (acct_wr),
-      .sess_wr_valid_o(sess_wr_valid),
-      .sess_wr_o      (sess_wr),
-      .sec_wr_valid_o (sec_wr_valid),
-      .sec_wr_o       (sec_wr),
-      .snap_valid_o   (snap_req_valid),
-      .snap_o         (snap_req),
+      .stp_snap_i      (stp_snap_rsp),
+      .ins_wr_valid_o  (ins_wr_valid),
+      .ins_wr_o        (ins_wr),
+      .acct_wr_valid_o (acct_wr_valid),
+      .acct_wr_o       (acct_wr),
+      .sess_wr_valid_o (sess_wr_valid),
+      .sess_wr_o       (sess_wr),
+      .sec_wr_valid_o  (sec_wr_valid),
+      .sec_wr_o        (sec_wr),
+      .snap_valid_o    (snap_req_valid),
+      .snap_o          (snap_req),
       .stp_snap_valid_o(stp_snap_req_valid),
-      .stp_snap_o     (stp_snap_req),
-      .class_tab_o    (class_tab),
-      .sweep_trigger_o(sweep_trigger),
-      .kill_reg_o     (kill_reg),
-      .leg_timeout_o  (leg_timeout)
+      .stp_snap_o      (stp_snap_req),
+      .class_tab_o     (class_tab),
+      .sweep_trigger_o (sweep_trigger),
+      .kill_reg_o      (kill_reg),
+      .leg_timeout_o   (leg_timeout)
   );
 
   initial begin
@@ -239,7 +239,8 @@ module tb_mrg_cfg;
         levels.slots[slot].group = StpGroupWidthMax'(level_responder.next32());
         levels.slots[slot].sell = 1'(level_responder.next32());
         levels.slots[slot].price = level_responder.next32();
-        levels.slots[slot].live = StpCountWidthMax'(level_responder.range(1, (1 << StpCountWidthMax) - 1));
+        levels.slots[slot].live =
+            StpCountWidthMax'(level_responder.range(1, (1 << StpCountWidthMax) - 1));
       end
     end
     return levels;
@@ -314,9 +315,9 @@ module tb_mrg_cfg;
       stp_snap_rsp = random_levels();
       if (stp_pending && cycle == stp_due) begin
         stp_snap_rsp_valid = 1'b1;
-        stp_rsp_sent  = stp_snap_rsp;
+        stp_rsp_sent = stp_snap_rsp;
         stp_rsp_cycle = cycle;
-        stp_pending   = 1'b0;
+        stp_pending = 1'b0;
       end
     end
   end
@@ -610,11 +611,11 @@ module tb_mrg_cfg;
         resp == RespOkay && acct_wr_cycle == response && acct_wr_seen.account == 3 &&
           acct_wr_seen.stp.group == 6'h15 && acct_wr_seen.stp.previous == 6'h2A,
         $sformatf(
-          "account commit in %0d with groups %h and %h, response in %0d",
-          acct_wr_cycle,
-          acct_wr_seen.stp.group,
-          acct_wr_seen.stp.previous,
-          response
+        "account commit in %0d with groups %h and %h, response in %0d",
+        acct_wr_cycle,
+        acct_wr_seen.stp.group,
+        acct_wr_seen.stp.previous,
+        response
         ));
     read_expect(RegAccStp, 32'h0000_2A15);
 
