@@ -17,7 +17,9 @@ module mrg_oid
     parameter type rec_req_t = leg_rpt_req_t,
     parameter type rec_rsp_t = leg_rpt_rsp_t,
     parameter type rec_wr_t = leg_report_wr_t,
-    parameter type grp_res_t = grp_rpt_res_t
+    parameter type grp_res_t = grp_rpt_res_t,
+    parameter type stp_commit_t = mrg_pkg::stp_commit_t,
+    parameter type stp_amt_t = mrg_pkg::stp_amt_t
 ) (
     input logic clk,
     // The assertions also read the reset in their disable condition.
@@ -45,6 +47,7 @@ module mrg_oid
     output logic  [ReasonWidth-1:0] reason_o,
     input  logic                    commit_valid_i,
     input  logic                    commit_accept_i,
+    input  stp_commit_t             stp_commit_i,
 
     // Groups on the order stream
     // verilator lint_off UNUSEDSIGNAL
@@ -59,6 +62,8 @@ module mrg_oid
     input  rpt_t     rpt_i,
     output logic     rpt_res_valid_o,
     output rpt_res_t rpt_res_o,
+    output logic     stp_rel_valid_o,
+    output stp_amt_t stp_rel_o,
 
     // Leg records on the report stream
     input  logic     [RptLegWidth-1:0] rpt_leg_i,
@@ -313,7 +318,9 @@ module mrg_oid
       .order_rec_t(order_rec_t),
       .rec_rsp_t  (rec_rsp_t),
       .rec_wr_t   (rec_wr_t),
-      .grp_res_t  (grp_res_t)
+      .grp_res_t  (grp_res_t),
+      .stp_commit_t(stp_commit_t),
+      .stp_amt_t  (stp_amt_t)
   ) u_commit (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -338,6 +345,7 @@ module mrg_oid
       .reason_o       (reason_o),
       .commit_valid_i (commit_valid_i),
       .commit_accept_i(commit_accept_i),
+      .stp_commit_i   (stp_commit_i),
       .order_wr_o     (order_wr),
       .order_wr_q1_o  (order_wr_q1),
       .order_wr_q2_o  (order_wr_q2),
@@ -347,7 +355,9 @@ module mrg_oid
       .rpt_res_valid_o(rpt_res_valid_o),
       .rpt_res_o      (rpt_res_o),
       .leg_wr_o       (leg_wr_o),
-      .grp_res_o      (grp_res_o)
+      .grp_res_o      (grp_res_o),
+      .stp_rel_valid_o(stp_rel_valid_o),
+      .stp_rel_o      (stp_rel_o)
   );
 
 `ifndef SYNTHESIS
@@ -366,6 +376,10 @@ module mrg_oid
   assert property (@(posedge clk) disable iff (!rst_n)
       iss_pos_valid_i && iss_pos_i.valid[0] |-> 32'(iss_pos_i.legs[0].security) < CFG.securities)
   else $error("mrg_oid: security out of range");
+
+  // References are removed only beside a report result
+  assert property (@(posedge clk) disable iff (!rst_n) stp_rel_valid_o |-> rpt_res_valid_o)
+  else $error("mrg_oid: stp_rel_valid_o without a report result");
 
   // Streams wait for the table to be cleared
   assert property (@(posedge clk) disable iff (!rst_n) !init_done_o |-> !iss_valid_i && !rpt_valid_i)

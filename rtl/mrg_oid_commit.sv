@@ -15,7 +15,9 @@ module mrg_oid_commit
     parameter type order_rec_t = leg_order_wr_t,
     parameter type rec_rsp_t = leg_rpt_rsp_t,
     parameter type rec_wr_t = leg_report_wr_t,
-    parameter type grp_res_t = grp_rpt_res_t
+    parameter type grp_res_t = grp_rpt_res_t,
+    parameter type stp_commit_t = mrg_pkg::stp_commit_t,
+    parameter type stp_amt_t = mrg_pkg::stp_amt_t
 ) (
     input logic clk,
     // The assertions also read the reset in their disable condition.
@@ -57,6 +59,10 @@ module mrg_oid_commit
     output logic [ReasonWidth-1:0] reason_o,
     input  logic                   commit_valid_i,
     input  logic                   commit_accept_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The entry takes only leg 0, the legs of a group are recorded by the leg table.
+    input  stp_commit_t            stp_commit_i,
+    // verilator lint_on UNUSEDSIGNAL
 
     // Writes of this cycle and the two before
     output oid_order_wr_t  order_wr_o,
@@ -72,31 +78,43 @@ module mrg_oid_commit
 
     // Leg record write of the report commit, and the group releases beside the result
     output rec_wr_t  leg_wr_o,
-    output grp_res_t grp_res_o
+    output grp_res_t grp_res_o,
+
+    // Level references removed by the report
+    output logic     stp_rel_valid_o,
+    output stp_amt_t stp_rel_o
 );
 
   // Commit stage registers, one result for each outcome of the commit before
   logic            ord_commit_valid_q;
   logic            ord_group_q;
+  logic            ord_replace_q;
   logic            rpt_commit_valid_q;
   logic            accepted_q;
   oid_order_res_t  ord_res_q          [2];
   oid_report_res_t rpt_res_q          [2];
+  stp_amt_t        stp_rel_q          [2];
   oid_order_res_t  ord_res;
   oid_report_res_t rpt_res;
+  stp_amt_t        stp_rel;
 
   // Select by the accept of the commit before
   assign ord_res  = ord_res_q[accepted_q];
   assign rpt_res  = rpt_res_q[accepted_q];
+  assign stp_rel  = stp_rel_q[accepted_q];
 
   assign reason_o = ord_commit_valid_q ? ord_res.reason : '0;
 
-  // A group entry takes the head of the free list, a register, at its commit
+  // A group entry takes the head of the free list, a register, at its commit. A new order
+  // takes its live reference and a replace its pending one from the level table in the same
+  // cycle, and a group entry records none.
   oid_order_wr_t ord_wr;
 
   always_comb begin
     ord_wr = ord_res.wr;
     if (ord_group_q) ord_wr.order.terms.unit_notional = UnitWidth'(leg_alloc_i.head);
+    if (ord_res.wr.insert && !ord_group_q) ord_wr.order.stp = stp_commit_i.legs[0];
+    if (ord_replace_q) ord_wr.request.pend_stp = stp_commit_i.legs[0];
   end
 
   // Write an order only when accepted, a report whenever the entry expects it
@@ -132,6 +150,7 @@ module mrg_oid_commit
   // comes late in the cycle, so the commit cycle is left with a select and the write enables.
   oid_order_res_t  ord_res_next[2];
   oid_report_res_t rpt_res_next[2];
+  stp_amt_t        stp_rel_next[2];
   terms_t          ord_terms;
 
   assign ord_terms.qty = ord_iss_i.qty;
@@ -159,6 +178,7 @@ module mrg_oid_commit
   always_comb begin
     oid_order_wr_t order_wr;
     oid_view_t view;
+    leg_rpt_rsp_t record;
     oid_report_res_t single_res;
     oid_report_res_t group_res;
 
@@ -168,11 +188,12 @@ module mrg_oid_commit
 
       // The report sees this cycle's order commit
       view = oid_apply_order(rpt_view, order_wr, rpt_sets_i, rpt_id_i);
+      record = ((accepted != 0) && rpt_fresh_group) ? rpt_record_fresh : rpt_record;
       single_res = oid_report_eval(view, rpt_sets_i, rpt_valid_i, rpt_i.rtype, rpt_i.rej_kind,
                                    rpt_i.price, rpt_i.qty);
       group_res = oid_group_report_eval(
         view,
-        ((accepted != 0) && rpt_fresh_group) ? rpt_record_fresh : rpt_record,
+        record,
         rpt_sets_i,
         rpt_valid_i,
         rpt_i.rtype,
@@ -182,6 +203,10 @@ module mrg_oid_commit
         rpt_leg_i
       );
       rpt_res_next[accepted] = (view.hit && oid_is_group(view.order)) ? group_res : single_res;
+
+      // Carry the live reference into the report half and count what the report removes
+      rpt_res_next[accepted].wr.report.live_stp = oid_report_live_stp(view, rpt_i.rtype);
+      stp_rel_next[accepted] = oid_stp_removal(view, record, rpt_res_next[accepted]);
 
       // The order also sees the report that commits in its own cycle
       view = oid_apply_order(ord_view, order_wr, ord_sets_i, ord_id_i);
@@ -208,11 +233,13 @@ module mrg_oid_commit
     if (!rst_n) begin
       ord_commit_valid_q <= 1'b0;
       ord_group_q <= 1'b0;
+      ord_replace_q <= 1'b0;
       rpt_commit_valid_q <= 1'b0;
       accepted_q <= 1'b0;
     end else begin
       ord_commit_valid_q <= ord_valid_i;
       ord_group_q <= ord_valid_i && ord_group_i;
+      ord_replace_q <= ord_valid_i && (ord_iss_i.kind == KIND_REPLACE);
       rpt_commit_valid_q <= rpt_valid_i;
       accepted_q <= order_wr_o.valid;
     end
@@ -221,6 +248,7 @@ module mrg_oid_commit
   always_ff @(posedge clk) begin
     ord_res_q <= ord_res_next;
     rpt_res_q <= rpt_res_next;
+    stp_rel_q <= stp_rel_next;
   end
 
   // Keep the last two cycles of writes
@@ -269,24 +297,39 @@ module mrg_oid_commit
   // Register the report result
   rpt_res_t rpt_result_q;
   grp_res_t grp_result_q;
+  stp_amt_t stp_result_q;
   logic     rpt_res_valid_q;
+  logic     stp_rel_valid_q;
+  logic     stp_removes;
+
+  always_comb begin
+    stp_removes = 1'b0;
+    for (int bank = 0; bank < StpBanks; bank++) begin
+      stp_removes |= stp_rel.banks[bank].valid;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rpt_res_valid_q <= 1'b0;
+      stp_rel_valid_q <= 1'b0;
     end else begin
       rpt_res_valid_q <= rpt_commit_valid_q;
+      stp_rel_valid_q <= rpt_commit_valid_q && stp_removes;
     end
   end
 
   always_ff @(posedge clk) begin
     rpt_result_q <= rpt_res.res;
     grp_result_q <= rpt_res.grp;
+    stp_result_q <= stp_rel;
   end
 
   assign rpt_res_valid_o = rpt_res_valid_q;
   assign rpt_res_o = rpt_result_q;
   assign grp_res_o = grp_result_q;
+  assign stp_rel_valid_o = stp_rel_valid_q;
+  assign stp_rel_o = stp_result_q;
 
 `ifndef SYNTHESIS
   localparam int unsigned HistoryDepth = OidLastStage - 1;
@@ -393,6 +436,62 @@ module mrg_oid_commit
   // Commit strobes follow the issue
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid_i == ord_commit_valid_q)
   else $error("mrg_oid_commit: commit_valid_i out of step with the issue");
+
+  // Total removal of one bank
+  function automatic int unsigned bank_total(input stp_amt_t amounts, input int unsigned bank);
+    int unsigned total;
+    total = 0;
+    for (int slot = 0; slot < StpBankSlots; slot++) begin
+      total += 32'(amounts.banks[bank].amount[slot]);
+    end
+    return total;
+  endfunction
+
+  logic stp_banks_ok;
+  logic stp_single_ok;
+  logic stp_group_ok;
+
+  always_comb begin
+    int unsigned total;
+    stp_banks_ok = 1'b1;
+    stp_group_ok = 1'b1;
+    total = 0;
+    for (int bank = 0; bank < StpBanks; bank++) begin
+      stp_banks_ok &= stp_rel.banks[bank].valid == (bank_total(stp_rel, bank) != 0);
+      stp_group_ok &= bank_total(stp_rel, bank) <= 1;
+      total += bank_total(stp_rel, bank);
+    end
+    stp_single_ok = total <= 2;
+  end
+
+  // References are removed only by an applied report, by the rules of its entry
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpt_commit_valid_q && stp_removes |-> rpt_res.res.outcome == RPT_OUT_APPLIED)
+  else $error("mrg_oid_commit: references removed by a dropped report");
+
+  assert property (@(posedge clk) disable iff (!rst_n) rpt_commit_valid_q |-> stp_banks_ok)
+  else $error("mrg_oid_commit: bank valid without a removal, or a removal without valid");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpt_commit_valid_q && !rpt_res.grp.group |-> stp_single_ok)
+  else $error("mrg_oid_commit: a single order removed more than its two terms");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpt_commit_valid_q && rpt_res.grp.group |-> stp_group_ok)
+  else $error("mrg_oid_commit: a group removed more than one reference from a bank");
+
+  // verilog_format: off
+  // A cancel makes no reference
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid_i && commit_accept_i && $past(ord_valid_i && (ord_iss_i.kind == KIND_CANCEL))
+      |-> !stp_commit_i.legs[0].held)
+  else $error("mrg_oid_commit: reference held by a cancel");
+  // verilog_format: on
 `endif
+
+  // Leg j of a group keeps its reference in bank j
+  if (StpBanks < LegMax) begin : g_bank_check
+    $error("mrg_oid_commit: fewer level banks than legs");
+  end
 
 endmodule

@@ -30,6 +30,7 @@ package mrg_oid_pkg;
     logic [TickWidth-1:0]  tick;
     logic                  generation;
     terms_t                terms;
+    stp_ref_t              stp;
   } oid_order_t;
 
   // Order half, request part, written by every accepted order
@@ -37,6 +38,7 @@ package mrg_oid_pkg;
     logic                cancel_toggle;
     logic                replace_toggle;
     terms_t              pend;
+    stp_ref_t            pend_stp;
     // Recorded by the new order and kept by every later write
     logic [SecWidth-1:0] security;
   } oid_request_t;
@@ -50,6 +52,7 @@ package mrg_oid_pkg;
     logic                replace_resolved;
     logic                pend_toggle;
     terms_t              live;
+    stp_ref_t            live_stp;
     logic [QtyWidth-1:0] pend_qty;
   } oid_report_t;
 
@@ -141,11 +144,8 @@ package mrg_oid_pkg;
     entry.pend.unit_notional = request.pend.unit_notional;
 
     // Fills since the replace was committed are held by the report half
-    if (claimed && (report.pend_toggle == request.replace_toggle)) begin
-      entry.pend.qty = report.pend_qty;
-    end else begin
-      entry.pend.qty = request.pend.qty;
-    end
+    entry.pend.qty = (claimed && (report.pend_toggle == request.replace_toggle)) ?
+        report.pend_qty : request.pend.qty;
     return entry;
   endfunction
 
@@ -613,6 +613,86 @@ package mrg_oid_pkg;
       res.res.is_fill = expected && fill;
     end
     return res;
+  endfunction
+
+  // Level references. The live term's reference is recorded in the order half by the new
+  // order and moves to the report half with the first report, as the live terms do. The
+  // pending term's reference is recorded in the request half by the replace.
+  typedef logic [StpBanks-1:0][StpBankSlots-1:0][StpRemoveWidth-1:0] oid_stp_count_t;
+
+  function automatic stp_ref_t oid_live_stp(input oid_order_t order, input oid_report_t report);
+    return (report.generation == order.generation) ? report.live_stp : order.stp;
+  endfunction
+
+  // Live reference after a report, the pending one once a replaced report makes it live
+  function automatic stp_ref_t oid_report_live_stp(input oid_view_t view, input rpt_type_e rtype);
+    return (rtype == RPT_REPLACED) ? view.request.pend_stp : oid_live_stp(view.order, view.report);
+  endfunction
+
+  // Count the references of both terms in each slot of the row
+  function automatic oid_stp_count_t oid_stp_count(input stp_ref_t live, input logic live_open,
+                                                   input stp_ref_t pend, input logic pend_open);
+    oid_stp_count_t count;
+    logic live_here;
+    logic pend_here;
+
+    for (int bank = 0; bank < StpBanks; bank++) begin
+      for (int slot = 0; slot < StpBankSlots; slot++) begin
+        live_here = live_open && live.held && (live.bank == StpBankWidth'(bank)) &&
+            (live.slot == StpSlotWidth'(slot));
+        pend_here = pend_open && pend.held && (pend.bank == StpBankWidth'(bank)) &&
+            (pend.slot == StpSlotWidth'(slot));
+        count[bank][slot] = StpRemoveWidth'(live_here) + StpRemoveWidth'(pend_here);
+      end
+    end
+    return count;
+  endfunction
+
+  // References that an applied report removes: those held before it and not after it
+  function automatic stp_amt_t oid_stp_removal(input oid_view_t view, input leg_rpt_rsp_t record,
+                                               input oid_report_res_t res);
+    stp_amt_t removal;
+    oid_entry_t entry;
+    oid_entry_t after;
+    oid_stp_count_t held_before;
+    oid_stp_count_t held_after;
+    logic leg_before;
+    logic leg_after;
+
+    removal = '0;
+    if (oid_is_group(view.order)) begin
+      // Leg j holds its reference in bank j until it is done or the group closes
+      for (int leg = 0; leg < LegMax; leg++) begin
+        leg_before = (32'(leg) < 32'(record.order.count)) && record.order.stp[leg].held &&
+            !record.fills[leg].done;
+        leg_after = leg_before && !res.wr.report.closed && !res.leg_wr.report.legs[leg].done;
+        removal.banks[leg].valid = leg_before && !leg_after;
+        removal.banks[leg].instrument = record.order.stp[leg].instrument;
+        removal.banks[leg].amount[record.order.stp[leg].slot] = StpRemoveWidth'(1);
+      end
+    end else begin
+      // Both terms of a single order lie in the row of its instrument
+      entry = oid_entry(view.order, view.request, view.report);
+      after = oid_entry(view.order, view.request, res.wr.report);
+      held_before = oid_stp_count(oid_live_stp(view.order, view.report), 1'b1,
+                                  view.request.pend_stp, entry.replace_pending);
+      held_after = oid_stp_count(res.wr.report.live_stp, !res.wr.report.closed,
+                                 view.request.pend_stp,
+                                 !res.wr.report.closed && after.replace_pending);
+      for (int bank = 0; bank < StpBanks; bank++) begin
+        for (int slot = 0; slot < StpBankSlots; slot++) begin
+          removal.banks[bank].amount[slot] = held_before[bank][slot] - held_after[bank][slot];
+        end
+        removal.banks[bank].valid = removal.banks[bank].amount != '0;
+        removal.banks[bank].instrument = view.order.instrument;
+      end
+    end
+
+    // Keep only the banks that lose a reference, and none for a dropped report
+    for (int bank = 0; bank < StpBanks; bank++) begin
+      if (!res.wr.valid || !removal.banks[bank].valid) removal.banks[bank] = '0;
+    end
+    return removal;
   endfunction
 
   // verilator lint_on UNUSEDSIGNAL

@@ -52,6 +52,7 @@ module mrg_oid_table
     logic [TickWidth-1:0] tick;
     logic                 generation;
     terms_t               terms;
+    stp_ref_t             stp;
   } order_word_t;
 
   localparam int unsigned OrderBits = $bits(order_word_t);
@@ -65,6 +66,7 @@ module mrg_oid_table
     word.tick = order.tick;
     word.generation = order.generation;
     word.terms = order.terms;
+    word.stp = order.stp;
     return word;
   endfunction
 
@@ -77,6 +79,7 @@ module mrg_oid_table
     order.tick = word.tick;
     order.generation = word.generation;
     order.terms = word.terms;
+    order.stp = word.stp;
     return order;
   endfunction
 
@@ -85,6 +88,7 @@ module mrg_oid_table
     logic               cancel_toggle;
     logic               replace_toggle;
     terms_t             pend;
+    stp_ref_t           pend_stp;
     logic [SecBits-1:0] security;
   } request_word_t;
 
@@ -95,6 +99,7 @@ module mrg_oid_table
     word.cancel_toggle = request.cancel_toggle;
     word.replace_toggle = request.replace_toggle;
     word.pend = request.pend;
+    word.pend_stp = request.pend_stp;
     word.security = request.security[SecBits-1:0];
     return word;
   endfunction
@@ -104,6 +109,7 @@ module mrg_oid_table
     request.cancel_toggle = word.cancel_toggle;
     request.replace_toggle = word.replace_toggle;
     request.pend = word.pend;
+    request.pend_stp = word.pend_stp;
     request.security = SecWidth'(word.security);
     return request;
   endfunction
