@@ -29,14 +29,21 @@ module tb_mrg_oid
   localparam int CollidingIds = 20;
   localparam int FillOrders = CFG.open_orders;
   localparam int RandomCycles = 12000;
+  localparam int Records = CFG.leg_records;
+  localparam int HeldPercent = 75;
+  localparam int GroupPercent = 15;
 
-  // Scheduled order with its lane result
+  // Scheduled order with its lane result, its level reference and, for a group, the order
+  // half of its leg record
   typedef struct {
     ord_iss_t            iss;
     lane_res_t           lane;
     logic [SecWidth-1:0] security;
     bit                  veto;
     int                  directed;
+    stp_ref_t            reference;
+    bit                  group;
+    leg_order_t          record;
   } order_t;
 
   logic                             clk;
@@ -57,8 +64,11 @@ module tb_mrg_oid
   rpt_iss_t                         rpt;
   logic                             rpt_res_valid;
   oid_rpt_res_t                     rpt_res;
+  stp_commit_t                      stp_commit;
+  logic                             stp_rel_valid;
+  stp_amt_t                         stp_rel;
 
-  // Group ports, held at no group here
+  // Group ports, driven as the leg table would
   grp_iss_t                         grp_iss;
   leg_alloc_t                       leg_alloc;
   leg_order_wr_t                    leg_order;
@@ -70,12 +80,6 @@ module tb_mrg_oid
   leg_report_wr_t                   leg_wr;
   // verilator lint_on UNUSEDSIGNAL
   grp_rpt_res_t                     grp_res;
-
-  assign grp_iss   = '0;
-  assign leg_alloc = '0;
-  assign leg_order = '0;
-  assign rpt_leg   = '0;
-  assign leg_rsp   = '0;
 
   mrg_oid #(
       .CFG      (CFG),
@@ -99,10 +103,13 @@ module tb_mrg_oid
       .reason_o        (reason),
       .commit_valid_i  (commit_valid),
       .commit_accept_i (commit_accept),
+      .stp_commit_i    (stp_commit),
       .rpt_valid_i     (rpt_valid),
       .rpt_i           (rpt),
       .rpt_res_valid_o (rpt_res_valid),
       .rpt_res_o       (rpt_res),
+      .stp_rel_valid_o (stp_rel_valid),
+      .stp_rel_o       (stp_rel),
       .grp_iss_i       (grp_iss),
       .leg_alloc_i     (leg_alloc),
       .leg_order_i     (leg_order),
@@ -123,8 +130,18 @@ module tb_mrg_oid
   // Schedules keyed by issue or merge cycle
   order_t       orders             [longint];
   rpt_iss_t     reports            [longint];
+  logic         [RptLegWidth-1:0] report_legs[longint];
+  int           removes_directed   [longint];
   look_t        look_expected      [longint];
   oid_rpt_res_t rpt_expected       [longint];
+  bit           group_expected     [longint];
+  grp_rpt_res_t grp_expected       [longint];
+  stp_amt_t     stp_expected       [longint];
+  int           count_expected     [longint];
+
+  // Leg records, handed out from the front and returned to the back
+  int           free_records       [$];
+  bit           record_generation  [int];
   longint       cycle;
   longint       last_event;
   bit           running;
@@ -138,6 +155,7 @@ module tb_mrg_oid
   int           security_mismatch;
   int           table_full_in_fill;
   bit           in_fill;
+  int           stp_seen           [string];
 
   // Report an error and stop after too many
   function automatic void fail(string text);
@@ -162,18 +180,56 @@ module tb_mrg_oid
   endfunction
 
   // Share terms of an issued order as the serializer presents them, leg 0 for a new order or
-  // replace and no leg for the rest. The other fields carry filler.
+  // replace, every leg for a group and no leg for the rest. The other fields carry filler.
   function automatic pos_lane_t pos_of(order_t o);
     pos_lane_t pos;
     pos.valid = '0;
     for (int leg = 0; leg < LegMax; leg++) begin
       pos.legs[leg] = pos_leg_t'({filler.next64(), filler.next64(), filler.next64()});
     end
-    if (o.iss.kind == KIND_NEW || o.iss.kind == KIND_REPLACE) begin
+    if (o.group) begin
+      for (int leg = 0; leg < int'(o.record.count); leg++) begin
+        pos.valid[leg] = 1'b1;
+        pos.legs[leg].security = o.record.securities[leg];
+      end
+    end else if (o.iss.kind == KIND_NEW || o.iss.kind == KIND_REPLACE) begin
       pos.valid[0] = 1'b1;
       pos.legs[0].security = o.security;
     end
     return pos;
+  endfunction
+
+  // Filler for the wide records
+  function automatic logic [1023:0] filler_bits();
+    logic [1023:0] bits;
+    for (int word = 0; word < 16; word++) bits[word*64+:64] = filler.next64();
+    return bits;
+  endfunction
+
+  // References of a commit as the level table presents them: leg 0 for a new order or
+  // replace, leg j in bank j for a group, and none held for the rest
+  function automatic stp_commit_t stp_commit_of(order_t o);
+    stp_commit_t commit = stp_commit_t'(filler.next64());
+    for (int leg = 0; leg < LegMax; leg++) commit.legs[leg].held = 1'b0;
+    if (o.group) begin
+      for (int leg = 0; leg < int'(o.record.count); leg++) begin
+        commit.legs[leg].held = o.record.stp[leg].held;
+        commit.legs[leg].bank = StpBankWidth'(leg);
+        commit.legs[leg].slot = o.record.stp[leg].slot;
+      end
+    end else if (o.iss.kind == KIND_NEW || o.iss.kind == KIND_REPLACE) begin
+      commit.legs[0] = o.reference;
+    end
+    return commit;
+  endfunction
+
+  // Number of references a removal takes away
+  function automatic int removal_total(stp_amt_t removal);
+    int total = 0;
+    for (int bank = 0; bank < StpBanks; bank++) begin
+      for (int slot = 0; slot < StpBankSlots; slot++) total += int'(removal.banks[bank].amount[slot]);
+    end
+    return total;
   endfunction
 
   // A replace whose target differs from it only in the security
@@ -201,36 +257,163 @@ module tb_mrg_oid
     end
   endtask
 
+  // Compare a group's report result with the fields that the group rules define
+  function automatic void check_group_result(rpt_iss_t r, oid_rpt_res_t e, grp_rpt_res_t g,
+                                             int count);
+    bit ok = rpt_res_valid && grp_res.group && rpt_res.outcome == e.outcome &&
+        rpt_res.account == e.account && rpt_res.fill_price == e.fill_price &&
+        rpt_res.fill_qty == e.fill_qty && rpt_res.is_fill == e.is_fill;
+    if (e.is_fill) begin
+      ok &= rpt_res.sell == e.sell && rpt_res.tick == e.tick && rpt_res.security == e.security;
+    end
+    for (int leg = 0; leg < LegMax; leg++) begin
+      ok &= grp_res.legs[leg].released_qty == g.legs[leg].released_qty;
+      if (leg < count) begin
+        ok &= grp_res.legs[leg].sell == g.legs[leg].sell &&
+            grp_res.legs[leg].unit_notional == g.legs[leg].unit_notional &&
+            grp_res.legs[leg].security == g.legs[leg].security;
+      end
+    end
+    if (!ok) begin
+      fail($sformatf(
+           "group %s report of ID %h: valid %0d result %p group %p, expected %p group %p",
+           report_name(
+               r
+           ),
+           r.id,
+           rpt_res_valid,
+           rpt_res,
+           grp_res,
+           e,
+           g
+           ));
+    end
+  endfunction
+
+  // Compare the removed references bank by bank and tally the cases
+  function automatic void check_removal(rpt_iss_t r, stp_amt_t e, bit group, rpt_outcome_e outcome);
+    bit ok = 1;
+    int banks = 0;
+    int total = removal_total(e);
+    for (int bank = 0; bank < StpBanks; bank++) begin
+      ok &= stp_rel.banks[bank].valid == e.banks[bank].valid;
+      if (e.banks[bank].valid) begin
+        banks++;
+        ok &= stp_rel.banks[bank].instrument == e.banks[bank].instrument &&
+            stp_rel.banks[bank].amount == e.banks[bank].amount;
+        for (int slot = 0; slot < StpBankSlots; slot++) begin
+          if (e.banks[bank].amount[slot] == 2) stp_seen["two from one slot"]++;
+        end
+      end
+    end
+    ok &= stp_rel_valid == (banks != 0);
+    if (!ok) begin
+      fail($sformatf(
+           "%s report of ID %h: removal valid %0d %p, expected %p",
+           report_name(
+               r
+           ),
+           r.id,
+           stp_rel_valid,
+           stp_rel,
+           e
+           ));
+    end
+    if (outcome == RPT_OUT_APPLIED && total == 0) stp_seen["applied, none removed"]++;
+    if (outcome != RPT_OUT_APPLIED) stp_seen["dropped"]++;
+    if (!group && total == 1) stp_seen["one term"]++;
+    if (!group && total == 2) stp_seen["both terms"]++;
+    if (!group && total != 0 && r.rtype == RPT_REPLACED) stp_seen["replaced, old live term"]++;
+    if (!group && total != 0 && r.rtype == RPT_REJECTED && r.rej_kind == KIND_REPLACE) begin
+      stp_seen["replace reject, pending term"]++;
+    end
+    if (group && total != 0 && r.rtype == RPT_FILL) stp_seen["group fill, one leg"]++;
+    if (group && banks >= 2) stp_seen["group, several banks"]++;
+  endfunction
+
   // Drive and check one cycle
   task automatic step();
     longint t = cycle;
+    longint last_stage = t - (MergeToCommit - 1);
 
     // Inputs of this cycle
     iss_valid = orders.exists(t);
     iss = iss_valid ? orders[t].iss : ord_iss_t'(filler.next32());
+    grp_iss = grp_iss_t'(filler.next32());
+    if (iss_valid) begin
+      grp_iss.group  = orders[t].group;
+      grp_iss.tokens = orders[t].group ? orders[t].record.count : LegCountWidth'(1);
+    end
     iss_lane_valid = orders.exists(t - LaneOffset);
     iss_lane = iss_lane_valid ? orders[t-LaneOffset].lane : lane_res_t'(filler.next32());
     iss_pos_valid = orders.exists(t - PosOffset);
     iss_pos = iss_pos_valid ? pos_of(orders[t-PosOffset]) : pos_lane_t'(filler.next64());
     rpt_valid = reports.exists(t);
     rpt = rpt_valid ? reports[t] : rpt_iss_t'(filler.next32());
+    rpt_leg = rpt_valid ? report_legs[t] : RptLegWidth'(filler.next32());
+
+    // The leg record of a report in its last stage, after every commit before this cycle
+    leg_rsp = leg_rpt_rsp_t'(filler_bits());
+    if (reports.exists(last_stage) && model.open.exists(reports[last_stage].id)) begin
+      if (model.open[reports[last_stage].id].group) begin
+        leg_rsp = model.record_of(reports[last_stage].id, report_legs[last_stage]);
+      end
+    end
 
     // The lookup reads in the cycle after issue
     if (orders.exists(t - 1)) look_expected[t-1] = model.look(orders[t-1].iss.id);
 
     // The report commits first
     if (reports.exists(t - MergeToCommit)) begin
-      rpt_expected[t-MergeToCommit] = model.report(reports[t-MergeToCommit], t);
+      longint merge = t - MergeToCommit;
+      rpt_expected[merge] = model.report(reports[merge], t, report_legs[merge]);
+      group_expected[merge] = model.last_group;
+      grp_expected[merge] = model.last_grp;
+      stp_expected[merge] = model.last_removal;
+      count_expected[merge] = model.last_count;
+      if (model.last_freed >= 0) free_records.push_back(model.last_freed);
+      if (removes_directed.exists(merge) &&
+          removal_total(stp_expected[merge]) != removes_directed[merge]) begin
+        fail($sformatf(
+             "%s report of ID %h: model removes %0d, directed %0d",
+             report_name(
+                 reports[merge]
+             ),
+             reports[merge].id,
+             removal_total(
+                 stp_expected[merge]
+             ),
+             removes_directed[merge]
+             ));
+      end
     end
 
-    // Then the order
-    commit_valid  = orders.exists(t - IssueToCommit);
+    // Then the order, with the level references and the free leg record of its commit
+    commit_valid = orders.exists(t - IssueToCommit);
     commit_accept = filler.range(1);
+    stp_commit = stp_commit_t'(filler.next64());
+    leg_alloc = leg_alloc_t'(filler.next32());
+    leg_order = leg_order_wr_t'(filler_bits());
     if (commit_valid) begin
       order_t o = orders[t-IssueToCommit];
       int expected = model.check(
           o.iss.kind, o.iss.id, o.iss.sell, o.iss.account, o.iss.instrument, o.security, t
       );
+      int record = 0;
+      bit generation = 0;
+      stp_commit = stp_commit_of(o);
+      if (o.group) begin
+        if (free_records.size() == 0) $fatal(1, "testbench: no free leg record");
+        record = free_records[0];
+        generation = record_generation.exists(record) ? !record_generation[record] : 1'b1;
+        leg_alloc.valid = 1'b1;
+        leg_alloc.head.index = LegRecordWidthMax'(record);
+        leg_alloc.head.generation = generation;
+        leg_order.valid = 1'b1;
+        leg_order.index = LegRecordWidthMax'(record);
+        leg_order.order = o.record;
+        leg_order.order.generation = generation;
+      end
       reason_seen[expected]++;
       if (o.directed >= 0 && expected != o.directed) begin
         fail($sformatf(
@@ -250,19 +433,24 @@ module tb_mrg_oid
       commit_accept = (expected == RSN_NONE) && !o.veto;
       if (commit_accept) begin
         accepted++;
+        if (o.group) begin
+          void'(free_records.pop_front());
+          record_generation[record] = generation;
+        end
         model.commit(o.iss.kind, o.iss.id, o.iss.sell, o.iss.account, o.iss.instrument, o.security,
-                     o.iss.qty, o.lane.unit_notional, o.lane.tick, t);
+                     o.iss.qty, o.lane.unit_notional, o.lane.tick, t, o.reference, o.group,
+                     leg_order.order, record);
         if (o.iss.kind == KIND_NEW) check_insert(o.iss.id);
       end
     end else if (reason != '0) begin
       fail($sformatf("reason %0d without a commit", reason));
     end
 
-    // Lookup result
+    // Lookup result, the live terms only for a single order
     if (orders.exists(t - LookOffset)) begin
       look_t e = look_expected[t-LookOffset];
       if (!look_valid || look.hit != e.hit ||
-          (e.hit && (look.live_qty != e.live_qty || look.live_unit != e.live_unit))) begin
+          (e.hit && !e.group && (look.live_qty != e.live_qty || look.live_unit != e.live_unit))) begin
         fail($sformatf(
              "lookup of ID %h: valid %0d hit %0d %0d x %0d, expected hit %0d %0d x %0d",
              orders[t-LookOffset].iss.id,
@@ -280,28 +468,42 @@ module tb_mrg_oid
       fail("lookup result without an issue");
     end
 
-    // Report result
+    // Report result and the references it removes
     if (reports.exists(t - MergeToResult)) begin
-      oid_rpt_res_t e = rpt_expected[t-MergeToResult];
-      rpt_iss_t r = reports[t-MergeToResult];
-      outcome_seen[$sformatf("%s/%0d", report_name(r), e.outcome)]++;
-      if (!rpt_res_valid || rpt_res !== e) begin
-        fail($sformatf(
-             "%s report of ID %h: valid %0d result %p, expected %p",
-             report_name(
-                 r
-             ),
-             r.id,
-             rpt_res_valid,
-             rpt_res,
-             e
-             ));
+      longint merge = t - MergeToResult;
+      oid_rpt_res_t e = rpt_expected[merge];
+      rpt_iss_t r = reports[merge];
+      bit group = group_expected[merge];
+      outcome_seen[$sformatf("%s%s/%0d", group ? "group " : "", report_name(r), e.outcome)]++;
+      if (group) begin
+        check_group_result(r, e, grp_expected[merge], count_expected[merge]);
+      end else begin
+        if (!rpt_res_valid || rpt_res !== e) begin
+          fail($sformatf(
+               "%s report of ID %h: valid %0d result %p, expected %p",
+               report_name(
+                   r
+               ),
+               r.id,
+               rpt_res_valid,
+               rpt_res,
+               e
+               ));
+        end
+        if (grp_res.group) fail($sformatf("report of ID %h: group result for a single order", r.id));
       end
-      if (grp_res.group) fail($sformatf("report of ID %h: group result for a single order", r.id));
-      rpt_expected.delete(t - MergeToResult);
-      reports.delete(t - MergeToResult);
-    end else if (rpt_res_valid) begin
-      fail("report result without a report");
+      check_removal(r, stp_expected[merge], group, e.outcome);
+      rpt_expected.delete(merge);
+      group_expected.delete(merge);
+      grp_expected.delete(merge);
+      stp_expected.delete(merge);
+      count_expected.delete(merge);
+      removes_directed.delete(merge);
+      report_legs.delete(merge);
+      reports.delete(merge);
+    end else begin
+      if (rpt_res_valid) fail("report result without a report");
+      if (stp_rel_valid) fail("removal without a report");
     end
 
     orders.delete(t - IssueToCommit - 1);
@@ -317,6 +519,12 @@ module tb_mrg_oid
     rpt_valid = 0;
     commit_valid = 0;
     commit_accept = 0;
+    stp_commit = '0;
+    grp_iss = '0;
+    leg_alloc = '0;
+    leg_order = '0;
+    rpt_leg = '0;
+    leg_rsp = '0;
     forever begin
       @(posedge clk);
       #0.2;
@@ -330,6 +538,7 @@ module tb_mrg_oid
         rpt_valid = 0;
         commit_valid = 0;
         commit_accept = 0;
+        stp_commit = '0;
       end
     end
   end
@@ -360,7 +569,7 @@ module tb_mrg_oid
   function automatic void order_at(longint commit, ord_kind_e kind, logic [IdWidth-1:0] id,
                                    bit sell = 0, int account = 1, int instrument = 2, int qty = 100,
                                    longint unit = 1000, int tick = 5, bit veto = 0,
-                                   int directed = -1, int security = -1);
+                                   int directed = -1, int security = -1, int reference = -1);
     order_t o;
     longint at = commit - IssueToCommit;
     if (at <= cycle || orders.exists(at)) begin
@@ -383,13 +592,75 @@ module tb_mrg_oid
     o.security = SecWidth'((security < 0) ? security_of(instrument) : security);
     o.veto = veto;
     o.directed = directed;
+    o.reference = (reference < 0) ? random_level() : stp_ref_t'(reference);
+    o.group = 0;
+    o.record = '0;
+    orders[at] = o;
+    if (at + IssueToCommit + 1 > last_event) last_event = at + IssueToCommit + 1;
+  endfunction
+
+  // Level reference of a term, as a code for order_at
+  function automatic int level(bit held, int bank, int slot);
+    stp_ref_t reference;
+    reference.held = held;
+    reference.bank = StpBankWidth'(bank);
+    reference.slot = StpSlotWidth'(slot);
+    return int'(reference);
+  endfunction
+
+  function automatic stp_ref_t random_level();
+    stp_ref_t reference;
+    reference.held = rng.range(99) < HeldPercent;
+    reference.bank = StpBankWidth'(rng.range(StpBanks - 1));
+    reference.slot = StpSlotWidth'(rng.range(StpBankSlots - 1));
+    return reference;
+  endfunction
+
+  // Schedule a group of count legs that commits in a given cycle. Bit j of held says whether
+  // leg j makes a reference, random when held is negative. Legs past the count carry filler.
+  function automatic void group_at(longint commit, logic [IdWidth-1:0] id, int count,
+                                   int account = 1, int held = -1, bit veto = 0,
+                                   int directed = -1);
+    order_t o;
+    longint at = commit - IssueToCommit;
+    if (at <= cycle || orders.exists(at)) begin
+      $fatal(1, "group issue cycle %0d is taken or past (cycle %0d)", at, cycle);
+    end
+    o.iss = '0;
+    o.iss.kind = KIND_NEW;
+    o.iss.session = SessWidth'(rng.next32());
+    o.iss.account = AcctWidth'(account);
+    o.iss.instrument = InstrWidth'(rng.range(CFG.instruments - 1));
+    o.iss.price = rng.next32();
+    o.iss.qty = QtyWidth'(rng.range(1, 1000));
+    o.iss.id = id;
+    o.iss.time_ns = rng.next64();
+    o.lane = lane_res_t'({rng.next64(), rng.next64(), rng.next64()});
+    o.security = '0;
+    o.veto = veto;
+    o.directed = directed;
+    o.reference = '0;
+    o.group = 1;
+    o.record = '0;
+    o.record.count = LegCountWidth'(count);
+    for (int leg = 0; leg < LegMax; leg++) begin
+      o.record.legs[leg].sell = rng.range(1);
+      o.record.legs[leg].tick = TickWidth'(rng.range(1, 500));
+      o.record.legs[leg].unit_notional = {16'(rng.range(3)), rng.next32()};
+      o.record.legs[leg].qty = QtyWidth'(rng.range(1, 1000));
+      o.record.securities[leg] = SecWidth'(rng.range(Securities - 1));
+      o.record.stp[leg].held = (held < 0) ? rng.range(99) < HeldPercent : held[leg];
+      o.record.stp[leg].slot = StpSlotWidth'(rng.range(StpBankSlots - 1));
+      o.record.stp[leg].instrument = InstrWidth'(rng.range(CFG.instruments - 1));
+    end
     orders[at] = o;
     if (at + IssueToCommit + 1 > last_event) last_event = at + IssueToCommit + 1;
   endfunction
 
   // Schedule a report that commits in a given cycle
   function automatic void report_at(longint commit, rpt_type_e rtype, logic [IdWidth-1:0] id,
-                                    int qty = 10, ord_kind_e rej_kind = KIND_NONE);
+                                    int qty = 10, ord_kind_e rej_kind = KIND_NONE, int leg = -1,
+                                    int removes = -1);
     rpt_iss_t r;
     longint   at = commit - MergeToCommit;
     if (at <= cycle || reports.exists(at)) begin
@@ -401,6 +672,8 @@ module tb_mrg_oid
     r.qty = QtyWidth'(qty);
     r.id = id;
     reports[at] = r;
+    report_legs[at] = RptLegWidth'((leg < 0) ? rng.range(LegMax) : leg);
+    if (removes >= 0) removes_directed[at] = removes;
     if (at + MergeToResult > last_event) last_event = at + MergeToResult;
   endfunction
 
@@ -418,9 +691,18 @@ module tb_mrg_oid
     #0.3 rst_n = 1;
     orders.delete();
     reports.delete();
+    report_legs.delete();
+    removes_directed.delete();
     look_expected.delete();
     rpt_expected.delete();
+    group_expected.delete();
+    grp_expected.delete();
+    stp_expected.delete();
+    count_expected.delete();
     model.clear();
+    free_records.delete();
+    for (int record = 0; record < Records; record++) free_records.push_back(record);
+    record_generation.delete();
     start = cycle;
     while (!init_done) begin
       @(posedge clk);
@@ -724,6 +1006,156 @@ module tb_mrg_oid
     drain();
   endtask
 
+  // References of single orders removed by every kind of report
+  task automatic test_stp_single();
+    longint c = ahead();
+    logic [IdWidth-1:0] a = 64'h7000_0000_0000_0001;
+    logic [IdWidth-1:0] b = 64'h7000_0000_0000_0002;
+    logic [IdWidth-1:0] d = 64'h7000_0000_0000_0003;
+    logic [IdWidth-1:0] e = 64'h7000_0000_0000_0004;
+    logic [IdWidth-1:0] f = 64'h7000_0000_0000_0005;
+    logic [IdWidth-1:0] g = 64'h7000_0000_0000_0006;
+    logic [IdWidth-1:0] h = 64'h7000_0000_0000_0007;
+    logic [IdWidth-1:0] i = 64'h7000_0000_0000_0008;
+    logic [IdWidth-1:0] j = 64'h7000_0000_0000_0009;
+    logic [IdWidth-1:0] k = 64'h7000_0000_0000_000A;
+    $display("stp single: references of live and pending terms");
+
+    // A replace at an unchanged price joins its own slot, so a full fill removes two
+    order_at(c, KIND_NEW, a, 0, 3, 4, 100, 700, .reference(level(1, 2, 1)));
+    report_at(c + 12, RPT_ACK, a, .removes(0));
+    order_at(c + 24, KIND_REPLACE, a, 0, 3, 4, 80, 700, .directed(RSN_NONE),
+             .reference(level(1, 2, 1)));
+    report_at(c + 36, RPT_FILL, a, 100, .removes(2));
+    report_at(c + 48, RPT_REPLACED, a, .removes(0));
+
+    // The same with a cancel before the replaced report
+    order_at(c + 1, KIND_NEW, b, 1, 3, 4, 100, 700, .reference(level(1, 0, 0)));
+    order_at(c + 25, KIND_REPLACE, b, 1, 3, 4, 90, 700, .directed(RSN_NONE),
+             .reference(level(1, 0, 0)));
+    report_at(c + 37, RPT_PARTIAL, b, 5, .removes(0));
+    report_at(c + 38, RPT_CANCELLED, b, .removes(2));
+
+    // A cancel reject removes nothing, a replace reject only the pending term's
+    order_at(c + 2, KIND_NEW, d, 0, 5, 6, 200, 900, .reference(level(1, 3, 0)));
+    order_at(c + 26, KIND_CANCEL, d, .directed(RSN_NONE));
+    report_at(c + 39, RPT_REJECTED, d, 0, KIND_CANCEL, .removes(0));
+    order_at(c + 50, KIND_REPLACE, d, 0, 5, 6, 150, 900, .directed(RSN_NONE),
+             .reference(level(1, 0, 1)));
+    report_at(c + 62, RPT_REJECTED, d, 0, KIND_REPLACE, .removes(1));
+    order_at(c + 74, KIND_REPLACE, d, 0, 5, 6, 140, 900, .directed(RSN_NONE),
+             .reference(level(1, 3, 0)));
+    report_at(c + 86, RPT_REJECTED, d, 0, KIND_REPLACE, .removes(1));
+    report_at(c + 98, RPT_FILL, d, 200, .removes(1));
+
+    // A term made with the flag clear holds nothing, whichever term it is
+    order_at(c + 3, KIND_NEW, e, 1, 5, 6, 50, 300, .reference(level(0, 1, 1)));
+    order_at(c + 27, KIND_REPLACE, e, 1, 5, 6, 60, 300, .directed(RSN_NONE),
+             .reference(level(1, 2, 0)));
+    report_at(c + 40, RPT_REPLACED, e, .removes(0));
+    report_at(c + 52, RPT_FILL, e, 60, .removes(1));
+    order_at(c + 4, KIND_NEW, f, 0, 5, 6, 50, 300, .reference(level(1, 3, 1)));
+    order_at(c + 28, KIND_REPLACE, f, 0, 5, 6, 60, 300, .directed(RSN_NONE),
+             .reference(level(0, 2, 0)));
+    report_at(c + 41, RPT_REPLACED, f, .removes(1));
+    report_at(c + 53, RPT_FILL, f, 60, .removes(0));
+    order_at(c + 5, KIND_NEW, g, 0, 5, 6, 50, 300, .reference(level(0, 0, 0)));
+    report_at(c + 42, RPT_CANCELLED, g, .removes(0));
+
+    // A replaced report removes the old live term's, a reject of the new order both terms
+    order_at(c + 6, KIND_NEW, h, 1, 2, 3, 70, 200, .reference(level(1, 0, 0)));
+    order_at(c + 29, KIND_REPLACE, h, 1, 2, 3, 75, 200, .directed(RSN_NONE),
+             .reference(level(1, 1, 1)));
+    report_at(c + 43, RPT_PARTIAL, h, 5, .removes(0));
+    report_at(c + 44, RPT_REPLACED, h, .removes(1));
+    report_at(c + 45, RPT_CANCELLED, h, .removes(1));
+    order_at(c + 7, KIND_NEW, i, 1, 2, 3, 70, 200, .reference(level(1, 3, 0)));
+    order_at(c + 30, KIND_REPLACE, i, 1, 2, 3, 75, 200, .directed(RSN_NONE),
+             .reference(level(1, 3, 1)));
+    report_at(c + 46, RPT_REJECTED, i, 0, KIND_NEW, .removes(2));
+
+    // Unexpected and unknown reports remove nothing
+    order_at(c + 8, KIND_NEW, j, 0, 2, 3, 70, 200, .reference(level(1, 1, 0)));
+    report_at(c + 20, RPT_ACK, j, .removes(0));
+    report_at(c + 21, RPT_ACK, j, .removes(0));
+    report_at(c + 22, RPT_REPLACED, j, .removes(0));
+    report_at(c + 23, RPT_REJECTED, j, 0, KIND_REPLACE, .removes(0));
+    report_at(c + 24, RPT_FILL, k, 5, .removes(0));
+    drain();
+
+    // Forwarded entries: a report right after the commit of the order or of its replace
+    c = ahead();
+    order_at(c, KIND_NEW, a, 0, 3, 4, 100, 700, .reference(level(1, 1, 1)));
+    report_at(c + 1, RPT_FILL, a, 100, .removes(1));
+    order_at(c + 2, KIND_NEW, b, 0, 3, 4, 100, 700, .reference(level(1, 2, 0)));
+    order_at(c + 20, KIND_REPLACE, b, 0, 3, 4, 90, 700, .directed(RSN_NONE),
+             .reference(level(1, 0, 1)));
+    report_at(c + 21, RPT_REPLACED, b, .removes(1));
+    report_at(c + 22, RPT_FILL, b, 90, .removes(1));
+    order_at(c + 3, KIND_NEW, d, 0, 3, 4, 100, 700, .reference(level(1, 3, 1)));
+    order_at(c + 23, KIND_REPLACE, d, 0, 3, 4, 90, 700, .directed(RSN_BUSY),
+             .reference(level(1, 3, 1)));
+    report_at(c + 23, RPT_PARTIAL, d, 1, .removes(0));
+    order_at(c + 35, KIND_REPLACE, d, 0, 3, 4, 90, 700, .directed(RSN_NONE),
+             .reference(level(1, 3, 1)));
+    report_at(c + 36, RPT_CANCELLED, d, .removes(2));
+    drain();
+  endtask
+
+  // References of groups, one per leg not done
+  task automatic test_stp_group();
+    longint c = ahead();
+    logic [IdWidth-1:0] a = 64'h7100_0000_0000_0001;
+    logic [IdWidth-1:0] b = 64'h7100_0000_0000_0002;
+    logic [IdWidth-1:0] d = 64'h7100_0000_0000_0003;
+    logic [IdWidth-1:0] e = 64'h7100_0000_0000_0004;
+    logic [IdWidth-1:0] f = 64'h7100_0000_0000_0005;
+    logic [IdWidth-1:0] g = 64'h7100_0000_0000_0006;
+    logic [IdWidth-1:0] h = 64'h7100_0000_0000_0007;
+    $display("stp group: references of legs");
+
+    // A fill that completes a leg removes that leg's only, a cancel every leg not done
+    group_at(c, a, 3, .held('b011));
+    report_at(c + 12, RPT_ACK, a, .removes(0));
+    report_at(c + 13, RPT_PARTIAL, a, 5, .leg(0), .removes(0));
+    report_at(c + 14, RPT_FILL, a, 5, .leg(1), .removes(1));
+    report_at(c + 15, RPT_FILL, a, 5, .leg(1), .removes(0));
+    report_at(c + 16, RPT_FILL, a, 5, .leg(5), .removes(0));
+    order_at(c + 17, KIND_REPLACE, a, .directed(RSN_GROUP_REPLACE));
+    report_at(c + 18, RPT_REPLACED, a, .removes(0));
+    report_at(c + 19, RPT_CANCELLED, a, .removes(1));
+
+    // A cancel reject keeps every leg, the cancel then removes the three not done
+    group_at(c + 1, b, 4, .held('b1111));
+    report_at(c + 20, RPT_FILL, b, 5, .leg(2), .removes(1));
+    order_at(c + 21, KIND_CANCEL, b, .directed(RSN_NONE));
+    report_at(c + 27, RPT_REJECTED, b, 0, KIND_REPLACE, .removes(0));
+    report_at(c + 33, RPT_REJECTED, b, 0, KIND_CANCEL, .removes(0));
+    report_at(c + 34, RPT_CANCELLED, b, .removes(3));
+
+    // The fill of the last leg closes the group and still removes only its own
+    group_at(c + 2, d, 2, .held('b11));
+    report_at(c + 22, RPT_FILL, d, 5, .leg(0), .removes(1));
+    report_at(c + 23, RPT_FILL, d, 5, .leg(1), .removes(1));
+    report_at(c + 24, RPT_CANCELLED, d, .removes(0));
+
+    // A reject of the new group removes every leg, legs made with the flag clear hold none
+    group_at(c + 3, e, 4, .held('b1111));
+    report_at(c + 25, RPT_REJECTED, e, 0, KIND_NEW, .removes(4));
+    group_at(c + 4, f, 4, .held('b0000));
+    report_at(c + 26, RPT_CANCELLED, f, .removes(0));
+
+    // The report that commits with the group finds nothing, the next one its record
+    group_at(c + 40, g, 2, .held('b11));
+    report_at(c + 40, RPT_ACK, g, .removes(0));
+    report_at(c + 41, RPT_CANCELLED, g, .removes(2));
+    group_at(c + 42, h, 3, .held('b111));
+    report_at(c + 43, RPT_FILL, h, 5, .leg(2), .removes(1));
+    report_at(c + 44, RPT_FILL, h, 5, .leg(0), .removes(1));
+    report_at(c + 45, RPT_CANCELLED, h, .removes(1));
+    drain();
+  endtask
+
   // Random traffic over a small pool of IDs
   task automatic test_random(int cycles, bit colliding, bit wait_results = 1);
     logic [IdWidth-1:0] pool[$];
@@ -757,8 +1189,12 @@ module tb_mrg_oid
         int security = security_of(instrument) ^ int'(rng.range(19) == 0);
         kind = pick < 40 ? KIND_NEW : pick < 65 ? KIND_CANCEL : pick < 95 ? KIND_REPLACE :
             KIND_NONE;
-        order_at(c, kind, id, id[0] ^ flip, 1 + id[3:1], instrument, qty, unit, tick, veto, -1,
-                 security % Securities);
+        if (kind == KIND_NEW && rng.range(99) < GroupPercent) begin
+          group_at(c, id, rng.range(LegMin, LegMax), 1 + id[3:1], -1, veto);
+        end else begin
+          order_at(c, kind, id, id[0] ^ flip, 1 + id[3:1], instrument, qty, unit, tick, veto, -1,
+                   security % Securities);
+        end
       end
       if (rng.range(99) < 85) begin
         rpt_type_e rtype = types[rng.range(5)];
@@ -819,6 +1255,30 @@ module tb_mrg_oid
       "replaced/2"
   };
 
+  localparam string GroupCoverNames[9] = '{
+      "group ack/0",
+      "group partial/0",
+      "group fill/0",
+      "group fill/3",
+      "group cancelled/0",
+      "group replaced/3",
+      "group reject1/0",
+      "group reject2/0",
+      "group reject3/3"
+  };
+
+  localparam string StpCoverNames[9] = '{
+      "two from one slot",
+      "applied, none removed",
+      "dropped",
+      "one term",
+      "both terms",
+      "replaced, old live term",
+      "replace reject, pending term",
+      "group fill, one leg",
+      "group, several banks"
+  };
+
   task automatic check_coverage();
     $display("coverage: MISMATCH on the security alone seen %0d times", security_mismatch);
     if (security_mismatch == 0) fail("MISMATCH on the security alone never seen");
@@ -829,11 +1289,21 @@ module tb_mrg_oid
     rsn_check(RSN_PENDING);
     rsn_check(RSN_BUSY);
     rsn_check(RSN_TABLE_FULL);
+    rsn_check(RSN_GROUP_REPLACE);
     foreach (outcome_seen[name])
       $display("coverage: report %s seen %0d times", name, outcome_seen[name]);
     foreach (CoverNames[i]) begin
       if (!outcome_seen.exists(CoverNames[i]))
         fail($sformatf("report %s never seen", CoverNames[i]));
+    end
+    foreach (GroupCoverNames[i]) begin
+      if (!outcome_seen.exists(GroupCoverNames[i]))
+        fail($sformatf("report %s never seen", GroupCoverNames[i]));
+    end
+    foreach (stp_seen[name]) $display("coverage: removal %s seen %0d times", name, stp_seen[name]);
+    foreach (StpCoverNames[i]) begin
+      if (!stp_seen.exists(StpCoverNames[i]))
+        fail($sformatf("removal %s never seen", StpCoverNames[i]));
     end
   endtask
 
@@ -861,6 +1331,8 @@ module tb_mrg_oid
     test_busy();
     test_security();
     test_collisions();
+    test_stp_single();
+    test_stp_group();
     test_random(RandomCycles, 1);
     test_random(RandomCycles, 0);
 

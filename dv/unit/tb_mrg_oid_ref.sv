@@ -7,8 +7,9 @@ package tb_mrg_oid_ref_pkg;
   localparam int Ways = 4;
   localparam longint Never = -1000;
 
-  // One open order
+  // One open order or group. A group keeps its leg record as the leg table writes it.
   typedef struct {
+    bit                    group;
     bit                    sell;
     logic [AcctWidth-1:0]  account;
     logic [InstrWidth-1:0] instrument;
@@ -21,6 +22,11 @@ package tb_mrg_oid_ref_pkg;
     logic [UnitWidth-1:0]  ul;
     logic [QtyWidth-1:0]   qp;
     logic [UnitWidth-1:0]  up;
+    stp_ref_t              live_ref;
+    stp_ref_t              pend_ref;
+    leg_order_t            record;
+    int                    record_index;
+    leg_fill_t [LegMax-1:0] fills;
     int                    bank;
     int                    set;
     int                    way;
@@ -30,6 +36,7 @@ package tb_mrg_oid_ref_pkg;
   // Lookup as seen by the exposure unit
   typedef struct {
     bit                   hit;
+    bit                   group;
     logic [QtyWidth-1:0]  live_qty;
     logic [UnitWidth-1:0] live_unit;
   } look_t;
@@ -39,6 +46,17 @@ package tb_mrg_oid_ref_pkg;
     int sets;
     entry_t open[logic [IdWidth-1:0]];
     logic [IdWidth-1:0] occupant[int];
+
+    // Side results of the last report: the group part, the references it removes and the
+    // leg record that its close frees
+    bit last_group;
+    grp_rpt_res_t last_grp;
+    stp_amt_t last_removal;
+    int last_freed;
+    int last_count;
+
+    // References per slot of the row, those before a report less those after it
+    int held[StpSlots];
 
     function new(int set_bits);
       this.set_bits = set_bits;
@@ -80,6 +98,7 @@ package tb_mrg_oid_ref_pkg;
     function look_t look(logic [IdWidth-1:0] id);
       look_t result;
       result.hit = open.exists(id);
+      result.group = result.hit && open[id].group;
       result.live_qty = result.hit ? open[id].ql : '0;
       result.live_unit = result.hit ? open[id].ul : '0;
       return result;
@@ -106,6 +125,7 @@ package tb_mrg_oid_ref_pkg;
         end
         KIND_REPLACE: begin
           if (!open.exists(id)) return RSN_UNKNOWN_ORDER;
+          if (open[id].group) return RSN_GROUP_REPLACE;
           if (open[id].sell != sell || open[id].account != account ||
               open[id].instrument != instrument || open[id].security != security) begin
             return RSN_MISMATCH;
@@ -118,11 +138,14 @@ package tb_mrg_oid_ref_pkg;
       endcase
     endfunction
 
-    // Apply an accepted order
+    // Apply an accepted order. A new order makes its live reference and a replace its pending
+    // one, and a group keeps the references of its legs in its record.
     function void commit(ord_kind_e kind, logic [IdWidth-1:0] id, bit sell,
                          logic [AcctWidth-1:0] account, logic [InstrWidth-1:0] instrument,
                          logic [SecWidth-1:0] security, logic [QtyWidth-1:0] qty,
-                         logic [UnitWidth-1:0] unit, logic [TickWidth-1:0] tick, longint cycle);
+                         logic [UnitWidth-1:0] unit, logic [TickWidth-1:0] tick, longint cycle,
+                         stp_ref_t reference = '0, bit group = 0, leg_order_t record = '0,
+                         int record_index = 0);
       case (kind)
         KIND_NEW: begin
           entry_t e;
@@ -141,11 +164,20 @@ package tb_mrg_oid_ref_pkg;
           for (int way = Ways - 1; way >= 0; way--) begin
             if (!occupant.exists(slot_key(e.bank, e.set, way))) e.way = way;
           end
-          e.sell = sell;
+          e.group = group;
+          e.sell = group ? 1'b0 : sell;
           e.account = account;
-          e.instrument = instrument;
-          e.security = security;
-          e.tick = tick;
+          e.instrument = group ? '0 : instrument;
+          e.security = group ? '0 : security;
+          e.tick = group ? '0 : tick;
+          e.live_ref = group ? '0 : reference;
+          e.pend_ref = '0;
+          e.record = group ? record : '0;
+          e.record_index = record_index;
+          for (int leg = 0; leg < LegMax; leg++) begin
+            e.fills[leg].done = 1'b0;
+            e.fills[leg].remaining = record.legs[leg].qty;
+          end
           e.live = 0;
           e.cancel_pending = 0;
           e.replace_pending = 0;
@@ -162,6 +194,7 @@ package tb_mrg_oid_ref_pkg;
           open[id].replace_pending = 1;
           open[id].qp = qty;
           open[id].up = unit;
+          open[id].pend_ref = reference;
         end
         default: ;
       endcase
@@ -177,7 +210,7 @@ package tb_mrg_oid_ref_pkg;
     endfunction
 
     // Apply a report in its commit cycle
-    function oid_rpt_res_t report(rpt_iss_t rpt, longint commit);
+    function oid_rpt_res_t report(rpt_iss_t rpt, longint commit, logic [RptLegWidth-1:0] leg = '0);
       oid_rpt_res_t res;
       entry_t e;
       bit expected;
@@ -187,12 +220,20 @@ package tb_mrg_oid_ref_pkg;
       res = '0;
       res.fill_price = rpt.price;
       res.fill_qty = rpt.qty;
+      last_group = 0;
+      last_grp = '0;
+      last_removal = '0;
+      last_freed = -1;
+      last_count = 0;
       if (!open.exists(rpt.id)) begin
         res.outcome = RPT_OUT_UNKNOWN;
         return res;
       end
+      if (open[rpt.id].group) return report_group(rpt, commit, leg);
 
       e = open[rpt.id];
+      held = '{default: 0};
+      count_refs(e, 1);
       res.account = e.account;
       res.sell = e.sell;
       res.tick = e.tick;
@@ -227,6 +268,7 @@ package tb_mrg_oid_ref_pkg;
           expected = e.replace_pending;
           e.ql = e.qp;
           e.ul = e.up;
+          e.live_ref = e.pend_ref;
           e.replace_pending = 0;
           e.live = 1;
         end
@@ -266,6 +308,146 @@ package tb_mrg_oid_ref_pkg;
         open.delete(rpt.id);
       end else begin
         terms(e, res.live_after, res.pend_after, res.pending_after);
+        count_refs(e, -1);
+        open[rpt.id] = e;
+      end
+      last_removal = removal_of(e.instrument);
+      return res;
+    endfunction
+
+    // Slot number k = 2 * bank + slot of a reference
+    function int slot_of(stp_ref_t reference);
+      return int'(reference.bank) * StpBankSlots + int'(reference.slot);
+    endfunction
+
+    // Add the references held by the terms of a single order, the pending one only while its
+    // replace is pending
+    function void count_refs(entry_t e, int weight);
+      if (e.live_ref.held) held[slot_of(e.live_ref)] += weight;
+      if (e.replace_pending && e.pend_ref.held) held[slot_of(e.pend_ref)] += weight;
+    endfunction
+
+    // Per-bank removal of a single order's row, valid where an amount is nonzero
+    function stp_amt_t removal_of(logic [InstrWidth-1:0] instrument);
+      stp_amt_t removal = '0;
+      for (int k = 0; k < StpSlots; k++) begin
+        int bank = k / StpBankSlots;
+        if (held[k] < 0 || held[k] > 2) $fatal(1, "model: slot %0d removes %0d", k, held[k]);
+        if (held[k] != 0) begin
+          removal.banks[bank].valid = 1'b1;
+          removal.banks[bank].instrument = instrument;
+          removal.banks[bank].amount[k%StpBankSlots] = StpRemoveWidth'(held[k]);
+        end
+      end
+      return removal;
+    endfunction
+
+    // Leg record as the report pipeline reads it
+    function leg_rpt_rsp_t record_of(logic [IdWidth-1:0] id, logic [RptLegWidth-1:0] leg);
+      leg_rpt_rsp_t record;
+      record.order = open[id].record;
+      record.fills = open[id].fills;
+      record.leg_in_range = int'(leg) < int'(open[id].record.count);
+      return record;
+    endfunction
+
+    // Apply a report to a group, by the group rules of the report table
+    function oid_rpt_res_t report_group(rpt_iss_t rpt, longint commit,
+                                        logic [RptLegWidth-1:0] leg);
+      oid_rpt_res_t res;
+      entry_t e = open[rpt.id];
+      leg_fill_t [LegMax-1:0] fills_before = e.fills;
+      int count = int'(e.record.count);
+      int filled = int'(leg);
+      bit leg_open = filled < count && !e.fills[filled%LegMax].done;
+      bit expected = 0;
+      bit closes = 0;
+      bit fill = 0;
+
+      res = '0;
+      res.fill_price = rpt.price;
+      res.fill_qty = rpt.qty;
+      res.account = e.account;
+      case (rpt.rtype)
+        RPT_ACK: begin
+          expected = !e.live;
+          e.live   = 1;
+        end
+        RPT_PARTIAL: begin
+          expected = leg_open;
+          fill = 1;
+          if (expected) begin
+            e.fills[filled].remaining = (e.fills[filled].remaining > rpt.qty) ?
+                e.fills[filled].remaining - rpt.qty : 0;
+            e.live = 1;
+          end
+        end
+        RPT_FILL: begin
+          expected = leg_open;
+          fill = 1;
+          if (expected) begin
+            e.fills[filled].done = 1;
+            e.fills[filled].remaining = 0;
+            e.live = 1;
+            closes = 1;
+            for (int other = 0; other < count; other++) closes &= e.fills[other].done;
+          end
+        end
+        RPT_CANCELLED: begin
+          expected = 1;
+          closes   = 1;
+        end
+        RPT_REJECTED: begin
+          if (rpt.rej_kind == KIND_NEW) begin
+            expected = !e.live;
+            closes   = 1;
+          end else if (rpt.rej_kind == KIND_CANCEL) begin
+            expected = e.cancel_pending;
+            e.cancel_pending = 0;
+          end
+        end
+        default: expected = 0;
+      endcase
+
+      // Releases of every leg, and the leg that the fill names
+      last_group = 1;
+      last_count = count;
+      last_grp.group = 1;
+      for (int other = 0; other < count; other++) begin
+        last_grp.legs[other].sell = e.record.legs[other].sell;
+        last_grp.legs[other].unit_notional = e.record.legs[other].unit_notional;
+        last_grp.legs[other].security = e.record.securities[other];
+        if (expected) begin
+          last_grp.legs[other].released_qty =
+              fills_before[other].remaining - (closes ? 0 : e.fills[other].remaining);
+        end
+      end
+      res.outcome = expected ? RPT_OUT_APPLIED : RPT_OUT_UNEXPECTED;
+      res.is_fill = expected && fill;
+      if (res.is_fill) begin
+        res.sell = e.record.legs[filled].sell;
+        res.tick = e.record.legs[filled].tick;
+        res.security = e.record.securities[filled];
+      end
+      if (!expected) return res;
+
+      // Leg j holds a reference in bank j while it is not done and the group is open
+      for (int other = 0; other < count; other++) begin
+        bit held_before = e.record.stp[other].held && !fills_before[other].done;
+        bit held_after = !closes && e.record.stp[other].held && !e.fills[other].done;
+        if (held_before && !held_after) begin
+          last_removal.banks[other].valid = 1'b1;
+          last_removal.banks[other].instrument = e.record.stp[other].instrument;
+          last_removal.banks[other].amount[e.record.stp[other].slot] = StpRemoveWidth'(1);
+        end
+      end
+
+      e.last_applied = commit;
+      if (closes) begin
+        occupant.delete(slot_key(e.bank, e.set, e.way));
+        open.delete(rpt.id);
+        last_freed = e.record_index;
+      end else begin
         open[rpt.id] = e;
       end
       return res;
