@@ -30,24 +30,24 @@ module mrg_oid
     output logic init_done_o,
 
     // Order stream
-    input  logic                    iss_valid_i,
-    input  iss_t                    iss_i,
-    input  logic                    iss_lane_valid_i,
+    input  logic                          iss_valid_i,
+    input  iss_t                          iss_i,
+    input  logic                          iss_lane_valid_i,
     // verilator lint_off UNUSEDSIGNAL
     // The lane reason and notional belong to the decision and exposure units.
-    input  lane_t                   iss_lane_i,
+    input  lane_t                         iss_lane_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                    iss_pos_valid_i,
+    input  logic                          iss_pos_valid_i,
     // verilator lint_off UNUSEDSIGNAL
     // The entry records only leg 0's security, the share terms belong to the position unit.
-    input  pos_t                    iss_pos_i,
+    input  pos_t                          iss_pos_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                    look_valid_o,
-    output look_t                   look_o,
-    output logic  [ReasonWidth-1:0] reason_o,
-    input  logic                    commit_valid_i,
-    input  logic                    commit_accept_i,
-    input  stp_commit_t             stp_commit_i,
+    output logic                          look_valid_o,
+    output look_t                         look_o,
+    output logic        [ReasonWidth-1:0] reason_o,
+    input  logic                          commit_valid_i,
+    input  logic                          commit_accept_i,
+    input  stp_commit_t                   stp_commit_i,
 
     // Groups on the order stream
     // verilator lint_off UNUSEDSIGNAL
@@ -310,17 +310,17 @@ module mrg_oid
 
   // Commit both streams
   mrg_oid_commit #(
-      .CFG        (CFG),
-      .iss_t      (iss_t),
-      .rpt_t      (rpt_t),
-      .rpt_res_t  (rpt_res_t),
-      .alloc_t    (alloc_t),
-      .order_rec_t(order_rec_t),
-      .rec_rsp_t  (rec_rsp_t),
-      .rec_wr_t   (rec_wr_t),
-      .grp_res_t  (grp_res_t),
+      .CFG         (CFG),
+      .iss_t       (iss_t),
+      .rpt_t       (rpt_t),
+      .rpt_res_t   (rpt_res_t),
+      .alloc_t     (alloc_t),
+      .order_rec_t (order_rec_t),
+      .rec_rsp_t   (rec_rsp_t),
+      .rec_wr_t    (rec_wr_t),
+      .grp_res_t   (grp_res_t),
       .stp_commit_t(stp_commit_t),
-      .stp_amt_t  (stp_amt_t)
+      .stp_amt_t   (stp_amt_t)
   ) u_commit (
       .clk            (clk),
       .rst_n          (rst_n),

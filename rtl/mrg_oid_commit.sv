@@ -56,12 +56,12 @@ module mrg_oid_commit
     input rec_rsp_t                    leg_rsp_i,
 
     // Order commit
-    output logic [ReasonWidth-1:0] reason_o,
-    input  logic                   commit_valid_i,
-    input  logic                   commit_accept_i,
+    output logic        [ReasonWidth-1:0] reason_o,
+    input  logic                          commit_valid_i,
+    input  logic                          commit_accept_i,
     // verilator lint_off UNUSEDSIGNAL
     // The entry takes only leg 0, the legs of a group are recorded by the leg table.
-    input  stp_commit_t            stp_commit_i,
+    input  stp_commit_t                   stp_commit_i,
     // verilator lint_on UNUSEDSIGNAL
 
     // Writes of this cycle and the two before

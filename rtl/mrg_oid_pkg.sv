@@ -676,9 +676,12 @@ package mrg_oid_pkg;
       after = oid_entry(view.order, view.request, res.wr.report);
       held_before = oid_stp_count(oid_live_stp(view.order, view.report), 1'b1,
                                   view.request.pend_stp, entry.replace_pending);
-      held_after = oid_stp_count(res.wr.report.live_stp, !res.wr.report.closed,
-                                 view.request.pend_stp,
-                                 !res.wr.report.closed && after.replace_pending);
+      held_after = oid_stp_count(
+          res.wr.report.live_stp,
+          !res.wr.report.closed,
+          view.request.pend_stp,
+          !res.wr.report.closed && after.replace_pending
+      );
       for (int bank = 0; bank < StpBanks; bank++) begin
         for (int slot = 0; slot < StpBankSlots; slot++) begin
           removal.banks[bank].amount[slot] = held_before[bank][slot] - held_after[bank][slot];

@@ -128,34 +128,34 @@ module tb_mrg_oid
   end
 
   // Schedules keyed by issue or merge cycle
-  order_t       orders             [longint];
-  rpt_iss_t     reports            [longint];
-  logic         [RptLegWidth-1:0] report_legs[longint];
-  int           removes_directed   [longint];
-  look_t        look_expected      [longint];
-  oid_rpt_res_t rpt_expected       [longint];
-  bit           group_expected     [longint];
-  grp_rpt_res_t grp_expected       [longint];
-  stp_amt_t     stp_expected       [longint];
-  int           count_expected     [longint];
+  order_t                         orders             [longint];
+  rpt_iss_t                       reports            [longint];
+  logic         [RptLegWidth-1:0] report_legs        [longint];
+  int                             removes_directed   [longint];
+  look_t                          look_expected      [longint];
+  oid_rpt_res_t                   rpt_expected       [longint];
+  bit                             group_expected     [longint];
+  grp_rpt_res_t                   grp_expected       [longint];
+  stp_amt_t                       stp_expected       [longint];
+  int                             count_expected     [longint];
 
   // Leg records, handed out from the front and returned to the back
-  int           free_records       [$];
-  bit           record_generation  [int];
-  longint       cycle;
-  longint       last_event;
-  bit           running;
-  int           errors;
-  oid_ref       model;
+  int                             free_records       [               $];
+  bit                             record_generation  [int];
+  longint                         cycle;
+  longint                         last_event;
+  bit                             running;
+  int                             errors;
+  oid_ref                         model;
 
   // Coverage tallies
-  int           reason_seen        [ReasonCount];
-  int           outcome_seen       [string];
-  int           accepted;
-  int           security_mismatch;
-  int           table_full_in_fill;
-  bit           in_fill;
-  int           stp_seen           [string];
+  int                             reason_seen        [GroupReasonCount];
+  int                             outcome_seen       [string];
+  int                             accepted;
+  int                             security_mismatch;
+  int                             table_full_in_fill;
+  bit                             in_fill;
+  int                             stp_seen           [string];
 
   // Report an error and stop after too many
   function automatic void fail(string text);
@@ -227,7 +227,8 @@ module tb_mrg_oid
   function automatic int removal_total(stp_amt_t removal);
     int total = 0;
     for (int bank = 0; bank < StpBanks; bank++) begin
-      for (int slot = 0; slot < StpBankSlots; slot++) total += int'(removal.banks[bank].amount[slot]);
+      for (int slot = 0; slot < StpBankSlots; slot++)
+      total += int'(removal.banks[bank].amount[slot]);
     end
     return total;
   endfunction
@@ -366,14 +367,17 @@ module tb_mrg_oid
     // The report commits first
     if (reports.exists(t - MergeToCommit)) begin
       longint merge = t - MergeToCommit;
-      rpt_expected[merge] = model.report(reports[merge], t, report_legs[merge]);
+      rpt_expected[merge]   = model.report(reports[merge], t, report_legs[merge]);
       group_expected[merge] = model.last_group;
-      grp_expected[merge] = model.last_grp;
-      stp_expected[merge] = model.last_removal;
+      grp_expected[merge]   = model.last_grp;
+      stp_expected[merge]   = model.last_removal;
       count_expected[merge] = model.last_count;
       if (model.last_freed >= 0) free_records.push_back(model.last_freed);
-      if (removes_directed.exists(merge) &&
-          removal_total(stp_expected[merge]) != removes_directed[merge]) begin
+      if (removes_directed.exists(
+              merge
+          ) && removal_total(
+              stp_expected[merge]
+          ) != removes_directed[merge]) begin
         fail($sformatf(
              "%s report of ID %h: model removes %0d, directed %0d",
              report_name(
@@ -474,7 +478,7 @@ module tb_mrg_oid
       oid_rpt_res_t e = rpt_expected[merge];
       rpt_iss_t r = reports[merge];
       bit group = group_expected[merge];
-      outcome_seen[$sformatf("%s%s/%0d", group ? "group " : "", report_name(r), e.outcome)]++;
+      outcome_seen[$sformatf("%s%s/%0d", group?"group " : "", report_name(r), e.outcome)]++;
       if (group) begin
         check_group_result(r, e, grp_expected[merge], count_expected[merge]);
       end else begin
@@ -490,7 +494,8 @@ module tb_mrg_oid
                e
                ));
         end
-        if (grp_res.group) fail($sformatf("report of ID %h: group result for a single order", r.id));
+        if (grp_res.group)
+          fail($sformatf("report of ID %h: group result for a single order", r.id));
       end
       check_removal(r, stp_expected[merge], group, e.outcome);
       rpt_expected.delete(merge);
@@ -619,8 +624,7 @@ module tb_mrg_oid
   // Schedule a group of count legs that commits in a given cycle. Bit j of held says whether
   // leg j makes a reference, random when held is negative. Legs past the count carry filler.
   function automatic void group_at(longint commit, logic [IdWidth-1:0] id, int count,
-                                   int account = 1, int held = -1, bit veto = 0,
-                                   int directed = -1);
+                                   int account = 1, int held = -1, bit veto = 0, int directed = -1);
     order_t o;
     longint at = commit - IssueToCommit;
     if (at <= cycle || orders.exists(at)) begin

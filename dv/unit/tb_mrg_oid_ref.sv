@@ -9,28 +9,28 @@ package tb_mrg_oid_ref_pkg;
 
   // One open order or group. A group keeps its leg record as the leg table writes it.
   typedef struct {
-    bit                    group;
-    bit                    sell;
-    logic [AcctWidth-1:0]  account;
-    logic [InstrWidth-1:0] instrument;
-    logic [SecWidth-1:0]   security;
-    logic [TickWidth-1:0]  tick;
-    bit                    live;
-    bit                    cancel_pending;
-    bit                    replace_pending;
-    logic [QtyWidth-1:0]   ql;
-    logic [UnitWidth-1:0]  ul;
-    logic [QtyWidth-1:0]   qp;
-    logic [UnitWidth-1:0]  up;
-    stp_ref_t              live_ref;
-    stp_ref_t              pend_ref;
-    leg_order_t            record;
-    int                    record_index;
+    bit                     group;
+    bit                     sell;
+    logic [AcctWidth-1:0]   account;
+    logic [InstrWidth-1:0]  instrument;
+    logic [SecWidth-1:0]    security;
+    logic [TickWidth-1:0]   tick;
+    bit                     live;
+    bit                     cancel_pending;
+    bit                     replace_pending;
+    logic [QtyWidth-1:0]    ql;
+    logic [UnitWidth-1:0]   ul;
+    logic [QtyWidth-1:0]    qp;
+    logic [UnitWidth-1:0]   up;
+    stp_ref_t               live_ref;
+    stp_ref_t               pend_ref;
+    leg_order_t             record;
+    int                     record_index;
     leg_fill_t [LegMax-1:0] fills;
-    int                    bank;
-    int                    set;
-    int                    way;
-    longint                last_applied;
+    int                     bank;
+    int                     set;
+    int                     way;
+    longint                 last_applied;
   } entry_t;
 
   // Lookup as seen by the exposure unit
@@ -140,12 +140,11 @@ package tb_mrg_oid_ref_pkg;
 
     // Apply an accepted order. A new order makes its live reference and a replace its pending
     // one, and a group keeps the references of its legs in its record.
-    function void commit(ord_kind_e kind, logic [IdWidth-1:0] id, bit sell,
-                         logic [AcctWidth-1:0] account, logic [InstrWidth-1:0] instrument,
-                         logic [SecWidth-1:0] security, logic [QtyWidth-1:0] qty,
-                         logic [UnitWidth-1:0] unit, logic [TickWidth-1:0] tick, longint cycle,
-                         stp_ref_t reference = '0, bit group = 0, leg_order_t record = '0,
-                         int record_index = 0);
+    function void commit(
+        ord_kind_e kind, logic [IdWidth-1:0] id, bit sell, logic [AcctWidth-1:0] account,
+        logic [InstrWidth-1:0] instrument, logic [SecWidth-1:0] security, logic [QtyWidth-1:0] qty,
+        logic [UnitWidth-1:0] unit, logic [TickWidth-1:0] tick, longint cycle,
+        stp_ref_t reference = '0, bit group = 0, leg_order_t record = '0, int record_index = 0);
       case (kind)
         KIND_NEW: begin
           entry_t e;
@@ -352,8 +351,7 @@ package tb_mrg_oid_ref_pkg;
     endfunction
 
     // Apply a report to a group, by the group rules of the report table
-    function oid_rpt_res_t report_group(rpt_iss_t rpt, longint commit,
-                                        logic [RptLegWidth-1:0] leg);
+    function oid_rpt_res_t report_group(rpt_iss_t rpt, longint commit, logic [RptLegWidth-1:0] leg);
       oid_rpt_res_t res;
       entry_t e = open[rpt.id];
       leg_fill_t [LegMax-1:0] fills_before = e.fills;
