@@ -478,7 +478,9 @@ module tb_mrg_oid
       oid_rpt_res_t e = rpt_expected[merge];
       rpt_iss_t r = reports[merge];
       bit group = group_expected[merge];
-      outcome_seen[$sformatf("%s%s/%0d", group?"group " : "", report_name(r), e.outcome)]++;
+      string name = report_name(r);
+      if (group) name = {"group ", name};
+      outcome_seen[$sformatf("%s/%0d", name, e.outcome)]++;
       if (group) begin
         check_group_result(r, e, grp_expected[merge], count_expected[merge]);
       end else begin
