@@ -17,7 +17,9 @@ module mrg_oid
     parameter type rec_req_t = leg_rpt_req_t,
     parameter type rec_rsp_t = leg_rpt_rsp_t,
     parameter type rec_wr_t = leg_report_wr_t,
-    parameter type grp_res_t = grp_rpt_res_t
+    parameter type grp_res_t = grp_rpt_res_t,
+    parameter type stp_commit_t = mrg_pkg::stp_commit_t,
+    parameter type stp_amt_t = mrg_pkg::stp_amt_t
 ) (
     input logic clk,
     // The assertions also read the reset in their disable condition.
@@ -28,23 +30,24 @@ module mrg_oid
     output logic init_done_o,
 
     // Order stream
-    input  logic                    iss_valid_i,
-    input  iss_t                    iss_i,
-    input  logic                    iss_lane_valid_i,
+    input  logic                          iss_valid_i,
+    input  iss_t                          iss_i,
+    input  logic                          iss_lane_valid_i,
     // verilator lint_off UNUSEDSIGNAL
     // The lane reason and notional belong to the decision and exposure units.
-    input  lane_t                   iss_lane_i,
+    input  lane_t                         iss_lane_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                    iss_pos_valid_i,
+    input  logic                          iss_pos_valid_i,
     // verilator lint_off UNUSEDSIGNAL
     // The entry records only leg 0's security, the share terms belong to the position unit.
-    input  pos_t                    iss_pos_i,
+    input  pos_t                          iss_pos_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic                    look_valid_o,
-    output look_t                   look_o,
-    output logic  [ReasonWidth-1:0] reason_o,
-    input  logic                    commit_valid_i,
-    input  logic                    commit_accept_i,
+    output logic                          look_valid_o,
+    output look_t                         look_o,
+    output logic        [ReasonWidth-1:0] reason_o,
+    input  logic                          commit_valid_i,
+    input  logic                          commit_accept_i,
+    input  stp_commit_t                   stp_commit_i,
 
     // Groups on the order stream
     // verilator lint_off UNUSEDSIGNAL
@@ -59,6 +62,8 @@ module mrg_oid
     input  rpt_t     rpt_i,
     output logic     rpt_res_valid_o,
     output rpt_res_t rpt_res_o,
+    output logic     stp_rel_valid_o,
+    output stp_amt_t stp_rel_o,
 
     // Leg records on the report stream
     input  logic     [RptLegWidth-1:0] rpt_leg_i,
@@ -305,15 +310,17 @@ module mrg_oid
 
   // Commit both streams
   mrg_oid_commit #(
-      .CFG        (CFG),
-      .iss_t      (iss_t),
-      .rpt_t      (rpt_t),
-      .rpt_res_t  (rpt_res_t),
-      .alloc_t    (alloc_t),
-      .order_rec_t(order_rec_t),
-      .rec_rsp_t  (rec_rsp_t),
-      .rec_wr_t   (rec_wr_t),
-      .grp_res_t  (grp_res_t)
+      .CFG         (CFG),
+      .iss_t       (iss_t),
+      .rpt_t       (rpt_t),
+      .rpt_res_t   (rpt_res_t),
+      .alloc_t     (alloc_t),
+      .order_rec_t (order_rec_t),
+      .rec_rsp_t   (rec_rsp_t),
+      .rec_wr_t    (rec_wr_t),
+      .grp_res_t   (grp_res_t),
+      .stp_commit_t(stp_commit_t),
+      .stp_amt_t   (stp_amt_t)
   ) u_commit (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -338,6 +345,7 @@ module mrg_oid
       .reason_o       (reason_o),
       .commit_valid_i (commit_valid_i),
       .commit_accept_i(commit_accept_i),
+      .stp_commit_i   (stp_commit_i),
       .order_wr_o     (order_wr),
       .order_wr_q1_o  (order_wr_q1),
       .order_wr_q2_o  (order_wr_q2),
@@ -347,7 +355,9 @@ module mrg_oid
       .rpt_res_valid_o(rpt_res_valid_o),
       .rpt_res_o      (rpt_res_o),
       .leg_wr_o       (leg_wr_o),
-      .grp_res_o      (grp_res_o)
+      .grp_res_o      (grp_res_o),
+      .stp_rel_valid_o(stp_rel_valid_o),
+      .stp_rel_o      (stp_rel_o)
   );
 
 `ifndef SYNTHESIS
@@ -366,6 +376,10 @@ module mrg_oid
   assert property (@(posedge clk) disable iff (!rst_n)
       iss_pos_valid_i && iss_pos_i.valid[0] |-> 32'(iss_pos_i.legs[0].security) < CFG.securities)
   else $error("mrg_oid: security out of range");
+
+  // References are removed only beside a report result
+  assert property (@(posedge clk) disable iff (!rst_n) stp_rel_valid_o |-> rpt_res_valid_o)
+  else $error("mrg_oid: stp_rel_valid_o without a report result");
 
   // Streams wait for the table to be cleared
   assert property (@(posedge clk) disable iff (!rst_n) !init_done_o |-> !iss_valid_i && !rpt_valid_i)
