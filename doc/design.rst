@@ -818,3 +818,198 @@ The staged read registers its request in ``T + 1`` and takes copy 3 of every ord
 Every stage holds at most one carry chain. After a read of the tables only the 32-bit price compare and the count equalities follow (about 1.0 ns after the read in ``I + 3``), beside two forwarding multiplexers. A forwarding stage is an instrument compare and a price compare between registers, about 1.2 ns. ``C`` holds a multiplexer, the bank write enables and the forwarding into younger units, which are compare results selected by the slot of the commit. The staged read has one ``W``-bit subtraction after its read in ``X + 1``. The longest path is the loop into ``I + 8``: the decision selected in ``C``, the bank and slot it writes, the forwarding into the unit behind it, that unit's slot choice and a ``W``-bit increment. A synthesis of the unit alone at the reduced size (64 instruments, whose tables are flops), for area and before placement, met the clock with 110 ps to spare by its estimate of the layout, on exactly that path, and estimated about 1.3 ns to spare for a build for speed. The unit has not been placed on its own.
 
 The unit asserts that a removal never exceeds the live count of its slot, that a commit writes each bank at most once and holds references only for valid legs of an account in a group, that no two live levels of one group cross on a row that a committed unit read, that the view checked in ``C`` equals the view formed from the youngest table, that the staged read keeps its bound, and that nothing arrives before ``init_done``. Cover properties count both reasons, a crossing group, a join, a claim, a slot freed by a report and by a removal of two, a full bank, a full row and a full bank beside a leg that found room.
+
+References in the open-order table
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each entry of ``mrg_oid`` records the level reference of its live term and of its pending term as an ``stp_ref_t`` (flag, bank and slot, four bits). The instrument row is not stored again, because both terms of a single order lie in the row of the instrument that the entry already holds. The two references follow the terms that they belong to, so each sits in the half that writes those terms:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Half
+     - Written by
+     - Content
+   * - ``oid_order_t.stp``
+     - order, fixed part
+     - an accepted new order
+     - Live reference as the order opened, ``stp_commit.legs[0]``
+   * - ``oid_request_t.pend_stp``
+     - order, request part
+     - an accepted replace, kept by every other order write
+     - Pending reference, ``stp_commit.legs[0]`` of the replace
+   * - ``oid_report_t.live_stp``
+     - report
+     - every applied report
+     - Live reference once a report has claimed the report half
+
+The live reference is read as the live terms are: from the report half when its generation is the occupant's, and otherwise from the fixed part (``oid_live_stp``). The pending reference counts only while the entry has a replace pending. A group entry records none in any half, because the references of its legs are in the order half of the leg record (``leg_order_t.stp``, with the bank of leg ``j`` equal to ``j``).
+
+Commit
+^^^^^^
+
+``stp_commit`` arrives in ``C`` from ``mrg_stp`` and is independent of the accept of ``C``. ``mrg_oid_commit`` adds it to the order write of ``C`` in the same place where a group takes the head of the free list: a new single order takes ``legs[0]`` into ``order.stp`` and a replace takes it into ``request.pend_stp``. A register set in ``C - 1`` marks a replace, so a cancel keeps the pending reference of a replace that is still pending. The accept of ``C`` still reaches only the write enables, so the loop is unchanged in depth. The write of ``C`` is forwarded to the order and report evaluations of ``C`` and, through the write history of the last two cycles and the view registers, to every lookup in flight, so the references reach every check with the rest of their half. A cancel must present ``held`` clear in ``legs[0]``, which an assertion checks.
+
+Report removal
+^^^^^^^^^^^^^^
+
+The report evaluation in ``R + 8`` gives, for each outcome of that cycle's order commit, the report-half write and the removal. The write carries ``live_stp``: the pending reference for a replaced report, and the live one for every other report (``oid_report_live_stp``). The removal (``oid_stp_removal``) compares the references held before the report with those held after it:
+
+* For a single order, the live term holds its reference while the entry is open, and the pending term while a replace is pending. The state after the report is the entry as the report-half write leaves it, with nothing held when the report closes the order. For each of the eight slots of the row the amount is the number of terms that held it before less the number after, from 0 to 2, and every valid bank names the entry's instrument.
+* For a group, leg ``j`` holds its reference while the entry is open, ``leg_order.stp[j].held`` is set, ``j`` is below the count and the leg is not done. A leg that held one before the report and not after it removes 1 from its slot in bank ``j`` of ``stp[j].instrument``. The record is the one that the group evaluation reads (``leg_rpt_rsp`` with the report-half write of ``R + 8``, or the record of a group accepted in ``R + 8``).
+
+A bank is valid only where an amount is nonzero, and an invalid bank is all zero. A report that is not applied (unknown, unexpected or without a valid stage) removes nothing. ``R + 9`` selects the removal by the accept of ``R + 8`` as it selects the report result, and ``stp_rel`` is registered into ``R + 10`` beside ``rpt_res``. ``stp_rel_valid_o`` is set in ``R + 10`` when some bank is valid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Report on a single order
+     - Removes
+   * - Partial fill, acknowledged, cancel reject
+     - nothing
+   * - Replaced
+     - the old live reference, also when the pending term holds the same slot
+   * - Replace reject
+     - the pending reference
+   * - Full fill, cancelled, reject of the new order
+     - both references, 2 from one slot after a replace at an unchanged price
+
+Widths
+^^^^^^
+
+Each reference adds 4 bits to one stored word, 12 bits per slot in all. ``stp_amt_t`` is 84 bits (per bank a valid flag, a 16-bit instrument and two 2-bit amounts). Every half is held in two copies, one per stream, for each of the 16 slots of a set, so the arrays grow by ``12 x 2 x 16`` bits per set. No word crosses a macro column, so every array keeps its macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Sets
+     - Fixed part (bits)
+     - Request part (bits)
+     - Report half (bits)
+     - Added array bits
+   * - Small
+     - 1,024
+     - 179 to 183
+     - 91 to 95
+     - 118 to 122
+     - 393,216
+   * - Large
+     - 8,192
+     - 186 to 190
+     - 94 to 98
+     - 118 to 122
+     - 3,145,728
+   * - Reduced
+     - 64
+     - 172 to 176
+     - 86 to 90
+     - 118 to 122
+     - 24,576
+
+In the large build the fixed part reaches 190 of the 192 bits of its three columns of 64-bit macros, so the reference of the live term fits there only because the security was placed in the request part. The flops grow by about 450 bits: 12 bits in each view register of both lookup pipelines, the references in the two prepared results and the write history, and the two prepared removals with the registered one.
+
+Assertions
+^^^^^^^^^^
+
+``mrg_oid_commit`` asserts that references are removed only by an applied report, that a bank is valid exactly when one of its amounts is nonzero, that a single order removes at most two references, that a group removes at most one per bank, and that a cancel holds no reference. ``mrg_oid`` asserts that ``stp_rel_valid_o`` is set only beside ``rpt_res_valid_o``.
+
+Decision unit and top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mrg_dec`` holds ``stp_lane`` of each lane beside ``pos_lane``. Both are taken with ``pos_valid`` in ``A + 4`` into one register per lane and leave as ``iss_stp`` and ``iss_pos`` in ``I + 2`` of the issued unit, straight through when they arrive in that cycle. The share terms already carry the rule that a lane's next unit brings its own terms no earlier than ``A + 8`` while ``I + 2`` is at most ``A + 7``, so the self-trade terms need no flag of their own, and the held and overwrite assertions of the share terms cover them. ``iss_stp`` is zero for a cancel and for a unit issued with kind none, as ``iss_pos`` is.
+
+``commit_accept`` also requires ``stp_reason`` to be zero, which adds one input to the AND of the unit reasons and nothing in series on the loop. The reject reason takes ``stp_reason`` as the lowest nonzero code among the seven reasons of the commit, as a balanced tree of three levels, and drops it when the open-order reason is ``GROUP_REPLACE``, as it drops the exposure and share reasons. ``SELF_TRADE`` and ``STP_LEVELS`` are the two highest codes, so they appear only when no other check fails.
+
+``mrg_top`` places ``mrg_stp`` beside ``mrg_expo`` and ``mrg_pos`` and connects it as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - From
+     - To
+     - Cycle
+   * - ``stp_lane``
+     - ``stp_o`` of every lane part
+     - ``stp_i`` of ``mrg_dec``
+     - ``A + 4``, with ``pos_lane_valid``
+   * - ``iss_stp``
+     - ``iss_stp_o`` of ``mrg_dec``
+     - ``stp_i`` of ``mrg_stp``, ``iss_stp_i`` of ``mrg_leg``
+     - ``I + 2``, with ``iss_pos_valid``
+   * - ``stp_reason``
+     - ``reason_o`` of ``mrg_stp``
+     - ``stp_reason_i`` of ``mrg_dec``
+     - ``C``
+   * - ``stp_commit``
+     - ``commit_o`` of ``mrg_stp``
+     - ``stp_commit_i`` of ``mrg_oid`` and ``mrg_leg``
+     - ``C``
+   * - ``stp_rel``
+     - ``stp_rel_o`` of ``mrg_oid``
+     - ``rel_i`` of ``mrg_stp``
+     - ``R + 10``
+   * - ``stp_snap_req``
+     - ``stp_snap_o`` of ``mrg_cfg``
+     - ``snap_i`` of ``mrg_stp``
+     - ``T + 1``
+   * - ``stp_snap_rsp``
+     - ``snap_o`` of ``mrg_stp``
+     - ``stp_snap_i`` of ``mrg_cfg``
+     - ``W``
+   * - ``acct_wr``
+     - ``acct_wr_o`` of ``mrg_cfg``
+     - ``mrg_stp``, ``mrg_expo``, ``mrg_thr``
+     - ``W + 1``
+
+``iss_pos_valid`` is the valid of ``iss_stp`` at ``mrg_stp`` and ``mrg_leg``. The ``init_done_o`` of ``mrg_stp`` joins the block's initialization, so the block leaves it only when the level table and the account groups are clear.
+
+The top level asserts the following about the self-trade nets:
+
+* The lane parts mark the same legs valid in ``stp_lane`` as in ``pos_lane``.
+* ``stp_reason`` is ``SELF_TRADE``, ``STP_LEVELS`` or zero, and nonzero only in a commit cycle.
+* A commit makes a reference only for a leg that was valid in the unit's ``iss_stp`` seven cycles earlier, and leg ``j`` of a group only in bank ``j``.
+* ``stp_rel`` is valid only beside an applied report result, names at least one bank, and every bank that it names removes a nonzero amount.
+
+Registers
+~~~~~~~~~
+
+``mrg_cfg_stage`` stages ``ACC_STP`` with the account record. Both fields are kept at their full six bits, read back as written, and carried unreduced in ``acct_wr.stp`` at ``ACC_COMMIT``, and ``mrg_stp`` keeps the low ``log2(G)`` bits. ``STP_INDEX`` is one more staging register. ``STP_READ`` is a commit kind of its own, so it waits for the end of the initialization as the other commits do. A level read accepted in ``T`` presents ``stp_snap_req`` in ``T + 1``, or in the cycle after the initialization ends when it was written during it, and it holds ``awready``, ``wready`` and ``bvalid`` low until ``stp_snap_rsp`` arrives. The 16 snapshot registers are loaded at the end of that cycle and ``bvalid`` rises in the next. An index at or above the build's instrument count requests instrument 0 and loads zero into every slot, so the timing is the same.
+
+The share read and the level read share the write response logic, because only one write is outstanding at a time. A flag registered with the read selects which response ends it and which snapshot is loaded, so a level read leaves the share snapshot unchanged and a share read leaves the level snapshot unchanged. The age counter and its assertion of the share read bound both reads to between five and ``SnapBound`` cycles after the cycle before the request. ``mrg_cfg`` also asserts that a slot with a live count of zero arrives with zero in every field.
+
+The snapshot registers are decoded as a word-aligned range from ``0x0610`` to ``0x064C``. Address bits 5 to 3, less two, select the slot and bit 2 selects the word, so the read mux adds one 3-bit subtraction and an 8-to-1 select beside the counter read. ``STP_LEVEL_k`` returns the live count in bits 18 to 0, the group in bits 29 to 24 and the side in bit 31. The other addresses between ``0x0600`` and ``0x064F`` are unmapped. ``REJECT_c`` runs to ``c = 30`` (counters 61 and 62), and ``VERSION`` reads ``0x00010400``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Unit
+     - Cycle
+     - Content
+   * - ``stp_snap_valid_o``, ``stp_snap_o``
+     - ``mrg_cfg``, ``mrg_cfg_stage``
+     - ``T + 1``
+     - ``stp_snap_req_t``
+   * - ``stp_snap_valid_i``, ``stp_snap_i``
+     - ``mrg_cfg``
+     - ``W``
+     - ``stp_snap_rsp_t``
+   * - ``stp_i``
+     - ``mrg_dec``
+     - ``A + 4``, with ``pos_valid_i``
+     - ``stp_lane_t`` of each lane
+   * - ``iss_stp_o``
+     - ``mrg_dec``
+     - ``I + 2``, with ``iss_pos_valid_o``
+     - ``stp_lane_t`` of the issued unit
+   * - ``stp_reason_i``
+     - ``mrg_dec``
+     - ``C``
+     - Reason of ``mrg_stp``
+
+``tb_mrg_cfg`` checks ``ACC_STP`` and ``STP_INDEX`` with their listed bits, the groups in the account commit, the access errors of the new addresses, level reads at every response delay from five to ten cycles, past the count, mixed with share reads and during the initialization, the snapshots after a reset, and counters 61 and 62. The self-trade path through ``mrg_stp`` and the top level is not covered by this bench.
+
+The formal harnesses and the mutant proof wrappers that instantiate ``mrg_dec``, ``mrg_cfg_stage``, ``mrg_oid`` and ``mrg_leg`` tie the new inputs to zero (``iss_stp_valid_i`` follows ``iss_pos_valid_i`` where the harness drives share terms) and leave the new outputs open, so they prove what they proved before.
