@@ -167,7 +167,34 @@ TB_TESTS := \
 	luld_random.1 \
 	luld_random.2 \
 	luld_random_large.1 \
-	luld_throughput_large.1
+	luld_throughput_large.1 \
+	stp_cross.1 \
+	stp_cross_large.1 \
+	stp_replace.1 \
+	stp_replace_large.1 \
+	stp_same_price.1 \
+	stp_same_price_large.1 \
+	stp_removal.1 \
+	stp_removal_large.1 \
+	stp_levels.1 \
+	stp_levels_large.1 \
+	stp_groups.1 \
+	stp_groups_large.1 \
+	stp_distance.1 \
+	stp_distance_large.1 \
+	stp_race.1 \
+	stp_race_large.1 \
+	stp_move.1 \
+	stp_move_large.1 \
+	stp_reset.1 \
+	stp_reset_large.1 \
+	stp_read.1 \
+	stp_read_large.1 \
+	stp_lanes_large.1 \
+	stp_random.1 \
+	stp_random.2 \
+	stp_random_large.1 \
+	stp_throughput_large.1
 
 # Extra plusargs of a test, by name; NAME_large takes those of NAME unless it has its own
 TB_ARGS_backpressure := +ORDERS=10000
@@ -183,6 +210,9 @@ TB_ARGS_pos_throughput_large := +ORDERS=200000
 TB_ARGS_luld_random := +ORDERS=10000
 TB_ARGS_luld_random_large := +ORDERS=10000
 TB_ARGS_luld_throughput_large := +ORDERS=200000
+TB_ARGS_stp_random := +ORDERS=10000
+TB_ARGS_stp_random_large := +ORDERS=10000
+TB_ARGS_stp_throughput_large := +ORDERS=200000
 
 TB_TOP := tb_mrg
 TB_MODEL := dv/model/mrg_model.c

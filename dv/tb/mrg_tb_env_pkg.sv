@@ -28,6 +28,73 @@ package mrg_tb_env_pkg;
     int session_list[$];
   endclass
 
+  // Self-trade prevention registers and reasons
+  localparam int RegAccStp = 'h0234;
+  localparam int RegStpIndex = 'h0600;
+  localparam int RegStpRead = 'h0604;
+  localparam int RegStpPrice0 = 'h0610;
+  localparam int RegStpLevel0 = 'h0614;
+  localparam int ReasonSelfTrade = 29;
+  localparam int ReasonStpLevels = 30;
+  localparam int LevelSlots = 8;
+  localparam int LevelBankSlots = 2;
+
+  // ACC_STP with a group and a previous group
+  function automatic int unsigned acc_stp_value(int group, int previous);
+    return {18'd0, 6'(previous), 2'd0, 6'(group)};
+  endfunction
+
+  function automatic string level_text(int group, bit sell, int unsigned price, int live);
+    if (live == 0) return "free";
+    return $sformatf("g%0d %s %0d x%0d", group, sell ? "sell" : "buy", price, live);
+  endfunction
+
+  // Level slots of one instrument as a directed case intends them
+  class mrg_tb_level_row;
+    int group[LevelSlots];
+    bit sell[LevelSlots];
+    int unsigned price[LevelSlots];
+    int live[LevelSlots];
+
+    function void put(int k, int group, bit sell, int unsigned price, int live = 1);
+      this.group[k] = group;
+      this.sell[k] = sell;
+      this.price[k] = price;
+      this.live[k] = live;
+    endfunction
+
+    function void add(int k, int count = 1);
+      live[k] += count;
+    endfunction
+
+    function void drop(int k, int count = 1);
+      live[k] -= count;
+      if (live[k] <= 0) put(k, 0, 0, 0, 0);
+    endfunction
+
+    function void free(int k);
+      put(k, 0, 0, 0, 0);
+    endfunction
+
+    // STP_PRICE_k and STP_LEVEL_k of a slot, zero in every field when it is free
+    function int unsigned price_word(int k);
+      return live[k] == 0 ? 0 : price[k];
+    endfunction
+
+    function int unsigned level_word(int k);
+      if (live[k] == 0) return 0;
+      return {sell[k], 1'b0, 6'(group[k]), 5'd0, 19'(live[k])};
+    endfunction
+
+    function string text();
+      string line = "";
+      for (int k = 0; k < LevelSlots; k++)
+        if (live[k] != 0)
+          line = {line, $sformatf(" %0d:%s", k, level_text(group[k], sell[k], price[k], live[k]))};
+      return line == "" ? " all free" : line;
+    endfunction
+  endclass
+
   // Latest band per instrument, from the model's band writes
   bit band_valid[];
   int unsigned band_low[];

@@ -1381,6 +1381,7 @@ module tb_mrg;
   `include "tb_mrg_tests_legs.svh"
   `include "tb_mrg_tests_pos.svh"
   `include "tb_mrg_tests_luld.svh"
+  `include "tb_mrg_tests_stp.svh"
 
   initial begin : main
     for (int l = 0; l < Lanes; l++) begin

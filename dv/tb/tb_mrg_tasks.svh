@@ -269,6 +269,81 @@
     wait_axil_idle();
   endtask
 
+  // Account record with its self-trade groups. ACC_STP is staged with the record and keeps its
+  // value after the commit, so zero is staged again afterwards and config_account keeps
+  // committing accounts with no group.
+  task automatic config_account_stp(int index, int group, int previous = 0,
+                                    longint unsigned max_open_buy = 64'd1 << 50,
+                                    longint unsigned max_open_sell = 64'd1 << 50,
+                                    longint unsigned max_long = 64'd1 << 50,
+                                    longint unsigned max_short = 64'd1 << 50,
+                                    int unsigned interval = 0, int unsigned burst = 0);
+    void'(reg_write_nb(RegAccIndex, index));
+    write64(RegAccMaxOpenBuyLo, max_open_buy);
+    write64(RegAccMaxOpenSellLo, max_open_sell);
+    write64(RegAccMaxLongLo, max_long);
+    write64(RegAccMaxShortLo, max_short);
+    void'(reg_write_nb(RegAccThrInterval, interval));
+    void'(reg_write_nb(RegAccThrBurst, burst));
+    void'(reg_write_nb(RegAccStp, acc_stp_value(group, previous)));
+    void'(reg_write_nb(RegAccCommit, 1));
+    void'(reg_write_nb(RegAccStp, 0));
+    wait_axil_idle();
+  endtask
+
+  // Level read of an instrument. The 16 snapshot registers are read right after the write
+  // response, scored against the model's snapshot at W, and left in level_price_seen and
+  // level_word_seen with the write's cycles T and W. level_spread counts the reads by W - T.
+  int unsigned level_price_seen[LevelSlots];
+  int unsigned level_word_seen[LevelSlots];
+  longint level_accept;
+  longint level_w;
+  longint level_spread[int];
+  longint level_reads;
+
+  task automatic level_snapshot(int instrument, string what, longint start = 0);
+    mrg_tb_axil_op trigger;
+    mrg_tb_axil_op reads[2*LevelSlots];
+    longint expected[2*LevelSlots];
+    string line = "";
+    bit waited;
+    void'(reg_write_nb(RegStpIndex, instrument));
+    trigger = reg_write_nb(RegStpRead, 1, start);
+    wait_op(trigger);
+    if (trigger.aborted) return;
+    for (int i = 0; i < 2 * LevelSlots; i++) expected[i] = mrg_model_stp_snapshot(i / 2, i % 2);
+    foreach (reads[i]) reads[i] = reg_read_nb(RegStpPrice0 + 4 * i);
+    foreach (reads[i]) wait_op(reads[i]);
+    level_accept = trigger.accept_cycle;
+    level_w = trigger.w_cycle;
+    level_reads++;
+    if (level_spread.exists(int'(level_w - level_accept))) level_spread[int'(level_w - level_accept)]++;
+    else level_spread[int'(level_w - level_accept)] = 1;
+
+    // A read accepted during the initialization waits for its end, as a commit does
+    waited = level_accept <= init_done_cycle + 1;
+    if (!waited && (level_w < level_accept + SnapFrom || level_w > level_accept + SnapTo))
+      fail("axil", $sformatf("STP_READ accepted in %0d has W = %0d, outside T + %0d to T + %0d",
+                             level_accept, level_w, SnapFrom, SnapTo));
+
+    for (int k = 0; k < LevelSlots; k++) begin
+      level_price_seen[k] = reads[2*k].rdata;
+      level_word_seen[k]  = reads[2*k+1].rdata;
+      if (level_price_seen[k] != uint_t'(expected[2*k]) ||
+          level_word_seen[k] != uint_t'(expected[2*k+1]))
+        fail("level read", $sformatf(
+             "%s: instrument %0d slot %0d read price 0x%08h level 0x%08h (T=%0d, W=%0d), model 0x%08h 0x%08h",
+             what, instrument, k, level_price_seen[k], level_word_seen[k], level_accept, level_w,
+             expected[2*k], expected[2*k+1]));
+      if (level_word_seen[k] != 0)
+        line = {line, $sformatf(" %0d:%s", k, level_text(
+                int'(level_word_seen[k][29:24]), level_word_seen[k][31], level_price_seen[k],
+                int'(level_word_seen[k][18:0])))};
+    end
+    $display("cycle %0d: %s: instrument %0d levels%s (T=%0d, W=%0d)", cycle, what, instrument,
+             line == "" ? " all free" : line, level_accept, level_w);
+  endtask
+
   task automatic config_session(int index, int unsigned interval, int unsigned burst);
     void'(reg_write_nb(RegSesIndex, index));
     void'(reg_write_nb(RegSesThrInterval, interval));
@@ -673,6 +748,11 @@
       line = "";
       foreach (snap_spread[d]) line = {line, $sformatf(" %0d:%0d", d, snap_spread[d])};
       $display("Share reads by W - T (cycles:reads):%s", line);
+    end
+    if (level_reads != 0) begin
+      line = "";
+      foreach (level_spread[d]) line = {line, $sformatf(" %0d:%0d", d, level_spread[d])};
+      $display("Level reads by W - T (cycles:reads):%s", line);
     end
     $display(
         "ord_in_tready predicted in %0d cycles on %0d lanes, low in %0d lane cycles: %0d for egress room, %0d for a held tlast, %0d in reset or initialization",

@@ -2410,6 +2410,7 @@
     if (known_legs_test(name)) return 1;
     if (known_pos_test(name)) return 1;
     if (known_luld_test(name)) return 1;
+    if (known_stp_test(name)) return 1;
     if (base != name && !Build) return 0;
     foreach (names[i]) if (names[i] == base) return 1;
     return 0;
