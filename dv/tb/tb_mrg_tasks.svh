@@ -317,7 +317,8 @@
     level_accept = trigger.accept_cycle;
     level_w = trigger.w_cycle;
     level_reads++;
-    if (level_spread.exists(int'(level_w - level_accept))) level_spread[int'(level_w - level_accept)]++;
+    if (level_spread.exists(int'(level_w - level_accept)))
+      level_spread[int'(level_w - level_accept)]++;
     else level_spread[int'(level_w - level_accept)] = 1;
 
     // A read accepted during the initialization waits for its end, as a commit does

@@ -89,7 +89,10 @@
     return g;
   endfunction
 
+  // A replace waits until its commit falls more than eight cycles after its target's opening,
+  // which would otherwise fail BUSY, because a case returns as soon as the model has its outcome
   task automatic stp_case(msg_t m, int reason, string what, longint start = 0);
+    if (msg_kind(m) == TypeReplace) wait_cycles(12);
     order_case(m, reason, what, start);
     stp_note(reason, 1);
   endtask
@@ -239,7 +242,8 @@
     row_check(x, row_x, "three groups and no group on one instrument");
 
     // Keep the levels of one instrument apart from another's
-    stp_case(level_order(new_id(), 9, 0, 1000, y), 0, "group 1 buys at 1000 on a second instrument");
+    stp_case(level_order(new_id(), 9, 0, 1000, y), 0,
+             "group 1 buys at 1000 on a second instrument");
     row_y.put(6, 1, 0, 1000);
     stp_case(level_order(new_id(), 8, 1, 1001, y), 0, "group 1 sells one tick above it");
     row_y.put(4, 1, 1, 1001);
@@ -313,7 +317,8 @@
     report_and_settle(report_of(RptRejected, part, 0, 0, 3));
     row_p.free(4);
     row_check(partial, row_p, "replace rejected after the partial fill");
-    stp_case(level_order(new_id(), 8, 1, 1002, partial), 0, "sell at 1002 after the replace reject");
+    stp_case(level_order(new_id(), 8, 1, 1002, partial), 0,
+             "sell at 1002 after the replace reject");
     row_p.put(4, 1, 1, 1002);
     stp_case(level_order(new_id(), 8, 1, 1000, partial), ReasonSelfTrade, "sell at the live price");
     row_check(partial, row_p, "after the replace reject");
@@ -426,8 +431,8 @@
   task automatic test_stp_removal();
     /*verilator no_inline_task*/
     int single = scaled(708);
-    int near = scaled(709);
-    int far = scaled(710);
+    int bought = scaled(709);
+    int sold = scaled(710);
     longint unsigned resting = new_id();
     longint unexpected;
     mrg_tb_group g;
@@ -437,8 +442,8 @@
 
     stp_boot(Build ? 150000 : 80000);
     flat_instrument(single);
-    flat_instrument(near);
-    flat_instrument(far);
+    flat_instrument(bought);
+    flat_instrument(sold);
     stp_account(8, 1);
     stp_account(9, 1);
     $display("cycle %0d: S3: reports that remove part of an entry's references", cycle);
@@ -463,43 +468,43 @@
     row_s.put(6, 1, 1, 1000);
 
     // Fill one leg in full while the other rests
-    g = level_group(9, '{0, 1}, '{near, far}, '{1000, 1005});
+    g = level_group(9, '{0, 1}, '{bought, sold}, '{1000, 1005});
     stp_group_case(g, 0, "group 1 buys at 1000 on one instrument and sells at 1005 on another");
     row_n.put(0, 1, 0, 1000);
     row_f.put(2, 1, 1, 1005);
-    row_check(near, row_n, "leg 0 in bank 0");
-    row_check(far, row_f, "leg 1 in bank 1");
-    stp_case(level_order(new_id(), 8, 1, 1000, near), ReasonSelfTrade, "sell at leg 0's price");
-    stp_case(level_order(new_id(), 8, 0, 1005, far), ReasonSelfTrade, "buy at leg 1's price");
+    row_check(bought, row_n, "leg 0 in bank 0");
+    row_check(sold, row_f, "leg 1 in bank 1");
+    stp_case(level_order(new_id(), 8, 1, 1000, bought), ReasonSelfTrade, "sell at leg 0's price");
+    stp_case(level_order(new_id(), 8, 0, 1005, sold), ReasonSelfTrade, "buy at leg 1's price");
     leg_report_and_settle(RptFull, g.id, 0, 10);
     row_n.free(0);
-    row_check(near, row_n, "leg 0 filled");
-    row_check(far, row_f, "leg 1 still resting");
-    stp_case(level_order(new_id(), 8, 0, 1006, far), ReasonSelfTrade,
+    row_check(bought, row_n, "leg 0 filled");
+    row_check(sold, row_f, "leg 1 still resting");
+    stp_case(level_order(new_id(), 8, 0, 1006, sold), ReasonSelfTrade,
              "buy into leg 1's level after leg 0 filled");
-    stp_case(level_order(new_id(), 8, 1, 1000, near), 0, "sell at leg 0's price once it filled");
+    stp_case(level_order(new_id(), 8, 1, 1000, bought), 0, "sell at leg 0's price once it filled");
     row_n.put(6, 1, 1, 1000);
     leg_report_and_settle(RptPartial, g.id, 1, 4);
-    stp_case(level_order(new_id(), 8, 0, 1005, far), ReasonSelfTrade,
+    stp_case(level_order(new_id(), 8, 0, 1005, sold), ReasonSelfTrade,
              "buy into leg 1's level after its partial fill");
     unexpected = mrg_model_counter(CntRptUnexpected);
     leg_report_and_settle(RptFull, g.id, 0, 10);
     counter_delta_expect(CntRptUnexpected, unexpected, 1, "fill of a leg already done");
-    row_check(far, row_f, "fill of a done leg");
+    row_check(sold, row_f, "fill of a done leg");
 
     // Reject the group's cancel, then complete the last leg
-    stp_case(cancel_of(g.id, near, 9), 0, "cancel the group");
+    stp_case(cancel_of(g.id, bought, 9), 0, "cancel the group");
     report_and_settle(report_of(RptRejected, g.id, 0, 0, 2));
-    row_check(far, row_f, "group cancel rejected");
-    stp_case(level_order(new_id(), 8, 0, 1005, far), ReasonSelfTrade,
+    row_check(sold, row_f, "group cancel rejected");
+    stp_case(level_order(new_id(), 8, 0, 1005, sold), ReasonSelfTrade,
              "buy into leg 1's level after the cancel reject");
     leg_report_and_settle(RptFull, g.id, 1, 6);
     row_f.free(2);
-    row_check(far, row_f, "leg 1 filled, group closed");
-    stp_case(level_order(new_id(), 8, 0, 1005, far), 0, "buy at 1005 once the group has closed");
+    row_check(sold, row_f, "leg 1 filled, group closed");
+    stp_case(level_order(new_id(), 8, 0, 1005, sold), 0, "buy at 1005 once the group has closed");
     row_f.put(6, 1, 0, 1005);
-    row_check(far, row_f, "after the group");
-    row_check(near, row_n, "after the group");
+    row_check(sold, row_f, "after the group");
+    row_check(bought, row_n, "after the group");
     stp_finish("stp_removal");
   endtask
 
@@ -949,8 +954,8 @@
   task automatic test_stp_race();
     /*verilator no_inline_task*/
     string kinds[6] = '{
-        "cancelled report", "full fill", "replaced report", "replace reject", "reject of the new order",
-        "full fill of leg 0"
+        "cancelled report", "full fill", "replaced report", "replace reject",
+        "reject of the new order", "full fill of leg 0"
     };
     int ins = scaled(725);
     int other = scaled(726);
@@ -1076,7 +1081,8 @@
     stp_account(17, 0, 3);
     stp_case(level_order(new_id(), 17, 1, 1000, left), ReasonSelfTrade,
              "account 17, out of its group, sells into its own buy");
-    stp_case(level_order(new_id(), 17, 1, 1005, left), 0, "account 17 sells at 1005 and holds no level");
+    stp_case(level_order(new_id(), 17, 1, 1005, left), 0,
+             "account 17 sells at 1005 and holds no level");
     stp_case(level_order(new_id(), 18, 1, 1000, left), ReasonSelfTrade,
              "account 18 of group 3 sells into account 17's buy");
     stp_case(level_order(new_id(), 18, 0, 1010, left), 0,
@@ -1101,13 +1107,15 @@
     stp_case(replace_of(plain_buy, 0, joined, 10, 19, 998), 0,
              "account 19 replaces its buy down to 998 in group 4");
     row_j.put(4, 4, 0, 998);
-    stp_case(level_order(new_id(), 20, 1, 998, joined), ReasonSelfTrade, "sell at the pending price");
+    stp_case(level_order(new_id(), 20, 1, 998, joined), ReasonSelfTrade,
+             "sell at the pending price");
     stp_case(level_order(new_id(), 20, 1, 999, joined), 0, "sell one tick above the pending price");
     row_j.put(2, 4, 1, 999);
     row_check(joined, row_j, "pending term of an order made with no group");
     report_and_settle(report_of(RptReplaced, plain_buy));
     row_check(joined, row_j, "replaced report removes nothing for the old term");
-    stp_case(level_order(new_id(), 20, 1, 998, joined), ReasonSelfTrade, "sell at the new live price");
+    stp_case(level_order(new_id(), 20, 1, 998, joined), ReasonSelfTrade,
+             "sell at the new live price");
     report_and_settle(report_of(RptFull, plain_buy, 998, 10));
     row_j.free(4);
     row_check(joined, row_j, "full fill of the replaced order");
@@ -1192,7 +1200,8 @@
     foreach (reads[i]) wait_op(reads[i]);
     wait_init();
     wait_axil_idle();
-    if (first_write.accept_cycle != release_cycle + 3 || first_read.accept_cycle != release_cycle + 3)
+    if (first_write.accept_cycle != release_cycle + 3 ||
+        first_read.accept_cycle != release_cycle + 3)
       fail("axil", $sformatf(
            "rst_n rose in %0d: STP_READ accepted in %0d, STP_LEVEL_0 read in %0d, expected %0d",
            release_cycle, first_write.accept_cycle, first_read.accept_cycle, release_cycle + 3));
@@ -1228,7 +1237,7 @@
     row.put(6, 1, 1, 1000);
     stp_case(level_order(new_id(), 0, 0, 1000, ins), ReasonSelfTrade, "account 0 buys into it");
     stp_case(level_order(new_id(), 8, 0, 1000, ins), ReasonSelfTrade,
-             "account 8, committed during the initialization in group 2 after group 1, buys into it");
+             "account 8, committed in the initialization in group 2 after group 1, buys into it");
     stp_case(level_order(new_id(), 8, 0, 995, ins), 0, "account 8 buys at 995 in group 2");
     row.put(4, 2, 0, 995);
     row_check(ins, row, "first orders after the reset");
@@ -1344,7 +1353,7 @@
     row_check(edge_ins, row_edge, "level of 21 references");
     for (int i = 0; i < 20; i++) begin
       longint start = cycle + 60;
-      int before = mrg_model_stp_live(edge_ins, 6);
+      int live_before = mrg_model_stp_live(edge_ins, 6);
       longint fill_arrival = start + i - 22 - 2;
       longint order_arrival;
       longint commit;
@@ -1365,7 +1374,7 @@
       // An idle gate issues and merges two cycles after the arrival
       commit = order_arrival + 2 + 9;
       merge = fill_arrival + 2;
-      expected = before + (commit <= level_w - 4 ? 1 : 0) - (merge <= level_w - 21 ? 1 : 0);
+      expected = live_before + (commit <= level_w - 4 ? 1 : 0) - (merge <= level_w - 21 ? 1 : 0);
       seen = int'(mrg_model_stp_snapshot(6, 1) & 'h7FFFF);
       if (seen != expected)
         fail("intent", $sformatf(
