@@ -28,14 +28,7 @@ package mrg_tb_env_pkg;
     int session_list[$];
   endclass
 
-  // Self-trade prevention registers and reasons
-  localparam int RegAccStp = 'h0234;
-  localparam int RegStpIndex = 'h0600;
-  localparam int RegStpRead = 'h0604;
-  localparam int RegStpPrice0 = 'h0610;
-  localparam int RegStpLevel0 = 'h0614;
-  localparam int ReasonSelfTrade = 29;
-  localparam int ReasonStpLevels = 30;
+  // Level table geometry
   localparam int LevelSlots = 8;
   localparam int LevelBankSlots = 2;
 

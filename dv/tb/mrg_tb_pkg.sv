@@ -169,7 +169,9 @@ package mrg_tb_pkg;
   localparam int ReasonHalted = 26;
   localparam int ReasonLimitUp = 27;
   localparam int ReasonLimitDown = 28;
-  localparam int Reasons = 28;
+  localparam int ReasonSelfTrade = 29;
+  localparam int ReasonStpLevels = 30;
+  localparam int Reasons = 30;
 
   // Counters
   localparam int CntOrdAccepted = 0;
@@ -251,6 +253,12 @@ package mrg_tb_pkg;
   localparam int RegSecOpenBuyHi = 'h052C;
   localparam int RegSecOpenSellLo = 'h0530;
   localparam int RegSecOpenSellHi = 'h0534;
+  localparam int RegAccStp = 'h0234;
+  localparam int RegStpIndex = 'h0600;
+  localparam int RegStpRead = 'h0604;
+  localparam int RegStpPrice0 = 'h0610;
+  localparam int RegStpLevel0 = 'h0614;
+  localparam int RegStpLast = 'h064C;
   localparam int RegCounterBase = 'h1000;
   localparam int RegCounterEnd = 'h13FC;
 
@@ -258,7 +266,7 @@ package mrg_tb_pkg;
   localparam int RespSlvErr = 2;
 
   localparam int IdValue = 'h4D524750;
-  localparam int VersionValue = 'h00010300;
+  localparam int VersionValue = 'h00010400;
   localparam int LegTimeoutReset = 'h400;
 
   localparam longint unsigned Max63 = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -276,6 +284,7 @@ package mrg_tb_pkg;
   function automatic int reg_access(int addr);
     if (addr[1:0] != 0) return AccessNone;
     if (addr >= RegCounterBase && addr <= RegCounterEnd) return AccessRo;
+    if (addr >= RegStpPrice0 && addr <= RegStpLast) return AccessRo;
     case (addr)
       RegId, RegVersion, RegBuild, RegInstruments, RegAccounts, RegSessions, RegLegRecords,
       RegSecurities, RegStatus, RegLegFree,
@@ -291,9 +300,10 @@ package mrg_tb_pkg;
       RegClsAucStep, RegClsAucMin,
       RegSesIndex, RegSesThrInterval, RegSesThrBurst,
       RegInsSecurity, RegSecIndex, RegSecFlags, RegSecMaxLongLo, RegSecMaxLongHi, RegSecMaxShortLo,
-      RegSecMaxShortHi:
+      RegSecMaxShortHi, RegAccStp, RegStpIndex:
       return AccessRw;
-      RegInsCommit, RegAccCommit, RegClsCommit, RegSesCommit, RegSecCommit, RegSecRead:
+      RegInsCommit, RegAccCommit, RegClsCommit, RegSesCommit, RegSecCommit, RegSecRead,
+      RegStpRead:
       return AccessWo;
       default: return AccessNone;
     endcase
@@ -303,8 +313,9 @@ package mrg_tb_pkg;
   function automatic int unsigned reg_mask(int addr);
     case (addr)
       RegCtrl: return 32'h1;
-      RegInsIndex, RegAccIndex, RegInsTick, RegLegTimeout, RegInsSecurity, RegSecIndex:
+      RegInsIndex, RegAccIndex, RegInsTick, RegLegTimeout, RegInsSecurity, RegSecIndex, RegStpIndex:
       return 32'hFFFF;
+      RegAccStp: return 32'h3F3F;
       RegSecFlags: return 32'h1;
       RegInsFlags: return 32'hF7;
       RegClsAucFraction, RegClsAucStep: return 32'hFFFF;
@@ -326,7 +337,7 @@ package mrg_tb_pkg;
 
   // Writes whose response waits for the end of the initialization
   function automatic bit reg_waits_init(int addr);
-    return reg_is_commit(addr) || addr == RegSecRead;
+    return reg_is_commit(addr) || addr == RegSecRead || addr == RegStpRead;
   endfunction
 
   function automatic string reason_name(int code);
@@ -360,6 +371,8 @@ package mrg_tb_pkg;
       ReasonHalted: return "HALTED";
       ReasonLimitUp: return "LIMIT_UP";
       ReasonLimitDown: return "LIMIT_DOWN";
+      ReasonSelfTrade: return "SELF_TRADE";
+      ReasonStpLevels: return "STP_LEVELS";
       default: return $sformatf("reason %0d", code);
     endcase
   endfunction

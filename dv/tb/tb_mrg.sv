@@ -708,11 +708,11 @@ module tb_mrg;
           begin
             bit waited = reg_waits_init(int'(op.addr)) &&
                 (!init_done || op.accept_cycle <= init_done_cycle + 1);
-            if (int'(op.addr) == RegSecRead && !waited) begin
+            if ((int'(op.addr) == RegSecRead || int'(op.addr) == RegStpRead) && !waited) begin
               if (op.w_cycle < op.accept_cycle + SnapFrom || op.w_cycle > op.accept_cycle + SnapTo)
                 fail("axil", $sformatf(
-                     "SEC_READ accepted in %0d has W = %0d, outside T + %0d to T + %0d",
-                     op.accept_cycle, op.w_cycle, SnapFrom, SnapTo));
+                     "snapshot read 0x%04h accepted in %0d has W = %0d, outside T + %0d to T + %0d",
+                     op.addr, op.accept_cycle, op.w_cycle, SnapFrom, SnapTo));
             end else if (cycle != op.accept_cycle + 1 && !waited)
               fail("axil", $sformatf(
                    "write to 0x%04h accepted in %0d answered in %0d", op.addr, op.accept_cycle,

@@ -242,7 +242,8 @@
         RegCounterBase,
         RegCounterBase + 4
     };
-    int commits[] = '{RegInsCommit, RegAccCommit, RegClsCommit, RegSesCommit, RegSecCommit, RegSecRead};
+    int commits[] = '{RegInsCommit, RegAccCommit, RegClsCommit, RegSesCommit, RegSecCommit, RegSecRead,
+                      RegStpRead};
     mrg_tb_axil_op same_write;
     mrg_tb_axil_op same_read;
     longint start;
