@@ -185,10 +185,15 @@ module mrg_vol
   );
 
   // Variance
+  logic                  var_valid;
+  logic [InstrWidth-1:0] var_instrument;
+  logic                  var_ref_valid;
+  logic [PriceWidth-1:0] var_ref;
+  logic                  var_defined;
+  logic [  VarWidth-1:0] var_variance;
+
   mrg_vol_var #(
-      .CFG    (CFG),
-      .class_t(class_t),
-      .res_t  (res_t)
+      .CFG(CFG)
   ) u_var (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -200,10 +205,34 @@ module mrg_vol
       .state_weighted_i  (state_weighted),
       .state_moment1_i   (state_moment1),
       .state_moment2_i   (state_moment2),
-      .state_params_i    (state_params),
-      .res_valid_o       (res_valid_o),
-      .res_o             (res_o)
+      .res_valid_o       (var_valid),
+      .res_instrument_o  (var_instrument),
+      .res_ref_valid_o   (var_ref_valid),
+      .res_ref_o         (var_ref),
+      .res_defined_o     (var_defined),
+      .res_variance_o    (var_variance)
   );
+
+  // Carry the class record beside the variance, which does not read it
+  // Kept out of mrg_vol_var so that its proof against the RTL holds only the arithmetic.
+  localparam int unsigned VarLatency = 7;
+
+  class_t [VarLatency-1:0] params_q;
+
+  always_ff @(posedge clk) begin
+    params_q <= {params_q[VarLatency-2:0], state_params};
+  end
+
+  assign res_valid_o = var_valid;
+
+  always_comb begin
+    res_o.instrument  = var_instrument;
+    res_o.ref_valid   = var_ref_valid;
+    res_o.ref_price   = var_ref;
+    res_o.var_defined = var_defined;
+    res_o.variance    = var_variance;
+    res_o.params      = params_q[VarLatency-1];
+  end
 
 `ifndef SYNTHESIS
   // Merge-cycle history for the delayed checks, statuses left out

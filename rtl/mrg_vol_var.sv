@@ -3,9 +3,7 @@
 module mrg_vol_var
   import mrg_pkg::*;
 #(
-    parameter mrg_cfg_t CFG = CFG_SMALL,
-    parameter type class_t = mrg_pkg::class_rec_t,
-    parameter type res_t = mrg_pkg::vol_res_t
+    parameter mrg_cfg_t CFG = CFG_SMALL
 ) (
     input logic clk,
     // The assertions also read the reset in their disable condition.
@@ -13,18 +11,21 @@ module mrg_vol_var
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input logic                      state_valid_i,
-    input logic   [  InstrWidth-1:0] state_instrument_i,
-    input logic                      state_ref_valid_i,
-    input logic   [  PriceWidth-1:0] state_ref_i,
-    input logic   [  CountWidth-1:0] state_count_i,
-    input logic                      state_weighted_i,
-    input logic   [Moment1Width-1:0] state_moment1_i,
-    input logic   [Moment2Width-1:0] state_moment2_i,
-    input class_t                    state_params_i,
+    input logic                    state_valid_i,
+    input logic [  InstrWidth-1:0] state_instrument_i,
+    input logic                    state_ref_valid_i,
+    input logic [  PriceWidth-1:0] state_ref_i,
+    input logic [  CountWidth-1:0] state_count_i,
+    input logic                    state_weighted_i,
+    input logic [Moment1Width-1:0] state_moment1_i,
+    input logic [Moment2Width-1:0] state_moment2_i,
 
-    output logic res_valid_o,
-    output res_t res_o
+    output logic                  res_valid_o,
+    output logic [InstrWidth-1:0] res_instrument_o,
+    output logic                  res_ref_valid_o,
+    output logic [PriceWidth-1:0] res_ref_o,
+    output logic                  res_defined_o,
+    output logic [  VarWidth-1:0] res_variance_o
 );
 
   localparam int unsigned Latency = 7;
@@ -53,7 +54,6 @@ module mrg_vol_var
     logic                  ref_valid;
     logic [PriceWidth-1:0] ref_price;
     logic                  defined;
-    class_t                params;
   } carry_t;
 
   carry_t carry5;
@@ -62,7 +62,6 @@ module mrg_vol_var
   assign carry5.ref_valid  = state_ref_valid_i;
   assign carry5.ref_price  = state_ref_i;
   assign carry5.defined    = state_weighted_i || (state_count_i >= CountWidth'(2));
-  assign carry5.params     = state_params_i;
 
   // U + 5: reciprocal of the count
   logic [RecipWidth-1:0] recip;
@@ -248,12 +247,11 @@ module mrg_vol_var
   end
 
   always_ff @(posedge clk) begin
-    res_o.instrument  <= carry11_q.instrument;
-    res_o.ref_valid   <= carry11_q.ref_valid;
-    res_o.ref_price   <= carry11_q.ref_price;
-    res_o.var_defined <= carry11_q.defined;
-    res_o.variance    <= carry11_q.defined ? variance11_q : '0;
-    res_o.params      <= carry11_q.params;
+    res_instrument_o <= carry11_q.instrument;
+    res_ref_valid_o  <= carry11_q.ref_valid;
+    res_ref_o        <= carry11_q.ref_price;
+    res_defined_o    <= carry11_q.defined;
+    res_variance_o   <= carry11_q.defined ? variance11_q : '0;
   end
 
 `ifndef SYNTHESIS
