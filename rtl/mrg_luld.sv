@@ -33,7 +33,8 @@ module mrg_luld
   localparam int unsigned PadStages = MdVisible - ComputeStages;
   localparam int unsigned FractionSumWidth = FractionWidth + ExtWidth;
   localparam int unsigned PriceHalfWidth = PriceWidth / 2;
-  localparam int unsigned PartialWidth = PriceHalfWidth + FractionWidth;
+  localparam int unsigned FractionByteWidth = FractionWidth / 2;
+  localparam int unsigned PartialWidth = PriceHalfWidth + FractionByteWidth;
   localparam int unsigned ProductWidth = PriceWidth + FractionWidth;
   localparam int unsigned EdgeWidth = PriceWidth + 1;
   localparam logic [FractionWidth-1:0] FractionMax = '1;
@@ -215,26 +216,32 @@ module mrg_luld
     fraction2_q <= fraction;
   end
 
-  // U + 2: form the partial products of P * f and the edges at the minimum width
-  logic [PartialWidth-1:0] partial_low;
-  logic [PartialWidth-1:0] partial_high;
-  logic [   EdgeWidth-1:0] low_at_minimum;
-  logic [   EdgeWidth-1:0] high_at_minimum;
+  // U + 2: form the four partial products of P * f, half of P by byte of f, and the edges at
+  // the minimum width
+  typedef logic [1:0][1:0][PartialWidth-1:0] partials_t;
 
-  assign partial_low = PartialWidth'(price2_q[PriceHalfWidth-1:0]) * PartialWidth'(fraction2_q);
-  assign partial_high = PartialWidth'(price2_q[PriceWidth-1:PriceHalfWidth]) *
-      PartialWidth'(fraction2_q);
+  partials_t                 partial;
+  logic      [EdgeWidth-1:0] low_at_minimum;
+  logic      [EdgeWidth-1:0] high_at_minimum;
+
+  assign partial[0][0] = PartialWidth'(price2_q[PriceHalfWidth-1:0]) *
+      PartialWidth'(fraction2_q[FractionByteWidth-1:0]);
+  assign partial[0][1] = PartialWidth'(price2_q[PriceHalfWidth-1:0]) *
+      PartialWidth'(fraction2_q[FractionWidth-1:FractionByteWidth]);
+  assign partial[1][0] = PartialWidth'(price2_q[PriceWidth-1:PriceHalfWidth]) *
+      PartialWidth'(fraction2_q[FractionByteWidth-1:0]);
+  assign partial[1][1] = PartialWidth'(price2_q[PriceWidth-1:PriceHalfWidth]) *
+      PartialWidth'(fraction2_q[FractionWidth-1:FractionByteWidth]);
   assign low_at_minimum = EdgeWidth'(price2_q) - EdgeWidth'(minimum2_q);
   assign high_at_minimum = EdgeWidth'(price2_q) + EdgeWidth'(minimum2_q);
 
-  logic                      valid3_q;
-  entry_t                    entry3_q;
-  logic   [  PriceWidth-1:0] price3_q;
-  logic   [  PriceWidth-1:0] minimum3_q;
-  logic   [PartialWidth-1:0] partial_low3_q;
-  logic   [PartialWidth-1:0] partial_high3_q;
-  logic   [   EdgeWidth-1:0] low_at_minimum3_q;
-  logic   [   EdgeWidth-1:0] high_at_minimum3_q;
+  logic                       valid3_q;
+  entry_t                     entry3_q;
+  logic      [PriceWidth-1:0] price3_q;
+  logic      [PriceWidth-1:0] minimum3_q;
+  partials_t                  partial3_q;
+  logic      [ EdgeWidth-1:0] low_at_minimum3_q;
+  logic      [ EdgeWidth-1:0] high_at_minimum3_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,19 +255,32 @@ module mrg_luld
     entry3_q           <= entry2_q;
     price3_q           <= price2_q;
     minimum3_q         <= minimum2_q;
-    partial_low3_q     <= partial_low;
-    partial_high3_q    <= partial_high;
+    partial3_q         <= partial;
     low_at_minimum3_q  <= low_at_minimum;
     high_at_minimum3_q <= high_at_minimum;
   end
 
   // U + 3: sum the partial products with the rounding half
-  // The half goes into the zero low bits of the shifted high product, so the rounding needs
-  // no third operand.
+  // The outer two products do not overlap and share one term, and the half goes into the zero
+  // low bits of the shifted high-by-low product, so one carry-save step leaves a single
+  // addition.
+  logic [ProductWidth-1:0] product_term  [3];
+  logic [ProductWidth-1:0] product_sum;
+  logic [ProductWidth-1:0] product_carry;
   logic [ProductWidth-1:0] rounded;
   logic [  PriceWidth-1:0] collar;
 
-  assign rounded = {partial_high3_q, RoundHalf} + ProductWidth'(partial_low3_q);
+  always_comb begin
+    product_term[0] = {partial3_q[1][1], partial3_q[0][0]};
+    product_term[1] = ProductWidth'(partial3_q[0][1]) << FractionByteWidth;
+    product_term[2] = ProductWidth'({partial3_q[1][0], RoundHalf});
+
+    product_sum = product_term[0] ^ product_term[1] ^ product_term[2];
+    product_carry = ((product_term[0] & product_term[1]) | (product_term[0] & product_term[2]) |
+                     (product_term[1] & product_term[2])) << 1;
+  end
+
+  assign rounded = product_sum + product_carry;
   assign collar  = PriceWidth'(rounded >> FractionWidth);
 
   logic                    valid4_q;
@@ -497,6 +517,7 @@ module mrg_luld
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(controls))
   else $error("mrg_luld: unknown control output");
+
 `endif
 
 endmodule
