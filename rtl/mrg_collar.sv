@@ -343,6 +343,31 @@ module mrg_collar
   assert property (@(posedge clk) disable iff (!rst_n)
       ref_valid_q && !checked |-> ##(PlanDelay) res_valid_o && res_o.reason < RSN_HALTED)
   else $error("mrg_collar: plan reason %0d on a message that the plan skips", res_o.reason);
+
+  // Plan state in force at the check of a well-formed new order, replace or leg
+  logic plan_check;
+
+  assign plan_check = ref_valid_q && gated && ref_msg_q.reason == RSN_NONE;
+
+  cp_plan_unknown_check :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_check && plan_q.state == PLAN_UNKNOWN);
+
+  cp_plan_none_check :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_check && plan_q.state == PLAN_NONE);
+
+  cp_plan_continuous_check :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      plan_check && plan_q.state == PLAN_CONTINUOUS);
+
+  cp_plan_auction_check :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_check && plan_q.state == PLAN_AUCTION);
+
+  cp_plan_halted_check :
+  cover property (@(posedge clk) disable iff (!rst_n) plan_check && plan_q.state == PLAN_HALTED);
+
+  cp_plan_unknown_required :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      plan_check && plan_q.state == PLAN_UNKNOWN && plan_required_q);
 `endif
 
 endmodule

@@ -518,6 +518,23 @@ module mrg_luld
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(controls))
   else $error("mrg_luld: unknown control output");
 
+  // Plan write of a re-band operation, which only an instrument in auction makes
+  logic [MdVisible-1:0] history_reband_q;
+  logic                 reband_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_reband_q <= '0;
+    end else begin
+      history_reband_q <= {history_reband_q[MdVisible-2:0], op_valid_i && op_i.reband};
+    end
+  end
+
+  assign reband_write = plan_wr_valid_o && history_reband_q[MdVisible-1] &&
+      plan_wr_o.plan.state == PLAN_AUCTION;
+
+  cp_reband_auction :
+  cover property (@(posedge clk) disable iff (!rst_n) reband_write);
 `endif
 
 endmodule

@@ -389,11 +389,11 @@ module mrg_tb_cover
     bit gap;
   } instrument_t;
 
-  // Hits are registered, so every cover property fires one cycle after its event. The testbench
-  // notes the plan entry that each order is checked against, and the plan writes of re-band
-  // operations, which the ports do not show.
+  // Hits are registered, so every cover property fires one cycle after its event. The plan
+  // entry at an order's check and the plan writes of re-band operations are not on the ports, so
+  // these points are probed from the collar and the plan unit.
   logic [PointCount-1:0] hit_q;
-  logic [PointCount-1:0] noted;
+  logic [PointCount-1:0] probed;
   longint count[PointCount];
 
   // Ingress assembly
@@ -536,6 +536,11 @@ module mrg_tb_cover
       CpTargetRace: return Lanes > 2;
       CpMdLanesOneInstrument, CpStatusTradeSameCycle: return MdLanes > 1;
       CpReportLanesOneOrder, CpPosFillRacesReplaced: return ReportLanes > 1;
+`ifdef MRG_TB_GATE
+      CpPlanUnknownCheck, CpPlanNoneCheck, CpPlanContinuousCheck, CpPlanAuctionCheck,
+      CpPlanHaltedCheck, CpPlanUnknownRequired, CpRebandAuction:
+      return 0;
+`endif
       default: return 1;
     endcase
   endfunction
@@ -612,25 +617,55 @@ module mrg_tb_cover
 
   initial begin
     clear_state();
-    noted = '0;
+    probed = '0;
   end
 
+  // Left empty, because the plan points are probed from the design below. tb_mrg still calls
+  // both.
   function automatic void note_order_plan(int state, bit required);
-    if (state >= PlanUnknown && state <= PlanHalted) noted[CpPlanUnknownCheck+state] = 1;
-    if (state == PlanUnknown && required) noted[CpPlanUnknownRequired] = 1;
   endfunction
 
   function automatic void note_reband_plan(int state);
-    if (state == PlanAuction) noted[CpRebandAuction] = 1;
   endfunction
+
+  // Probe the plan points from the design
+  // The collar's check and the plan unit's re-band write are cover properties of those units,
+  // which the coverage run counts. The same signals are read here at the falling edge, once the
+  // registers that feed them have settled, so that the tests can require these points in the
+  // simulator as well. A netlist keeps none of these names.
+`ifndef MRG_TB_GATE
+  logic [Lanes-1:0] lane_check;
+  logic [Lanes-1:0][2:0] lane_state;
+  logic [Lanes-1:0] lane_required;
+  logic reband_write;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_plan_probe
+    assign lane_check[lane] = tb_mrg.u_dut.u_top.g_lane[lane].u_collar.plan_check;
+    assign lane_state[lane] = tb_mrg.u_dut.u_top.g_lane[lane].u_collar.plan_q.state;
+    assign lane_required[lane] = tb_mrg.u_dut.u_top.g_lane[lane].u_collar.plan_required_q;
+  end
+
+  assign reband_write = tb_mrg.u_dut.u_top.u_luld.reband_write;
+
+  always @(negedge clk) begin : probe
+    probed = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      if (lane_check[l] === 1'b1 && lane_state[l] <= 3'(PlanHalted)) begin
+        probed[CpPlanUnknownCheck+int'(lane_state[l])] = 1;
+        if (lane_state[l] == 3'(PlanUnknown) && lane_required[l] === 1'b1)
+          probed[CpPlanUnknownRequired] = 1;
+      end
+    end
+    if (reband_write === 1'b1) probed[CpRebandAuction] = 1;
+  end
+`endif
 
   always @(posedge clk) begin : observe
     logic [PointCount-1:0] hit;
 
     // Count what the cover properties see at this edge
     if (rst_n) for (int i = 0; i < PointCount; i++) if (hit_q[i]) count[i]++;
-    hit = noted;
-    noted = '0;
+    hit = probed;
 
     if (!rst_n) begin
       // Note what the reset interrupted, reported once the block runs again
@@ -1460,14 +1495,7 @@ module mrg_tb_cover
   // Limit-up and limit-down plan
   cp_md_status: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpMdStatus]);
   cp_status_malformed: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpStatusMalformed]);
-  cp_plan_unknown_check: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpPlanUnknownCheck]);
-  cp_plan_none_check: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpPlanNoneCheck]);
-  cp_plan_continuous_check: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpPlanContinuousCheck]);
-  cp_plan_auction_check: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpPlanAuctionCheck]);
-  cp_plan_halted_check: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpPlanHaltedCheck]);
-  cp_plan_unknown_required: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpPlanUnknownRequired]);
   cp_gap_trade: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpGapTrade]);
   cp_gap_clear: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpGapClear]);
   cp_status_trade_same_cycle: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpStatusTradeSameCycle]);
-  cp_reband_auction: cover property (@(posedge clk) disable iff (!rst_n) hit_q[CpRebandAuction]);
 endmodule
