@@ -31,9 +31,10 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYN_SDC := syn/constraints.sdc
 
-# Builds: the full large build, the small build for gate-level tests, and
-# the reduced build that is placed and routed
-SYN_BUILDS := large small pnr
+# Builds: the full large build, the small build for gate-level tests, the
+# reduced build that is placed and routed, and the plan unit alone at the
+# large build's size, whose collar arithmetic is timed on its own
+SYN_BUILDS := large small pnr luld
 SYN_large_TOP := mrg_large
 SYN_large_LIST := rtl/large.f
 SYN_small_TOP := mrg_small
@@ -43,6 +44,9 @@ SYN_pnr_LIST := rtl/pnr.f
 SYN_pnr_UNITS := mrg_ord_rx mrg_collar mrg_leg_lane mrg_ref mrg_dec mrg_leg mrg_oid mrg_exec \
 	mrg_thr mrg_expo mrg_pos mrg_vol_rx mrg_vol_merge mrg_vol_state mrg_vol_var mrg_band mrg_luld mrg_cfg
 SYN_pnr_OPTIONS = $(addprefix inplace=,$(SYN_pnr_UNITS))
+SYN_luld_TOP := mrg_luld
+SYN_luld_LIST := rtl/large.f
+SYN_luld_OPTIONS := param=CFG=mrg_pkg::CFG_LARGE
 
 # Synthesize one build with the project's script
 #   $(call SYNTH_RUN,top,file lists,output folder,extra words)
