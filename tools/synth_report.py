@@ -204,6 +204,13 @@ def parse_synth_log(path):
         if match:
             slack = float(match[6]) * (1 if match[5] == "met with" else -1)
             estimate = {"cells": int(match[1]), "registers": int(match[2]), "period": int(match[4]), "slack": slack}
+            continue
+        # With goal=speed the note gives the shortest period instead of the slack
+        match = re.match(r"Note: \[FLOW-040\] (\d+) cells, (\d+) of them registers, area (" + NUMBER +
+                         r"); the period comes to (" + NUMBER + r") ps under a clock of (\d+) ps", line)
+        if match:
+            slack = int(match[5]) - float(match[4])
+            estimate = {"cells": int(match[1]), "registers": int(match[2]), "period": int(match[5]), "slack": slack}
         elif line.startswith("Note: [FLOW-040]"):
             unparsed(path, number, line)
         elif line and not known.match(line):
