@@ -620,14 +620,6 @@ module mrg_tb_cover
     probed = '0;
   end
 
-  // Left empty, because the plan points are probed from the design below. tb_mrg still calls
-  // both.
-  function automatic void note_order_plan(int state, bit required);
-  endfunction
-
-  function automatic void note_reband_plan(int state);
-  endfunction
-
   // Probe the plan points from the design
   // The collar's check and the plan unit's re-band write are cover properties of those units,
   // which the coverage run counts. The same signals are read here at the falling edge, once the

@@ -536,21 +536,6 @@ module tb_mrg;
     end
   endfunction
 
-  // Plan entry in force for an order arriving in the given cycle
-  function automatic void plan_at(int instrument, longint arrival, output int state,
-                                  output int unsigned low, output int unsigned high);
-    state = PlanUnknown;
-    low = 0;
-    high = 0;
-    if (!plan_hist_cycle.exists(instrument)) return;
-    for (int i = 0; i < plan_hist_cycle[instrument].size(); i++)
-      if (plan_hist_cycle[instrument][i] <= arrival) begin
-        state = plan_hist_state[instrument][i];
-        low = plan_hist_low[instrument][i];
-        high = plan_hist_high[instrument][i];
-      end
-  endfunction
-
   function automatic bit plan_required_of(int instrument);
     return setup.instrument_records.exists(instrument) &&
         setup.instrument_records[instrument].plan_required;
@@ -559,15 +544,6 @@ module tb_mrg;
   // Pass one order message to the model with its arrival cycle
   function automatic void order_arrival(int l, msg_t beats, int nbeats, bit keep_ok);
     mrg_model_order(l, cycle, beats, nbeats, keep_ok, time_ns, kill_i);
-    if (nbeats == 4 && keep_ok && (msg_kind(beats) == TypeNew || msg_kind(beats) == TypeReplace ||
-                                   msg_kind(beats) == TypeLeg) && msg_instrument(beats) < Instruments)
-    begin
-      int state;
-      int unsigned low;
-      int unsigned high;
-      plan_at(msg_instrument(beats), cycle, state, low, high);
-      u_cover.note_order_plan(state, plan_required_of(msg_instrument(beats)));
-    end
     if (trace)
       $display(
           "trace %0d: ord_in %0d [%s] %0d beats keep %b time %0d kill %b",
@@ -1091,7 +1067,6 @@ module tb_mrg;
       written = status_written.exists(instrument) ? status_written[instrument] : 0;
       if (written >= seen) begin
         reband_plan_writes++;
-        u_cover.note_reband_plan(state);
         continue;
       end
       status_written[instrument] = written + 1;
