@@ -7,7 +7,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 
 # Units by file name, rtl/mrg_UNIT.sv and rtl/mrg_UNIT_*.sv; the library is
 # rtl/lib/, and the package, top and build tops make up the top
-COVERAGE_UNITS := ord_rx ref collar vol band oid exec expo thr dec cfg leg pos luld
+COVERAGE_UNITS := ord_rx ref collar vol band oid exec expo thr dec cfg leg pos luld stp
 
 # The design and the testbench's classes are compiled at COVERAGE_OPT, and the
 # cold code at COVERAGE_COLD_OPT. Cold code is what Verilator files as slow

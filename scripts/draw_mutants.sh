@@ -53,12 +53,13 @@ if [ -n "$since" ] && ! git rev-parse -q --verify "$since^{commit}" >/dev/null; 
 fi
 
 # Unit files and the test expected to catch each unit's faults
-units="ord_rx ref collar dec oid expo exec thr vol band cfg leg pos luld"
+units="ord_rx ref collar dec oid expo exec thr vol band cfg leg pos luld stp"
 declare -A unit_test=(
   [ord_rx]=malformed [ref]=band_live [collar]=reasons [dec]=random
   [oid]=tb_mrg_oid [expo]=tb_mrg_expo [exec]=reports [thr]=reasons
   [vol]=tb_mrg_vol_band [band]=tb_mrg_vol_band [band_sqrt]=tb_mrg_band_sqrt
   [cfg]=cfg_commits [leg]=tb_mrg_leg [leg_lane]=tb_mrg_leg_lane [pos]=tb_mrg_pos [luld]=tb_mrg_luld
+  [stp]=tb_mrg_stp
 )
 
 # Unit testbenches by file, for draw 4 on (files not listed keep their unit's test)
@@ -67,6 +68,7 @@ declare -A file_test=(
   [exec]=tb_mrg_exec [exec_rx]=tb_mrg_exec [exec_merge]=tb_mrg_exec [exec_amt]=tb_mrg_exec_amt
   [cfg]=tb_mrg_cfg [cfg_pkg]=tb_mrg_cfg [cfg_stage]=tb_mrg_cfg
   [pos]=tb_mrg_pos [pos_ord]=tb_mrg_pos [pos_rpt]=tb_mrg_pos [luld]=tb_mrg_luld
+  [stp]=tb_mrg_stp [stp_ord]=tb_mrg_stp [stp_rpt]=tb_mrg_stp
 )
 files=()
 for unit in $units; do
@@ -143,7 +145,7 @@ def faults(region, is_if):
 for path in sys.argv[1:]:
     name = path.split("/")[-1][4:-3]
     unit = next(
-        u for u in "ord_rx ref collar dec oid expo exec thr vol band cfg leg pos luld".split()
+        u for u in "ord_rx ref collar dec oid expo exec thr vol band cfg leg pos luld stp".split()
         if name == u or name.startswith(u + "_"))
     skip_depth, in_block, in_typedef, in_assert = 0, False, False, False
     for number, raw in enumerate(open(path), 1):
