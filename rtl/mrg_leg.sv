@@ -15,6 +15,8 @@ module mrg_leg
     parameter type rpt_req_t = leg_rpt_req_t,
     parameter type rpt_rsp_t = leg_rpt_rsp_t,
     parameter type report_wr_t = leg_report_wr_t,
+    parameter type stp_lane_t = mrg_pkg::stp_lane_t,
+    parameter type stp_commit_t = mrg_pkg::stp_commit_t,
     localparam int unsigned FreeWidth = LegRecordWidthMax + 1
 ) (
     input logic clk,
@@ -40,6 +42,12 @@ module mrg_leg
     // unit.
     input  pos_t                        iss_pos_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                        iss_stp_valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The record takes only the instruments of the legs. Sides, prices and the crossing flag
+    // belong to the self-trade unit.
+    input  stp_lane_t                   iss_stp_i,
+    // verilator lint_on UNUSEDSIGNAL
     output bank_req_t                   bank_req_o,
     input  bank_rsp_t                   bank_rsp_i,
     output alloc_t                      alloc_o,
@@ -47,6 +55,8 @@ module mrg_leg
     output order_wr_t                   order_wr_o,
     input  logic                        commit_valid_i,
     input  logic                        commit_accept_i,
+    // The bank of a leg's level is its index, so only the assertions read it.
+    input  stp_commit_t                 stp_commit_i,
 
     // Report stream
     input  logic       rpt_req_valid_i,
@@ -71,6 +81,7 @@ module mrg_leg
   localparam int unsigned FreeDelay = LegFreeVisible - 1;
   localparam int unsigned RefBits = $bits(leg_ref_t);
   localparam int unsigned SecBits = $clog2(CFG.securities);
+  localparam int unsigned InstrBits = $clog2(CFG.instruments);
   localparam int unsigned ReportBits = $bits(leg_report_t);
   localparam logic [IndexWidth-1:0] LastIndex = IndexWidth'(Records - 1);
 
@@ -80,12 +91,20 @@ module mrg_leg
     $error("mrg_leg: leg_records must be a power of two from 2 to %0d", 2 ** LegRecordWidthMax);
   end
 
+  // Stored level of one leg, with the instrument cut to the build's count
+  typedef struct packed {
+    logic                    held;
+    logic [StpSlotWidth-1:0] slot;
+    logic [InstrBits-1:0]    instrument;
+  } level_word_t;
+
   // Stored order half, with the securities cut to the build's count
   typedef struct packed {
     logic                           generation;
     logic [LegCountWidth-1:0]       count;
     leg_terms_t [LegMax-1:0]        legs;
     logic [LegMax-1:0][SecBits-1:0] securities;
+    level_word_t [LegMax-1:0]       stp;
   } order_word_t;
 
   localparam int unsigned OrderBits = $bits(order_word_t);
@@ -97,6 +116,9 @@ module mrg_leg
     word.legs = order.legs;
     for (int leg = 0; leg < LegMax; leg++) begin
       word.securities[leg] = order.securities[leg][SecBits-1:0];
+      word.stp[leg].held = order.stp[leg].held;
+      word.stp[leg].slot = order.stp[leg].slot;
+      word.stp[leg].instrument = order.stp[leg].instrument[InstrBits-1:0];
     end
     return word;
   endfunction
@@ -108,6 +130,9 @@ module mrg_leg
     order.legs = word.legs;
     for (int leg = 0; leg < LegMax; leg++) begin
       order.securities[leg] = SecWidth'(word.securities[leg]);
+      order.stp[leg].held = word.stp[leg].held;
+      order.stp[leg].slot = word.stp[leg].slot;
+      order.stp[leg].instrument = InstrWidth'(word.stp[leg].instrument);
     end
     return order;
   endfunction
@@ -216,6 +241,24 @@ module mrg_leg
     end
   end
 
+  // Hold the instruments of the valid legs beside them
+  logic [LegMax-1:0][InstrBits-1:0] instruments_q  [PosStage+1:CommitStage];
+  logic [LegMax-1:0][InstrBits-1:0] instruments_in;
+
+  always_comb begin
+    for (int leg = 0; leg < LegMax; leg++) begin
+      instruments_in[leg] = iss_stp_i.valid[leg] ? iss_stp_i.legs[leg].instrument[InstrBits-1:0] :
+          '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    instruments_q[PosStage+1] <= instruments_in;
+    for (int stage = PosStage + 2; stage <= CommitStage; stage++) begin
+      instruments_q[stage] <= instruments_q[stage-1];
+    end
+  end
+
   // Read the issuing lane's bank for the commit
   always_comb begin
     bank_req_o.valid = stage_valid_q[BankStage];
@@ -262,6 +305,15 @@ module mrg_leg
     end
     for (int leg = 0; leg < LegMax; leg++) begin
       if (LegCountWidth'(leg) == last_index) group_order.legs[leg] = last_leg;
+    end
+
+    // Level of every leg below the count, from this cycle's slot choice
+    for (int leg = 0; leg < LegMax; leg++) begin
+      if (LegCountWidth'(leg) < stage_q[CommitStage].count) begin
+        group_order.stp[leg].held = stp_commit_i.legs[leg].held;
+        group_order.stp[leg].slot = stp_commit_i.legs[leg].slot;
+        group_order.stp[leg].instrument = InstrWidth'(instruments_q[CommitStage][leg]);
+      end
     end
   end
 
@@ -690,6 +742,49 @@ module mrg_leg
   assert property (@(posedge clk) disable iff (!rst_n) iss_pos_valid_i |-> pos_fit)
   else $error("mrg_leg: leg security out of range");
   // verilog_format: on
+
+  // The self-trade terms come with the share terms, on the same legs
+  a_stp_step :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_stp_valid_i == iss_pos_valid_i)
+  else $error("mrg_leg: iss_stp_valid_i out of step with iss_pos_valid_i");
+
+  a_stp_legs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_stp_valid_i |-> iss_stp_i.valid == iss_pos_i.valid)
+  else $error("mrg_leg: self-trade legs %b, share legs %b", iss_stp_i.valid, iss_pos_i.valid);
+
+  // A group holds levels only below its count, each in the bank of its own leg
+  for (genvar leg = 0; leg < LegMax; leg++) begin : g_stp_check
+    a_stp_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        group_commit && (LegCountWidth'(leg) >= stage_q[CommitStage].count)
+        |-> !stp_commit_i.legs[leg].held)
+    else $error("mrg_leg: level held for leg %0d at or past the group's count", leg);
+
+    a_stp_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        group_commit && stp_commit_i.legs[leg].held
+        |-> stp_commit_i.legs[leg].bank == StpBankWidth'(leg))
+    else $error("mrg_leg: level of leg %0d in bank %0d", leg, stp_commit_i.legs[leg].bank);
+  end
+
+  // Every leg of an accepted group is on an instrument of the build, so the cut keeps it
+  logic [LegMax-1:0] instruments_fit_q[PosStage+1:CommitStage];
+
+  always_ff @(posedge clk) begin
+    for (int leg = 0; leg < LegMax; leg++) begin
+      instruments_fit_q[PosStage+1][leg] <= !iss_stp_i.valid[leg] ||
+          (32'(iss_stp_i.legs[leg].instrument) < CFG.instruments);
+    end
+    for (int stage = PosStage + 2; stage <= CommitStage; stage++) begin
+      instruments_fit_q[stage] <= instruments_fit_q[stage-1];
+    end
+  end
+
+  a_stp_instrument_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_accept |-> &instruments_fit_q[CommitStage])
+  else $error("mrg_leg: group accepted with a leg instrument out of range");
 
   // A leg record write of the report commit follows a report in the last tracking stage
   logic track_last_valid;

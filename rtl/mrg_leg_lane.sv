@@ -13,7 +13,8 @@ module mrg_leg_lane
     parameter type bank_req_t = leg_bank_req_t,
     parameter type bank_rsp_t = leg_bank_rsp_t,
     parameter type lim_t = sec_lim_t,
-    parameter type pos_t = pos_lane_t
+    parameter type pos_t = pos_lane_t,
+    parameter type stp_t = stp_lane_t
 ) (
     input logic clk,
     // The assertions also read the reset in their disable condition.
@@ -23,7 +24,8 @@ module mrg_leg_lane
 
     // Arrival, in A + 1 for a message and E + 1 for a timeout expiry in E
     input logic msg_valid_i,
-    // Only the header fields, kind, side and quantity of the message are used here.
+    // Only the header fields, kind, side, instrument, price and quantity of the message are
+    // used here.
     // verilator lint_off UNUSEDSIGNAL
     input msg_t msg_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -61,7 +63,10 @@ module mrg_leg_lane
 
     // Share terms of each unit, registered into A + 4 (E + 4 for a timeout)
     output logic pos_valid_o,
-    output pos_t pos_o
+    output pos_t pos_o,
+
+    // Self-trade terms of each unit, registered into A + 4 with the share terms
+    output stp_t stp_o
 );
 
   localparam int unsigned Banks = 2;
@@ -355,6 +360,8 @@ module mrg_leg_lane
     logic [LegIndexWidth-1:0] last;     // slot of a held leg, or the unit's last leg
     logic                     sell;
     logic [QtyWidth-1:0]      qty;
+    logic [InstrWidth-1:0]    instrument;
+    logic [PriceWidth-1:0]    price;
   } pos_tag_t;
 
   pos_tag_t                pos_tag_d;
@@ -373,7 +380,9 @@ module mrg_leg_lane
     if (hold) pos_tag_d.last = hold_index;
     else if (completes) pos_tag_d.last = LegIndexWidth'(held_q);
     pos_tag_d.sell = msg_i.sell;
-    pos_tag_d.qty  = msg_i.qty;
+    pos_tag_d.qty = msg_i.qty;
+    pos_tag_d.instrument = msg_i.instrument;
+    pos_tag_d.price = msg_i.price;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -403,25 +412,44 @@ module mrg_leg_lane
     own.limit = pos_tag_q2.sell ? sec_rsp_i.max_short : sec_rsp_i.max_long;
   end
 
-  // Keep the terms of held legs. One set serves every group of the lane, because the group
-  // reads it in A + 3 and the next leg 0 arrives no earlier than A + 8.
-  share_t [HeldMax-1:0] terms_q;
-  logic                 terms_write;
+  // Level of the arrival in A + 3
+  stp_leg_t own_level;
+
+  always_comb begin
+    own_level.instrument = pos_tag_q2.instrument;
+    own_level.sell = pos_tag_q2.sell;
+    own_level.price = pos_tag_q2.price;
+  end
+
+  // Keep the terms and levels of held legs. One set serves every group of the lane, because
+  // the group reads it in A + 3 and the next leg 0 arrives no earlier than A + 8.
+  share_t   [HeldMax-1:0] terms_q;
+  stp_leg_t [HeldMax-1:0] levels_q;
+  logic                   terms_write;
 
   assign terms_write = pos_valid_q2 && pos_tag_q2.held;
 
   always_ff @(posedge clk) begin
-    if (terms_write) terms_q[pos_tag_q2.last] <= own;
+    if (terms_write) begin
+      terms_q[pos_tag_q2.last]  <= own;
+      levels_q[pos_tag_q2.last] <= own_level;
+    end
   end
 
-  // Legs of the unit: held legs from their terms and the last leg from this arrival
-  share_t [LegMax-1:0] unit_legs;
-  logic   [LegMax-1:0] unit_valid_legs;
+  // Legs of the unit: held legs from their slots and the last leg from this arrival
+  share_t   [LegMax-1:0] unit_legs;
+  stp_leg_t [LegMax-1:0] unit_levels;
+  logic     [LegMax-1:0] unit_valid_legs;
 
   always_comb begin
     for (int unsigned leg = 0; leg < LegMax; leg++) begin
-      if (leg < HeldMax && LegIndexWidth'(leg) != pos_tag_q2.last) unit_legs[leg] = terms_q[leg];
-      else unit_legs[leg] = own;
+      if (leg < HeldMax && LegIndexWidth'(leg) != pos_tag_q2.last) begin
+        unit_legs[leg]   = terms_q[leg];
+        unit_levels[leg] = levels_q[leg];
+      end else begin
+        unit_legs[leg]   = own;
+        unit_levels[leg] = own_level;
+      end
       unit_valid_legs[leg] = pos_tag_q2.checked && LegIndexWidth'(leg) <= pos_tag_q2.last;
     end
   end
@@ -449,8 +477,38 @@ module mrg_leg_lane
     end
   end
 
+  // Two legs cross when they are on one instrument and opposite sides and the buy is priced
+  // at or above the sell
+  function automatic logic legs_cross(input stp_leg_t first, input stp_leg_t second);
+    logic buy_reaches;
+    buy_reaches = first.sell ? (second.price >= first.price) : (first.price >= second.price);
+    return (first.instrument == second.instrument) && (first.sell != second.sell) && buy_reaches;
+  endfunction
+
+  // Levels of the valid legs and the six pairwise crossings
+  stp_t stp_d;
+
+  always_comb begin
+    stp_d = '0;
+    stp_d.valid = unit_valid_legs;
+    for (int unsigned leg = 0; leg < LegMax; leg++) begin
+      if (unit_valid_legs[leg]) begin
+        stp_d.legs[leg].instrument = unit_levels[leg].instrument;
+        stp_d.legs[leg].sell = unit_levels[leg].sell;
+        stp_d.legs[leg].price = unit_levels[leg].price;
+      end
+      for (int unsigned other = leg + 1; other < LegMax; other++) begin
+        if (unit_valid_legs[leg] && unit_valid_legs[other] &&
+            legs_cross(unit_levels[leg], unit_levels[other])) begin
+          stp_d.cross = 1'b1;
+        end
+      end
+    end
+  end
+
   logic pos_valid_q;
   pos_t pos_q;
+  stp_t stp_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) pos_valid_q <= 1'b0;
@@ -458,11 +516,15 @@ module mrg_leg_lane
   end
 
   always_ff @(posedge clk) begin
-    if (pos_valid_q2 && pos_tag_q2.unit) pos_q <= pos_d;
+    if (pos_valid_q2 && pos_tag_q2.unit) begin
+      pos_q <= pos_d;
+      stp_q <= stp_d;
+    end
   end
 
   assign pos_valid_o = pos_valid_q;
   assign pos_o = pos_q;
+  assign stp_o = stp_q;
 
 `ifndef SYNTHESIS
   // A timeout comes only while a group is open, never with a message
@@ -561,6 +623,29 @@ module mrg_leg_lane
         |-> terms_ready_q[leg] && terms_bank_q[leg] == terms_bank_line_q[1])
     else $error("lane %0d: held terms of leg %0d not its group's at the group's read", LANE, leg);
   end
+
+  // Self-trade legs are the share legs, on the same sides, and zero where not valid
+  a_stp_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) pos_valid_o |-> stp_o.valid == pos_o.valid)
+  else $error("lane %0d: self-trade legs %b, share legs %b", LANE, stp_o.valid, pos_o.valid);
+
+  for (genvar leg = 0; leg < LegMax; leg++) begin : g_stp_check
+    a_stp_side :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pos_valid_o && stp_o.valid[leg] |-> stp_o.legs[leg].sell == pos_o.legs[leg].sell)
+    else $error("lane %0d: self-trade leg %0d on the other side from its share leg", LANE, leg);
+
+    a_stp_idle_leg :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pos_valid_o && !stp_o.valid[leg] |-> stp_o.legs[leg] == '0)
+    else $error("lane %0d: self-trade leg %0d not zero while not valid", LANE, leg);
+  end
+
+  // A crossing needs two valid legs
+  a_stp_cross_legs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pos_valid_o && stp_o.cross |-> $countones(stp_o.valid) >= 2)
+  else $error("lane %0d: crossing flagged with fewer than two legs", LANE);
 `endif
 
 endmodule
