@@ -38,6 +38,8 @@ module tb_mrg_leg
     logic [UnitWidth-1:0] unit_notional;
     logic [QtyWidth-1:0]  qty;
     logic [SecWidth-1:0]  security;
+    logic [InstrWidth-1:0] instrument;
+    logic [PriceWidth-1:0] price;
   } leg_t;
 
   // Scheduled unit, with the reasons a directed step expects
@@ -46,6 +48,7 @@ module tb_mrg_leg
     grp_iss_t  grp;
     lane_res_t lane;
     leg_t      legs[LegMax];
+    stp_commit_t stp;
     int        expect_oid;
     int        expect_leg;
   } unit_t;
@@ -66,6 +69,7 @@ module tb_mrg_leg
     leg_t                legs[LegMax];
     logic [QtyWidth-1:0] remaining[LegMax];
     bit                  done[LegMax];
+    leg_stp_t            stp[LegMax];
   } entry_t;
 
   // Expected report result
@@ -92,6 +96,9 @@ module tb_mrg_leg
   lane_res_t                            iss_lane;
   logic                                 iss_pos_valid;
   pos_lane_t                            iss_pos;
+  logic                                 iss_stp_valid;
+  stp_lane_t                            iss_stp;
+  stp_commit_t                          stp_commit;
   // verilator lint_off UNUSEDSIGNAL
   logic                                 look_valid;
   oid_look_t                            look;
@@ -128,6 +135,8 @@ module tb_mrg_leg
       .iss_lane_i     (iss_lane),
       .iss_pos_valid_i(iss_pos_valid),
       .iss_pos_i      (iss_pos),
+      .iss_stp_valid_i(iss_stp_valid),
+      .iss_stp_i      (iss_stp),
       .bank_req_o     (bank_req),
       .bank_rsp_i     (bank_rsp),
       .alloc_o        (leg_alloc),
@@ -135,6 +144,7 @@ module tb_mrg_leg
       .order_wr_o     (leg_order),
       .commit_valid_i (commit_valid),
       .commit_accept_i(commit_accept),
+      .stp_commit_i   (stp_commit),
       .rpt_req_valid_i(leg_req_valid),
       .rpt_req_i      (leg_req),
       .rpt_rsp_o      (leg_rsp),
@@ -202,6 +212,7 @@ module tb_mrg_leg
   int        outcome_seen    [string];
   int        groups_accepted;
   int        groups_freed;
+  int        stp_seen        [string];
 
   function automatic void fail(string text);
     errors++;
@@ -217,7 +228,23 @@ module tb_mrg_leg
     leg.unit_notional = {16'(rng.range(0, 3)), rng.next32()};
     leg.qty = rng.range(1, 1000);
     leg.security = SecWidth'(rng.range(0, CFG.securities - 1));
+    leg.instrument = InstrWidth'(rng.range(0, CFG.instruments - 1));
+    leg.price = rng.next32();
     return leg;
+  endfunction
+
+  // Level references that the self-trade unit would choose for a unit of count legs. A group
+  // holds a level for every leg or for none, each in the bank of its leg, and no leg at or
+  // past the count holds one. The bank and slot of a leg that holds none are noise.
+  function automatic stp_commit_t random_stp(int count, bit group);
+    stp_commit_t commit;
+    bit held = rng.range(0, 3) != 0;
+    commit = stp_commit_t'({rng.next64(), rng.next64()});
+    for (int leg = 0; leg < LegMax; leg++) begin
+      commit.legs[leg].held = held && (leg < count);
+      if (group && commit.legs[leg].held) commit.legs[leg].bank = StpBankWidth'(leg);
+    end
+    return commit;
   endfunction
 
   function automatic logic [IdWidth-1:0] new_id();
@@ -249,6 +276,7 @@ module tb_mrg_leg
     u.lane = '0;
     u.lane.tick = u.legs[count-1].tick;
     u.lane.unit_notional = u.legs[count-1].unit_notional;
+    u.stp = random_stp(count, 1'b1);
     u.expect_oid = expect_oid;
     u.expect_leg = expect_leg;
     planned[t] = u;
@@ -272,6 +300,7 @@ module tb_mrg_leg
     u.lane = '0;
     u.lane.tick = u.legs[0].tick;
     u.lane.unit_notional = u.legs[0].unit_notional;
+    u.stp = random_stp((kind == KIND_CANCEL) ? 0 : 1, 1'b0);
     u.expect_oid = expect_oid;
     u.expect_leg = (expect_oid == NoDirection) ? NoDirection : RSN_NONE;
     planned[t] = u;
@@ -436,6 +465,7 @@ module tb_mrg_leg
         for (int leg = 0; leg < LegMax; leg++) begin
           e.legs[leg] = u.legs[leg];
           e.remaining[leg] = (leg < e.count) ? u.legs[leg].qty : '0;
+          e.stp[leg] = (u.grp.group && leg < e.count) ? stp_of_leg(u, leg) : '0;
         end
         open[u.iss.id] = e;
         if (u.grp.group) begin
@@ -536,6 +566,31 @@ module tb_mrg_leg
     return pos;
   endfunction
 
+  // Self-trade terms of an issued unit, on the legs that the share terms mark valid
+  function automatic stp_lane_t stp_of(unit_t u, pos_lane_t pos);
+    stp_lane_t stp;
+    stp = stp_lane_t'({filler.next64(), filler.next64(), filler.next64(), filler.next64()});
+    stp.valid = pos.valid;
+    for (int leg = 0; leg < LegMax; leg++) begin
+      if (pos.valid[leg]) begin
+        stp.legs[leg].instrument = u.legs[leg].instrument;
+        stp.legs[leg].sell = u.legs[leg].sell;
+        stp.legs[leg].price = u.legs[leg].price;
+      end
+    end
+    return stp;
+  endfunction
+
+  // Level that the leg record holds for leg j of a group: the reference chosen at the commit
+  // and the leg's instrument
+  function automatic leg_stp_t stp_of_leg(unit_t u, int j);
+    leg_stp_t level;
+    level.held = u.stp.legs[j].held;
+    level.slot = u.stp.legs[j].slot;
+    level.instrument = u.legs[j].instrument;
+    return level;
+  endfunction
+
   // Check the securities of a group's order half at its commit
   function automatic void check_order_write(unit_t u);
     logic [SecWidth-1:0] want;
@@ -544,6 +599,7 @@ module tb_mrg_leg
       return;
     end
     for (int leg = 0; leg < LegMax; leg++) begin
+      leg_stp_t level;
       want = (leg < int'(u.grp.tokens)) ? u.legs[leg].security : '0;
       if (leg_order.order.securities[leg] != want) begin
         fail($sformatf(
@@ -554,7 +610,38 @@ module tb_mrg_leg
              want
              ));
       end
+      level = (leg < int'(u.grp.tokens)) ? stp_of_leg(u, leg) : '0;
+      if (leg_order.order.stp[leg] !== level) begin
+        fail($sformatf(
+             "group ID %h: order write leg %0d level %p, expected %p",
+             u.iss.id,
+             leg,
+             leg_order.order.stp[leg],
+             level
+             ));
+      end
     end
+    stp_seen[$sformatf("write_%0d_legs_%s", u.grp.tokens, u.stp.legs[0].held ? "held" : "free")]++;
+  endfunction
+
+  // Check the levels of a group's record as the report sees it in R + 8, against the open
+  // entry after every commit up to R + 7
+  function automatic void check_record_levels(report_t r);
+    entry_t e;
+    if (!open.exists(r.rpt.id) || !open[r.rpt.id].group) return;
+    e = open[r.rpt.id];
+    for (int leg = 0; leg < LegMax; leg++) begin
+      if (leg_rsp.order.stp[leg] !== e.stp[leg]) begin
+        fail($sformatf(
+             "report on ID %h: record leg %0d level %p, expected %p",
+             r.rpt.id,
+             leg,
+             leg_rsp.order.stp[leg],
+             e.stp[leg]
+             ));
+      end
+    end
+    stp_seen["record_read"]++;
   endfunction
 
   // Drive and check one cycle
@@ -575,6 +662,9 @@ module tb_mrg_leg
     iss_lane = iss_lane_valid ? planned[t-LaneOffset].lane : lane_res_t'(filler.next64());
     iss_pos_valid = planned.exists(t - PosOffset);
     iss_pos = iss_pos_valid ? pos_of(planned[t-PosOffset]) : pos_lane_t'(filler.next64());
+    iss_stp_valid = iss_pos_valid;
+    iss_stp = iss_stp_valid ? stp_of(planned[t-PosOffset], iss_pos) :
+        stp_lane_t'({filler.next64(), filler.next64()});
     rpt_valid = reports.exists(t);
     rpt = rpt_valid ? reports[t].rpt : rpt_iss_t'(filler.next64());
     rpt_leg = rpt_valid ? reports[t].leg : RptLegWidth'(filler.next32());
@@ -592,6 +682,8 @@ module tb_mrg_leg
     end
     commit_valid  = planned.exists(t - IssueToCommit);
     commit_accept = filler.range(1);
+    stp_commit = commit_valid ? planned[t-IssueToCommit].stp :
+        stp_commit_t'({filler.next64(), filler.next64()});
     #0.1;
 
     // Bank request for the group that commits next cycle
@@ -609,6 +701,9 @@ module tb_mrg_leg
     if (int'(free_count) != free_now) begin
       fail($sformatf("LEG_FREE %0d, expected %0d", free_count, free_now));
     end
+
+    // Levels of the record a report reads, a cycle before its commit
+    if (reports.exists(t - MergeToCommit + 1)) check_record_levels(reports[t-MergeToCommit+1]);
 
     // The report commits first
     if (reports.exists(t - MergeToCommit)) begin
@@ -929,6 +1024,9 @@ module tb_mrg_leg
     iss_lane = '0;
     iss_pos_valid = 1'b0;
     iss_pos = '0;
+    iss_stp_valid = 1'b0;
+    iss_stp = '0;
+    stp_commit = '0;
     rpt = '0;
     rpt_leg = '0;
     bank_rsp = '0;
@@ -963,6 +1061,16 @@ module tb_mrg_leg
     foreach (outcome_seen[name]) begin
       $display("tb_mrg_leg: report type/outcome %s seen %0d times", name, outcome_seen[name]);
     end
+    foreach (stp_seen[name]) begin
+      $display("tb_mrg_leg: levels %s seen %0d times", name, stp_seen[name]);
+    end
+    for (int count = LegMin; count <= LegMax; count++) begin
+      if (stp_seen[$sformatf("write_%0d_legs_held", count)] < 10 ||
+          stp_seen[$sformatf("write_%0d_legs_free", count)] < 5) begin
+        fail($sformatf("too few group writes of %0d legs with and without levels", count));
+      end
+    end
+    if (stp_seen["record_read"] < 500) fail("too few reports read the levels of a record");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;

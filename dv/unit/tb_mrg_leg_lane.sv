@@ -6,8 +6,9 @@
 // the unit strobe and its k in A + 1, pace in A + 2, the lane result of each unit in A + 6
 // (lowest leg reason of a group, LEG_SEQUENCE for broken and timeout units), the exact
 // 65-bit held totals and sides of a group, the held legs read back through the bank
-// port at a commit between A + 11 and A + 14, requested in the cycle before, and the share
-// terms of each unit in A + 4 from the security given in A + 2 and its limits in A + 3.
+// port at a commit between A + 11 and A + 14, requested in the cycle before, the share
+// terms of each unit in A + 4 from the security given in A + 2 and its limits in A + 3, and
+// the self-trade terms and crossing flag of each unit in A + 4.
 
 `timescale 1ns / 1ps
 
@@ -48,6 +49,7 @@ module tb_mrg_leg_lane;
   sec_lim_t      sec_rsp;
   logic          pos_valid;
   pos_lane_t     pos;
+  stp_lane_t     stp;
 
   mrg_leg_lane #(
       .LANE(0)
@@ -74,7 +76,8 @@ module tb_mrg_leg_lane;
       .security_i     (security),
       .sec_rsp_i      (sec_rsp),
       .pos_valid_o    (pos_valid),
-      .pos_o          (pos)
+      .pos_o          (pos),
+      .stp_o          (stp)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -89,6 +92,8 @@ module tb_mrg_leg_lane;
     logic [IdWidth-1:0] id;
     bit          sell;
     logic [QtyWidth-1:0] qty;
+    logic [InstrWidth-1:0] instrument;
+    logic [PriceWidth-1:0] price;
     bit          fault;  // a receive reason: kind none
   } event_t;
 
@@ -147,6 +152,7 @@ module tb_mrg_leg_lane;
   exp_pace_t exp_pace[int unsigned];
   exp_bank_t exp_bank_rd[int unsigned];
   pos_lane_t exp_pos[int unsigned];
+  stp_lane_t exp_stp[int unsigned];
   logic [SecWidth-1:0] drive_sec[int unsigned];
   sec_lim_t  drive_lim[int unsigned];
 
@@ -160,6 +166,15 @@ module tb_mrg_leg_lane;
 
   int unsigned errors;
   int unsigned units_seen[string];
+
+  // Pair patterns that the self-trade terms must have met, each of the six leg pairs crossing
+  // on its own among them
+  string stp_patterns[] = '{
+      "stp_other_instrument", "stp_same_side", "stp_same_side_equal", "stp_cross_above",
+      "stp_cross_equal", "stp_apart", "stp_cross_buy_first", "stp_cross_sell_first",
+      "stp_group_cross", "stp_group_clear", "stp_only_pair_01", "stp_only_pair_02",
+      "stp_only_pair_03", "stp_only_pair_12", "stp_only_pair_13", "stp_only_pair_23"
+  };
   int unsigned cycle;
 
   function automatic logic [ReasonWidth-1:0] lowest(input logic [ReasonWidth-1:0] a,
@@ -234,6 +249,47 @@ module tb_mrg_leg_lane;
     return p;
   endfunction
 
+  // Self-trade terms of a unit whose legs are all checked. Two legs cross when they are on
+  // one instrument and opposite sides and the buy leg's price is at or above the sell leg's.
+  function automatic stp_lane_t stp_terms(input held_leg_t legs[$]);
+    stp_lane_t t = '0;
+    int unsigned crossing_pairs = 0;
+    string last_pair;
+    foreach (legs[j]) begin
+      t.valid[j] = 1'b1;
+      t.legs[j].instrument = legs[j].ev.instrument;
+      t.legs[j].sell = legs[j].ev.sell;
+      t.legs[j].price = legs[j].ev.price;
+    end
+    foreach (legs[j]) begin
+      foreach (legs[i]) begin
+        if (i > j) begin
+          event_t buy;
+          event_t sell;
+          string pattern;
+          buy = legs[j].ev.sell ? legs[i].ev : legs[j].ev;
+          sell = legs[j].ev.sell ? legs[j].ev : legs[i].ev;
+          if (legs[i].ev.instrument != legs[j].ev.instrument) pattern = "other_instrument";
+          else if (legs[i].ev.sell == legs[j].ev.sell)
+            pattern = (legs[i].ev.price == legs[j].ev.price) ? "same_side_equal" : "same_side";
+          else if (buy.price > sell.price) pattern = "cross_above";
+          else if (buy.price == sell.price) pattern = "cross_equal";
+          else pattern = "apart";
+          if (pattern == "cross_above" || pattern == "cross_equal") begin
+            t.cross = 1'b1;
+            crossing_pairs++;
+            last_pair = $sformatf("stp_only_pair_%0d%0d", j, i);
+            units_seen[legs[j].ev.sell ? "stp_cross_sell_first" : "stp_cross_buy_first"]++;
+          end
+          units_seen[{"stp_", pattern}]++;
+        end
+      end
+    end
+    if (crossing_pairs == 1) units_seen[last_pair]++;
+    if (legs.size() > 1) units_seen[t.cross ? "stp_group_cross" : "stp_group_clear"]++;
+    return t;
+  endfunction
+
   // Apply one arrival to the model and record what the DUT must do. c is A + 1.
   task automatic model_arrival(input event_t ev, input cres_t r, input share_in_t sh,
                                input int unsigned c, output bit is_unit, output exp_unit_t u);
@@ -243,6 +299,7 @@ module tb_mrg_leg_lane;
     exp_res_t er;
     exp_pace_t ep;
     pos_lane_t epos;
+    stp_lane_t estp;
     ord_kind_e kind;
 
     is_unit = 1'b1;
@@ -251,6 +308,7 @@ module tb_mrg_leg_lane;
            buy_held: 0, sell_held: 0};
     ep = '{open: 0, k: 1};
     epos = '0;
+    estp = '0;
     kind = kind_of(ev);
 
     if (ev.is_timeout) begin
@@ -284,6 +342,7 @@ module tb_mrg_leg_lane;
             held_leg_t single[$];
             single.push_back('{ev: ev, res: r, sh: sh});
             epos = share_terms(single);
+            estp = stp_terms(single);
             units_seen["pos_single"]++;
           end
         end
@@ -327,6 +386,7 @@ module tb_mrg_leg_lane;
             held_leg_t legs[$] = m_held;
             legs.push_back('{ev: ev, res: r, sh: sh});
             epos = share_terms(legs);
+            estp = stp_terms(legs);
             units_seen["pos_group"]++;
             foreach (legs[j]) begin
               foreach (legs[i]) begin
@@ -361,13 +421,32 @@ module tb_mrg_leg_lane;
       drive_sec[c+1] = sh.security;
       drive_lim[c+2] = sh.limits;
     end
-    if (is_unit) exp_pos[c+3] = epos;
+    if (is_unit) begin
+      exp_pos[c+3] = epos;
+      exp_stp[c+3] = estp;
+    end
   endtask
 
   // ---------------------------------------------------------------------------------------
   // Scenario generator
 
   event_t plan[$];
+
+  // Few instruments and prices, so that legs of a group often meet, and the edges of the range
+  function automatic logic [InstrWidth-1:0] random_instrument();
+    int unsigned pick = rng.range(9);
+    if (pick < 7) return InstrWidth'(rng.range(1));
+    if (pick == 7) return '1;
+    return InstrWidth'(rng.next32());
+  endfunction
+
+  function automatic logic [PriceWidth-1:0] random_price();
+    int unsigned pick = rng.range(9);
+    if (pick < 6) return PriceWidth'(1000 + rng.range(2));
+    if (pick == 6) return 32'h7FFF_FFFF + PriceWidth'(rng.range(1));
+    if (pick == 7) return 32'hFFFF_FFFF - PriceWidth'(rng.range(1));
+    return PriceWidth'(rng.next32());
+  endfunction
 
   function automatic event_t base_leg(input int unsigned index, input int unsigned count,
                                       input logic [SessWidth-1:0] session,
@@ -383,6 +462,8 @@ module tb_mrg_leg_lane;
     ev.id = id;
     ev.sell = rng.range(1);
     ev.qty = QtyWidth'(rng.next32());
+    ev.instrument = random_instrument();
+    ev.price = random_price();
     ev.fault = rng.range(29) == 0;
     return ev;
   endfunction
@@ -548,6 +629,22 @@ module tb_mrg_leg_lane;
       exp_pos.delete(cycle);
     end else if (pos_valid) fail("share terms without a unit three cycles earlier");
 
+    // Self-trade terms of a unit in A + 4, beside its share terms
+    if (exp_stp.exists(cycle)) begin
+      stp_lane_t es = exp_stp[cycle];
+      if (pos_valid) begin
+        if (stp.valid !== es.valid)
+          fail($sformatf("self-trade legs %b, expected %b", stp.valid, es.valid));
+        if (stp.cross !== es.cross)
+          fail($sformatf("crossing flag %b, expected %b for %p", stp.cross, es.cross, es));
+        for (int unsigned j = 0; j < LegMax; j++) begin
+          if (es.valid[j] && stp.legs[j] !== es.legs[j])
+            fail($sformatf("self-trade leg %0d %p, expected %p", j, stp.legs[j], es.legs[j]));
+        end
+      end
+      exp_stp.delete(cycle);
+    end
+
     // A group is open from A + 1 of its leg 0 up to and including the arrival A of its unit.
     // This cycle is A + 1 of the event driven in it, which the model has already applied.
     if (open !== (arrived ? m_open : open_before))
@@ -575,7 +672,7 @@ module tb_mrg_leg_lane;
 
     while (cycle < MaxCycles && (scenarios_done < Scenarios || plan.size() != 0 ||
                                  exp_res.size() != 0 || exp_bank_rd.size() != 0 ||
-                                 exp_pos.size() != 0)) begin
+                                 exp_pos.size() != 0 || exp_stp.size() != 0)) begin
       @(negedge clk);
       cycle++;
       drive_idle();
@@ -640,7 +737,8 @@ module tb_mrg_leg_lane;
               msg.account = ev.account;
               msg.id = ev.id;
               msg.qty = ev.qty;
-              msg.price = 32'(rng.next32());
+              msg.instrument = ev.instrument;
+              msg.price = ev.price;
               msg.raw = {rng.next64(), rng.next64(), rng.next64(), rng.next64()};
               leg.leg = ev.mtype == 8'h04;
               leg.index = LegIndexWidth'(ev.index);
@@ -669,6 +767,12 @@ module tb_mrg_leg_lane;
         units_seen["pos_both_sides"] < 50 || units_seen["plan_reason_held"] < 10 ||
         units_seen["plan_reason_outranked"] < 10)
       fail("too few units of some kind");
+    foreach (stp_patterns[k]) begin
+      if (units_seen[stp_patterns[k]] < 20) begin
+        fail($sformatf("only %0d units of self-trade pattern %s", units_seen[stp_patterns[k]],
+                       stp_patterns[k]));
+      end
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

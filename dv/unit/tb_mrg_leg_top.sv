@@ -230,6 +230,37 @@ module tb_mrg_leg_top;
     return r;
   endfunction
 
+  // Self-trade terms that lane 0 must give each unit: every leg of a checked new order,
+  // replace or group, and a crossing for two legs on one instrument and opposite sides with
+  // the buy at or above the sell. A sequence fault or a receive reason leaves no leg valid.
+  stp_lane_t exp_stp[$];
+  int unsigned stp_checked;
+  int unsigned stp_crossed;
+
+  function automatic stp_lane_t stp_of_unit(input int unsigned reason);
+    stp_lane_t t = '0;
+    if (reason == RSN_LEG_SEQUENCE || reason == RSN_FIELD) return t;
+    foreach (unit_msgs[j]) begin
+      raw_t raw;
+      raw = plan[unit_msgs[j]].raw;
+      if (raw[7:0] != 8'h01 && raw[7:0] != 8'h03 && raw[7:0] != 8'h04) return '0;
+      t.valid[j] = 1'b1;
+      t.legs[j].sell = raw[8];
+      t.legs[j].instrument = raw[63:48];
+      t.legs[j].price = raw[95:64];
+    end
+    for (int j = 0; j < LegMax; j++) begin
+      for (int i = j + 1; i < LegMax; i++) begin
+        if (t.valid[i] && t.valid[j] && t.legs[i].instrument == t.legs[j].instrument &&
+            t.legs[i].sell != t.legs[j].sell &&
+            (t.legs[j].sell ? t.legs[i].price >= t.legs[j].price :
+                              t.legs[j].price >= t.legs[i].price))
+          t.cross = 1'b1;
+      end
+    end
+    return t;
+  endfunction
+
   // Lane model state: previous arrival and its k, messages of the open unit
   int unsigned prev_arrival;
   int unsigned prev_k;
@@ -243,6 +274,7 @@ module tb_mrg_leg_top;
       errors++;
       $error("bench: unit of %0d messages planned with k %0d", unit_msgs.size(), k);
     end
+    exp_stp.push_back(stp_of_unit(reason));
     foreach (unit_msgs[i]) begin
       out_exp_t e;
       e.first_beat = a + PassLatency + 4 * i;
@@ -356,6 +388,29 @@ module tb_mrg_leg_top;
     cycle++;
   end
 
+  // Self-trade terms of lane 0 in A + 4 of each unit
+  always @(posedge clk) begin
+    stp_lane_t got;
+    stp_lane_t want;
+    if (rst_n && u_dut.g_lane[0].u_leg_lane.pos_valid_o) begin
+      got = u_dut.g_lane[0].u_leg_lane.stp_o;
+      if (exp_stp.size() == 0) begin
+        fail("self-trade terms for no unit");
+      end else begin
+        want = exp_stp.pop_front();
+        if (got.valid !== want.valid || got.cross !== want.cross)
+          fail($sformatf("self-trade legs %b cross %b, expected %b %b", got.valid, got.cross,
+                         want.valid, want.cross));
+        for (int j = 0; j < LegMax; j++) begin
+          if (want.valid[j] && got.legs[j] !== want.legs[j])
+            fail($sformatf("self-trade leg %0d %p, expected %p", j, got.legs[j], want.legs[j]));
+        end
+        stp_checked++;
+        if (want.cross) stp_crossed++;
+      end
+    end
+  end
+
   // Order driver: beats back to back, advanced on tready
   always @(negedge clk) begin
     if (started && msg_index < plan.size()) begin
@@ -396,6 +451,8 @@ module tb_mrg_leg_top;
     beat_index = 0;
     units_done = 0;
     outcomes_checked = 0;
+    stp_checked = 0;
+    stp_crossed = 0;
     out_beat = '{0, 0};
 
     #0.5 rst_n = 0;
@@ -434,6 +491,10 @@ module tb_mrg_leg_top;
       add(order(8'h04, j % 2, j, 4, 1 + j % 2, 1000 * (1 + j % 2), 10 + j, 700), 0, j < 3,
           j == 3 ? 4 : 0, 1, 0);
     end
+    // Two legs on one instrument and opposite sides at one price cross each other, which an
+    // account with no self-trade group may still send
+    add(order(8'h04, 0, 0, 2, 1, 1000, 10, 800), 0, 1, 0, 1, 0);
+    add(order(8'h04, 1, 1, 2, 1, 1000, 10, 800), 0, 0, 2, 1, 0);
     add(order(8'h02, 0, 0, 0, 1, 0, 0, 200), 0, 0, 1, 1, 0);
 
     pause_left = 0;
@@ -447,6 +508,10 @@ module tb_mrg_leg_top;
     $display("units %0d, outcomes checked %0d of %0d messages", units_done, outcomes_checked,
              plan.size());
     if (outcomes_checked != plan.size()) fail("not every message got its outcome");
+    $display("self-trade terms checked for %0d units, %0d of them crossing", stp_checked,
+             stp_crossed);
+    if (exp_stp.size() != 0 || stp_checked != units_done || stp_crossed != 1)
+      fail("self-trade terms not given once for every unit");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
