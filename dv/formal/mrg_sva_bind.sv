@@ -25,6 +25,7 @@ bind mrg_dec mrg_sva_dec #(
     .expo_reason_i   (expo_reason_i),
     .leg_reason_i    (leg_reason_i),
     .pos_reason_i    (pos_reason_i),
+    .stp_reason_i    (stp_reason_i),
     .commit_valid_o  (commit_valid_o),
     .commit_accept_o (commit_accept_o),
     .cnt_reason_o    (cnt_reason_o),

@@ -37,6 +37,7 @@ module mrg_sva_dec
     input logic [ReasonWidth-1:0] expo_reason_i,
     input logic [ReasonWidth-1:0] leg_reason_i,
     input logic [ReasonWidth-1:0] pos_reason_i,
+    input logic [ReasonWidth-1:0] stp_reason_i,
     input logic                   commit_valid_o,
     input logic                   commit_accept_o,
     input logic [ReasonWidth-1:0] cnt_reason_o,
@@ -313,7 +314,7 @@ module mrg_sva_dec
       at = stage_ref[CommitOffset];
       if (stage_valid[CommitOffset] && units[at.lane].exists(at.seq)) begin
         final_reason = commit_reason_of(exp_commit_base, oid_reason_i, thr_reason_i,
-                                        expo_reason_i, leg_reason_i, pos_reason_i);
+                                        expo_reason_i, leg_reason_i, pos_reason_i, stp_reason_i);
         for (int unsigned m = 0; m < units[at.lane][at.seq].k; m++) begin
           if (records[at.lane].exists(units[at.lane][at.seq].first + m)) begin
             records[at.lane][units[at.lane][at.seq].first + m].final_reason = final_reason;
@@ -394,17 +395,21 @@ module mrg_sva_dec
     expect_next();
   end
 
-  // Commit reason: the lowest failing reason, with the exposure and share reasons dropped for
-  // a replace of a group. The unit reasons are arguments, so an assertion passes sampled values.
+  // Commit reason: the lowest failing reason, with the exposure, share and self-trade reasons
+  // dropped for a replace of a group. The unit reasons are arguments, so an assertion passes sampled values.
   function automatic logic [ReasonWidth-1:0] commit_reason_of(
       input logic [ReasonWidth-1:0] base, input logic [ReasonWidth-1:0] oid,
       input logic [ReasonWidth-1:0] thr, input logic [ReasonWidth-1:0] expo,
-      input logic [ReasonWidth-1:0] leg, input logic [ReasonWidth-1:0] pos);
+      input logic [ReasonWidth-1:0] leg, input logic [ReasonWidth-1:0] pos,
+      input logic [ReasonWidth-1:0] stp);
     logic [ReasonWidth-1:0] expo_kept;
     logic [ReasonWidth-1:0] pos_kept;
+    logic [ReasonWidth-1:0] stp_kept;
     expo_kept = (oid == RSN_GROUP_REPLACE) ? RSN_NONE : expo;
     pos_kept = (oid == RSN_GROUP_REPLACE) ? RSN_NONE : pos;
-    return lowest(lowest(base, oid), lowest(thr, lowest(expo_kept, lowest(leg, pos_kept))));
+    stp_kept = (oid == RSN_GROUP_REPLACE) ? RSN_NONE : stp;
+    return lowest(lowest(lowest(base, oid), lowest(thr, lowest(expo_kept, lowest(leg, pos_kept)))),
+                  stp_kept);
   endfunction
 
   // Report how much was checked
@@ -458,7 +463,7 @@ module mrg_sva_dec
   a_commit_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_valid_o |-> cnt_reason_o == commit_reason_of(
-      exp_commit_base, oid_reason_i, thr_reason_i, expo_reason_i, leg_reason_i, pos_reason_i) &&
+      exp_commit_base, oid_reason_i, thr_reason_i, expo_reason_i, leg_reason_i, pos_reason_i, stp_reason_i) &&
       commit_accept_o == (cnt_reason_o == '0))
   else $error("mrg_sva_dec: commit outcome is not the lowest failing reason");
 

@@ -212,7 +212,9 @@
         RegSecMaxLongLo,
         RegSecMaxLongHi,
         RegSecMaxShortLo,
-        RegSecMaxShortHi
+        RegSecMaxShortHi,
+        RegAccStp,
+        RegStpIndex
     };
     int unmapped[] = '{
         'h0030,
@@ -221,11 +223,12 @@
         'h0102,
         'h0120,
         'h0204,
-        'h0234,
+        'h0238,
         'h0324,
         'h0410,
         'h0538,
-        'h0600,
+        'h0608,
+        'h0650,
         'h0800,
         'h1400,
         'h2000,
