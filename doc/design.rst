@@ -690,9 +690,9 @@ Limit-up and limit-down plan
    * - ``U + 1``
      - Select the message's fields or the table's, fraction ``a + e * s`` as one carry-save sum and one addition, saturation
    * - ``U + 2``
-     - Two partial products of ``P * f``, and ``P - m`` and ``P + m`` beside them
+     - Four partial products of ``P * f`` (16 by 8 bits), and ``P - m`` and ``P + m`` beside them
    * - ``U + 3``
-     - Sum of the partial products with the rounding half, ``r``
+     - One carry-save step of three terms and one 48-bit addition, ``r``
    * - ``U + 4``
      - ``P - r`` and ``P + r`` beside the compare of ``r`` with ``m``, then the select and the saturation
    * - ``U + 5`` to ``U + 34``
@@ -700,7 +700,7 @@ Limit-up and limit-down plan
 
 No stage holds two carry chains in series. The compare that picks ``m`` runs beside the two sums that use ``r``, and the two sums that use ``m`` were formed a cycle earlier, so the last stage is one 33-bit carry chain and a select.
 
-The status table is a RAM of ``instruments`` words of 38 bits, built from 16 register files of 128x64 in the small build and 128 in the large build, and from flops in the reduced build. The result of ``U + 4`` is padded by 29 register stages that hold only the valid bit, the instrument index and the plan entry. The fraction sum is formed as one 4:2 carry-save step and a 19-bit addition, and the rounding half sits in the zero low bits of the shifted high partial product, so the sum of ``U + 3`` is a single two-operand addition.
+The status table is a RAM of ``instruments`` words of 38 bits, built from 16 register files of 128x64 in the small build and 128 in the large build, and from flops in the reduced build. The result of ``U + 4`` is padded by 29 register stages that hold only the valid bit, the instrument index and the plan entry. The fraction sum is formed as one 4:2 carry-save step and a 19-bit addition, and ``mrg_vol_var`` takes only the state fields that it reads, while ``mrg_vol`` carries the class record beside it. In ``U + 3`` the two outer products share one term, and the rounding half sits in the zero low bits of the shifted high-by-low product, so the stage is one carry-save step and one 48-bit addition.
 
 ``mrg_ref`` keeps the plan entry (state, low and high, 67 bits) in one more table per order lane. It is written from ``plan_wr`` in the band write's cycle and cleared by the same initialization sweep, so the initialization takes no longer, and it is read with the band in ``A + 1``. ``mrg_collar`` registers the plan entry and the ``PLAN_REQUIRED`` flag with the instrument record in ``A + 3``, registers the two compares of the price with the plan edges in ``A + 4`` beside the tick products with nothing in series, ranks the plan reason into ``A + 5``, and gives it to the lane reason in ``A + 6`` when no lower code fails. ``HALTED``, ``LIMIT_UP`` and ``LIMIT_DOWN`` therefore rank after ``MAX_NOTIONAL``, and the lowest code still wins. The lane part of ``mrg_leg``, the serializer and the counters take the three codes as they take every other reason.
 

@@ -200,7 +200,7 @@ At the end of a run the testbench prints the cycles it checked and the lane cycl
 Cover points
 ------------
 
-``mrg_tb_cover`` is instantiated in ``tb_mrg`` and watches the ports only. It decodes every message from the field layout of the specification, keeps its own copy of the registers from the AXI4-Lite writes it sees, and follows the warm-up count of every instrument from the trades. It takes two values from the model: the exposure of an account at an account commit and the share totals of a security at a security commit, which decide whether a limit was set below current exposure.
+``mrg_tb_cover`` is instantiated in ``tb_mrg`` and watches the ports, except for the plan points named below. It decodes every message from the field layout of the specification, keeps its own copy of the registers from the AXI4-Lite writes it sees, and follows the warm-up count of every instrument from the trades. It takes two values from the model: the exposure of an account at an account commit and the share totals of a security at a security commit, which decide whether a limit was set below current exposure.
 
 Each cover point is a ``cover property`` with a label that starts with ``cp_``. At the end of a run the testbench prints the hits of every point under ``Cover points (hits):`` and closes with ``Cover points hit: H of N``. A point that needs more lanes than the build has is printed as ``n/a in this build``. Under Verilator the same properties are counted by ``--coverage-user`` and go into the coverage data of ``make coverage``, whose summary keeps only the points of ``rtl/``.
 
@@ -851,7 +851,7 @@ Each directed plan test except ``luld_race`` and ``luld_band`` fails with an ``i
 
 ``luld_malformed`` reads a count above 7 as malformed in every state, following the list of malformed statuses in the specification, although the count is a field that ``CONTINUOUS`` and ``HALTED`` do not use.
 
-``mrg_tb_cover`` holds these cover points for the plan. The points of the plan state at an order's check and of a re-band write take their facts from the testbench, which learns them from the model's plan writes, because the ports do not show the plan entry.
+``mrg_tb_cover`` holds these cover points for the plan. The points of the plan state at an order's check are cover properties of ``mrg_collar`` and the point of a re-band write in auction one of ``mrg_luld``, because the ports do not show the plan entry. ``mrg_tb_cover`` counts them from the same signals of those units, so that each test can require them.
 
 .. list-table::
    :header-rows: 1
