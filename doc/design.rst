@@ -700,11 +700,11 @@ Limit-up and limit-down plan
 
 No stage holds two carry chains in series. The compare that picks ``m`` runs beside the two sums that use ``r``, and the two sums that use ``m`` were formed a cycle earlier, so the last stage is one 33-bit carry chain and a select.
 
-The status table is a RAM of ``instruments`` words of 38 bits, built from 16 register files of 128x64 in the small build and 128 in the large build, and from flops in the reduced build. The result of ``U + 4`` is padded by 29 register stages that hold only the valid bit, the instrument index and the plan entry. The fraction sum is formed as one 4:2 carry-save step and a 19-bit addition, and ``mrg_vol_var`` takes only the state fields that it reads, while ``mrg_vol`` carries the class record beside it. In ``U + 3`` the two outer products share one term, and the rounding half sits in the zero low bits of the shifted high-by-low product, so the stage is one carry-save step and one 48-bit addition.
+The status table is a RAM of ``instruments`` words of 38 bits, built from 16 register files of 128x64 in the small build and 128 in the large build, and from flops in the reduced build. The result of ``U + 4`` is padded by 29 register stages that hold only the valid bit, the instrument index and the plan entry. The fraction sum is formed as one 4:2 carry-save step and a 19-bit addition. In ``U + 3`` the two outer products share one term, and the rounding half sits in the zero low bits of the shifted high-by-low product, so the stage is one carry-save step and one 48-bit addition.
 
 ``mrg_ref`` keeps the plan entry (state, low and high, 67 bits) in one more table per order lane. It is written from ``plan_wr`` in the band write's cycle and cleared by the same initialization sweep, so the initialization takes no longer, and it is read with the band in ``A + 1``. ``mrg_collar`` registers the plan entry and the ``PLAN_REQUIRED`` flag with the instrument record in ``A + 3``, registers the two compares of the price with the plan edges in ``A + 4`` beside the tick products with nothing in series, ranks the plan reason into ``A + 5``, and gives it to the lane reason in ``A + 6`` when no lower code fails. ``HALTED``, ``LIMIT_UP`` and ``LIMIT_DOWN`` therefore rank after ``MAX_NOTIONAL``, and the lowest code still wins. The lane part of ``mrg_leg``, the serializer and the counters take the three codes as they take every other reason.
 
-The lane receiver of ``mrg_vol`` checks the status fields of beat 0 with the header and the published edges with the price beat, and delivers them with the message. A status operation goes through the read-modify-write pipeline of ``mrg_vol`` to set or clear the gap flag, and leaves no result for ``mrg_band``. The state word carries the gap flag (165 bits). A trade takes ``last_valid`` from the gap before it: the scan in ``U + 1`` forwards the gap of the youngest status in flight, and when no status in flight precedes the youngest trade, that trade's ``last_valid`` is taken in ``U + 2`` as the inverse of the stored gap.
+The lane receiver of ``mrg_vol`` checks the status fields of beat 0 with the header and the published edges with the price beat, and delivers them with the message. A status operation goes through the read-modify-write pipeline of ``mrg_vol`` to set or clear the gap flag, and leaves no result for ``mrg_band``. The state word carries the gap flag (165 bits). A trade takes ``last_valid`` from the gap before it: the scan in ``U + 1`` forwards the gap of the youngest status in flight, and when no status in flight precedes the youngest trade, that trade's ``last_valid`` is taken in ``U + 2`` as the inverse of the stored gap. The variance stage ``mrg_vol_var`` takes only the state fields that it reads and returns its result as separate fields, and ``mrg_vol`` carries the class record beside it in seven registers, so the class fields never pass through the variance stage.
 
 ``mrg_cfg`` stages ``PLAN_REQUIRED`` (``INS_FLAGS`` bit 2) with the instrument record and the three ``CLS_AUC_`` registers with the class record, so they reach ``class_tab`` with the rest of the class. Counters 14 and 15 count the status strobes of ``mrg_vol``, and ``REJECT_c`` runs to ``c = 28``. ``mrg_luld`` clears its status table in ``instruments`` cycles beside the other tables, and its ``init_done_o`` joins the block's initialization, so the initialization bound is unchanged. The class record is 128 bits wide with the auction fields, which puts 2,048 flops in the class table of ``mrg_cfg_stage`` and 4,096 in the two copies inside ``mrg_vol``.
 
