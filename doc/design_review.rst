@@ -255,4 +255,27 @@ The architecture of the plan bands was reviewed in the same way before its desig
      - ``P - m`` and ``P + m`` are formed beside the product, and the compare runs beside ``P - r`` and ``P + r``, so the last stage is one carry chain and a select.
      - ``make synth`` (the plan path in the timing report)
 
+   * - 35
+     - Single orders claimed the lowest bank first while leg ``j`` may use bank ``j`` only. An account with a buy at 50 and a sell at 52 on one instrument, bank 0 full, sent a pair whose leg 0 buys that instrument at 51, and the group failed ``STP_LEVELS`` with six of eight slots free.
+     - high
+     - Single orders and replaces join a live slot with their tag in any bank, or else claim in the bank with the most free slots, the highest bank on ties. The specification states the capacity per instrument and per leg bank.
+     - ``stp_levels`` (the ninth level rejected, a level freed by a cancel and claimed again, leg 0 still finding room after single orders fill six slots, a leg whose own bank is full while others have room), ``tb_mrg_stp``
+   * - 36
+     - A quantity-only replace at an unchanged price joined its own level (count 2), and a full fill before the replaced report removed one reference per slot, so the slot kept a count of 1 for good and blocked every crossing sell of the group at that price.
+     - medium
+     - A report removes an amount of 0 to 2 per slot, forwarded by amount through the report-half read-modify-write.
+     - ``stp_same_price`` (a replace at an unchanged price, then a full fill and a cancel before the replaced report, the slot freed and claimed again), ``tb_mrg_oid``, ``tb_mrg_stp`` (a removal of 2)
+   * - 37
+     - Removing every reference at a full fill, cancel or reject removed leg 1's level at a full fill of leg 0 while leg 1 still rested, and removed a single order's levels at a cancel reject while the order was live. A sell of the group at leg 1's price then passed.
+     - medium
+     - References are a function of the entry's fields (live term, pending term while a replace is pending, legs not done), and every report removes those held before it and not after it.
+     - ``stp_removal`` (a cancel reject then a crossing order, a fill of one leg with a crossing order on the other leg's level), ``tb_mrg_oid``
+   * - 38
+     - Moving an account from group 1 to 2 while its buy at 50 rested let its own sell at 50 pass, checked against group 2 only. Moving from 0 to 1 and then replacing made the replaced report remove a reference that the old term never held.
+     - medium
+     - The account record holds a previous group, checked beside the current one until software clears it. Each term and leg records whether it holds a reference.
+     - ``stp_move`` (an account moved to another group and to group 0 with orders open, its own crossing order rejected, the previous group then cleared, and an account moved from group 0 into a group followed by a replace and its replaced report), ``tb_mrg_oid``
+
 The review found these to hold: visibility of a plan entry at ``A >= U + 34``, within 41 cycles of the status's last beat, the status table without forwarding, one write per table per cycle, the gap flag forwarded through the volatility pipeline in consecutive cycles and from two lanes in one cycle, the sweep bound and no market-data backpressure, the fraction and product stages, the pass latency of 20 with reason codes up to 28, and the memory figures.
+
+The review of self-trade prevention (rows 35 to 38) found these to hold: the forwarding of every order commit between the read and the commit with only the commit of ``C - 1`` selected in the loop, the claim that sets the added count to the removed count plus one, the report visibility at ``I >= R + 16``, one write per bank per commit and per report, the pass latency of 20 with reason codes up to 30, and the memory figures.
