@@ -278,4 +278,4 @@ The architecture of the plan bands was reviewed in the same way before its desig
 
 The review found these to hold: visibility of a plan entry at ``A >= U + 34``, within 41 cycles of the status's last beat, the status table without forwarding, one write per table per cycle, the gap flag forwarded through the volatility pipeline in consecutive cycles and from two lanes in one cycle, the sweep bound and no market-data backpressure, the fraction and product stages, the pass latency of 20 with reason codes up to 28, and the memory figures.
 
-The review of self-trade prevention (rows 35 to 38) found these to hold: the forwarding of every order commit between the read and the commit with only the commit of ``C - 1`` selected in the loop, the claim that sets the added count to the removed count plus one, the report visibility at ``I >= R + 16``, one write per bank per commit and per report, the pass latency of 20 with reason codes up to 30, and the memory figures.
+The review of self-trade prevention (rows 35 to 38) found these to hold: a replace that names another instrument already fails ``MISMATCH``, because the entry records the instrument, the memory figures (about 30 Mbit of order halves and 12.5 Mbit of report halves in the large build, 4.8 Mbit in the small) and the count widths (19 bits large, 16 small), one write per bank copy per cycle for commits and reports, the claim rule under the visibility rule of reports, four lanes and back-to-back commits on one instrument with both outcomes of the previous commit prepared, the loop depth with an OR and a select, the pass latency of 20, and kill, table full, groups rejected by another check and a replace reject after a fill.
