@@ -28,35 +28,35 @@ module mrg_leg
     output logic init_done_o,
 
     // Order stream
-    input  logic                        iss_valid_i,
+    input  logic                          iss_valid_i,
     // verilator lint_off UNUSEDSIGNAL
     // A group record takes only the last leg's lane, side, quantity, ID, tick size and unit
     // notional. The other fields belong to the other units of the commit.
-    input  iss_t                        iss_i,
-    input  grp_t                        grp_iss_i,
-    input  lane_t                       iss_lane_i,
+    input  iss_t                          iss_i,
+    input  grp_t                          grp_iss_i,
+    input  lane_t                         iss_lane_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                        iss_pos_valid_i,
+    input  logic                          iss_pos_valid_i,
     // verilator lint_off UNUSEDSIGNAL
     // The record takes only the securities of the legs, the share terms belong to the position
     // unit.
-    input  pos_t                        iss_pos_i,
+    input  pos_t                          iss_pos_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                        iss_stp_valid_i,
+    input  logic                          iss_stp_valid_i,
     // verilator lint_off UNUSEDSIGNAL
     // The record takes only the instruments of the legs. Sides, prices and the crossing flag
     // belong to the self-trade unit.
-    input  stp_lane_t                   iss_stp_i,
+    input  stp_lane_t                     iss_stp_i,
     // verilator lint_on UNUSEDSIGNAL
-    output bank_req_t                   bank_req_o,
-    input  bank_rsp_t                   bank_rsp_i,
-    output alloc_t                      alloc_o,
-    output logic      [ReasonWidth-1:0] reason_o,
-    output order_wr_t                   order_wr_o,
-    input  logic                        commit_valid_i,
-    input  logic                        commit_accept_i,
+    output bank_req_t                     bank_req_o,
+    input  bank_rsp_t                     bank_rsp_i,
+    output alloc_t                        alloc_o,
+    output logic        [ReasonWidth-1:0] reason_o,
+    output order_wr_t                     order_wr_o,
+    input  logic                          commit_valid_i,
+    input  logic                          commit_accept_i,
     // The bank of a leg's level is its index, so only the assertions read it.
-    input  stp_commit_t                 stp_commit_i,
+    input  stp_commit_t                   stp_commit_i,
 
     // Report stream
     input  logic       rpt_req_valid_i,

@@ -354,10 +354,10 @@ module mrg_leg_lane
 
   // Arrival carried from A + 1 to its share terms in A + 3
   typedef struct packed {
-    logic                     unit;     // completes a unit, whose terms leave in A + 4
-    logic                     held;     // a held leg, whose terms wait for its group
-    logic                     checked;  // a new order, replace or group with no receive reason
-    logic [LegIndexWidth-1:0] last;     // slot of a held leg, or the unit's last leg
+    logic                     unit;        // completes a unit, whose terms leave in A + 4
+    logic                     held;        // a held leg, whose terms wait for its group
+    logic                     checked;     // a new order, replace or group with no receive reason
+    logic [LegIndexWidth-1:0] last;        // slot of a held leg, or the unit's last leg
     logic                     sell;
     logic [QtyWidth-1:0]      qty;
     logic [InstrWidth-1:0]    instrument;
@@ -498,9 +498,10 @@ module mrg_leg_lane
         stp_d.legs[leg].price = unit_levels[leg].price;
       end
       for (int unsigned other = leg + 1; other < LegMax; other++) begin
-        if (unit_valid_legs[leg] && unit_valid_legs[other] &&
-            legs_cross(unit_levels[leg], unit_levels[other])) begin
-          stp_d.cross = 1'b1;
+        if (unit_valid_legs[leg] && unit_valid_legs[other] && legs_cross(
+                unit_levels[leg], unit_levels[other]
+            )) begin
+          stp_d.crossed = 1'b1;
         end
       end
     end
@@ -643,8 +644,9 @@ module mrg_leg_lane
 
   // A crossing needs two valid legs
   a_stp_cross_legs :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pos_valid_o && stp_o.cross |-> $countones(stp_o.valid) >= 2)
+  assert property (@(posedge clk) disable iff (!rst_n) pos_valid_o && stp_o.crossed |-> $countones(
+      stp_o.valid
+  ) >= 2)
   else $error("lane %0d: crossing flagged with fewer than two legs", LANE);
 `endif
 

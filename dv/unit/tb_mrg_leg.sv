@@ -33,24 +33,24 @@ module tb_mrg_leg
 
   // One leg as the lane part holds it
   typedef struct {
-    bit                   sell;
-    logic [TickWidth-1:0] tick;
-    logic [UnitWidth-1:0] unit_notional;
-    logic [QtyWidth-1:0]  qty;
-    logic [SecWidth-1:0]  security;
+    bit                    sell;
+    logic [TickWidth-1:0]  tick;
+    logic [UnitWidth-1:0]  unit_notional;
+    logic [QtyWidth-1:0]   qty;
+    logic [SecWidth-1:0]   security;
     logic [InstrWidth-1:0] instrument;
     logic [PriceWidth-1:0] price;
   } leg_t;
 
   // Scheduled unit, with the reasons a directed step expects
   typedef struct {
-    ord_iss_t  iss;
-    grp_iss_t  grp;
-    lane_res_t lane;
-    leg_t      legs[LegMax];
+    ord_iss_t    iss;
+    grp_iss_t    grp;
+    lane_res_t   lane;
+    leg_t        legs[LegMax];
     stp_commit_t stp;
-    int        expect_oid;
-    int        expect_leg;
+    int          expect_oid;
+    int          expect_leg;
   } unit_t;
 
   // Scheduled report, with the outcome a directed step expects
@@ -594,6 +594,7 @@ module tb_mrg_leg
   // Check the securities of a group's order half at its commit
   function automatic void check_order_write(unit_t u);
     logic [SecWidth-1:0] want;
+    string tally;
     if (!leg_order.valid) begin
       fail($sformatf("group ID %h: no order write at its commit", u.iss.id));
       return;
@@ -621,7 +622,8 @@ module tb_mrg_leg
              ));
       end
     end
-    stp_seen[$sformatf("write_%0d_legs_%s", u.grp.tokens, u.stp.legs[0].held ? "held" : "free")]++;
+    tally = u.stp.legs[0].held ? "held" : "free";
+    stp_seen[$sformatf("write_%0d_legs_%s", u.grp.tokens, tally)]++;
   endfunction
 
   // Check the levels of a group's record as the report sees it in R + 8, against the open
@@ -680,7 +682,7 @@ module tb_mrg_leg
         bank_rsp.legs[leg].qty = u.legs[leg].qty;
       end
     end
-    commit_valid  = planned.exists(t - IssueToCommit);
+    commit_valid = planned.exists(t - IssueToCommit);
     commit_accept = filler.range(1);
     stp_commit = commit_valid ? planned[t-IssueToCommit].stp :
         stp_commit_t'({filler.next64(), filler.next64()});
@@ -1065,8 +1067,11 @@ module tb_mrg_leg
       $display("tb_mrg_leg: levels %s seen %0d times", name, stp_seen[name]);
     end
     for (int count = LegMin; count <= LegMax; count++) begin
-      if (stp_seen[$sformatf("write_%0d_legs_held", count)] < 10 ||
-          stp_seen[$sformatf("write_%0d_legs_free", count)] < 5) begin
+      string held;
+      string free;
+      held = $sformatf("write_%0d_legs_held", count);
+      free = $sformatf("write_%0d_legs_free", count);
+      if (stp_seen[held] < 10 || stp_seen[free] < 5) begin
         fail($sformatf("too few group writes of %0d legs with and without levels", count));
       end
     end

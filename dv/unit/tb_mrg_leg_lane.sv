@@ -276,7 +276,7 @@ module tb_mrg_leg_lane;
           else if (buy.price == sell.price) pattern = "cross_equal";
           else pattern = "apart";
           if (pattern == "cross_above" || pattern == "cross_equal") begin
-            t.cross = 1'b1;
+            t.crossed = 1'b1;
             crossing_pairs++;
             last_pair = $sformatf("stp_only_pair_%0d%0d", j, i);
             units_seen[legs[j].ev.sell ? "stp_cross_sell_first" : "stp_cross_buy_first"]++;
@@ -286,7 +286,7 @@ module tb_mrg_leg_lane;
       end
     end
     if (crossing_pairs == 1) units_seen[last_pair]++;
-    if (legs.size() > 1) units_seen[t.cross ? "stp_group_cross" : "stp_group_clear"]++;
+    if (legs.size() > 1) units_seen[t.crossed ? "stp_group_cross" : "stp_group_clear"]++;
     return t;
   endfunction
 
@@ -635,8 +635,8 @@ module tb_mrg_leg_lane;
       if (pos_valid) begin
         if (stp.valid !== es.valid)
           fail($sformatf("self-trade legs %b, expected %b", stp.valid, es.valid));
-        if (stp.cross !== es.cross)
-          fail($sformatf("crossing flag %b, expected %b for %p", stp.cross, es.cross, es));
+        if (stp.crossed !== es.crossed)
+          fail($sformatf("crossing flag %b, expected %b for %p", stp.crossed, es.crossed, es));
         for (int unsigned j = 0; j < LegMax; j++) begin
           if (es.valid[j] && stp.legs[j] !== es.legs[j])
             fail($sformatf("self-trade leg %0d %p, expected %p", j, stp.legs[j], es.legs[j]));

@@ -235,7 +235,7 @@ module tb_mrg_leg_top;
   // the buy at or above the sell. A sequence fault or a receive reason leaves no leg valid.
   stp_lane_t exp_stp[$];
   int unsigned stp_checked;
-  int unsigned stp_crossed;
+  int unsigned stp_crossings;
 
   function automatic stp_lane_t stp_of_unit(input int unsigned reason);
     stp_lane_t t = '0;
@@ -255,7 +255,7 @@ module tb_mrg_leg_top;
             t.legs[i].sell != t.legs[j].sell &&
             (t.legs[j].sell ? t.legs[i].price >= t.legs[j].price :
                               t.legs[j].price >= t.legs[i].price))
-          t.cross = 1'b1;
+          t.crossed = 1'b1;
       end
     end
     return t;
@@ -398,15 +398,15 @@ module tb_mrg_leg_top;
         fail("self-trade terms for no unit");
       end else begin
         want = exp_stp.pop_front();
-        if (got.valid !== want.valid || got.cross !== want.cross)
-          fail($sformatf("self-trade legs %b cross %b, expected %b %b", got.valid, got.cross,
-                         want.valid, want.cross));
+        if (got.valid !== want.valid || got.crossed !== want.crossed)
+          fail($sformatf("self-trade legs %b cross %b, expected %b %b", got.valid, got.crossed,
+                         want.valid, want.crossed));
         for (int j = 0; j < LegMax; j++) begin
           if (want.valid[j] && got.legs[j] !== want.legs[j])
             fail($sformatf("self-trade leg %0d %p, expected %p", j, got.legs[j], want.legs[j]));
         end
         stp_checked++;
-        if (want.cross) stp_crossed++;
+        if (want.crossed) stp_crossings++;
       end
     end
   end
@@ -452,7 +452,7 @@ module tb_mrg_leg_top;
     units_done = 0;
     outcomes_checked = 0;
     stp_checked = 0;
-    stp_crossed = 0;
+    stp_crossings = 0;
     out_beat = '{0, 0};
 
     #0.5 rst_n = 0;
@@ -509,8 +509,8 @@ module tb_mrg_leg_top;
              plan.size());
     if (outcomes_checked != plan.size()) fail("not every message got its outcome");
     $display("self-trade terms checked for %0d units, %0d of them crossing", stp_checked,
-             stp_crossed);
-    if (exp_stp.size() != 0 || stp_checked != units_done || stp_crossed != 1)
+             stp_crossings);
+    if (exp_stp.size() != 0 || stp_checked != units_done || stp_crossings != 1)
       fail("self-trade terms not given once for every unit");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
