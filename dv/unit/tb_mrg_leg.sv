@@ -122,6 +122,10 @@ module tb_mrg_leg
   leg_rpt_rsp_t                         leg_rsp;
   leg_report_wr_t                       leg_wr;
   logic           [LegRecordWidthMax:0] free_count;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                 stp_rel_valid;
+  stp_amt_t                             stp_rel;
+  // verilator lint_on UNUSEDSIGNAL
 
   mrg_leg #(
       .CFG(CFG)
@@ -181,7 +185,10 @@ module tb_mrg_leg
       .leg_req_o       (leg_req),
       .leg_rsp_i       (leg_rsp),
       .leg_wr_o        (leg_wr),
-      .grp_res_o       (grp_res)
+      .grp_res_o       (grp_res),
+      .stp_commit_i    (stp_commit),
+      .stp_rel_valid_o (stp_rel_valid),
+      .stp_rel_o       (stp_rel)
   );
 
   // Clock, 2.56 ns
