@@ -760,6 +760,54 @@ Interfaces
 
 ``mrg_oid`` records in each entry whether its live term and its pending term hold a reference, with the bank and slot of each (four bits a term). A new order takes ``stp_commit.legs[0]`` as its live reference and a replace as its pending reference, and a replaced report moves the pending reference to the live one. The shared part of ``mrg_leg`` records the instrument of each leg from ``iss_stp`` and its slot and flag from ``stp_commit`` in the order half of the leg record, and its bank is the leg's index. At a report, ``mrg_oid`` compares the references held before the report with those held after it. For a single order both terms lie in one instrument row, so the removal of each slot is the number of terms that held it before less the number after, 0 to 2. For a group, leg ``j`` removes one reference from its slot in bank ``j`` when it held one and is done or closed after the report.
 
+Self-trade terms in the lane part
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lane part forms the self-trade terms of a unit beside its share terms and in the same cycles. The instrument and price of each arrival are taken from ``msg`` in ``A + 1`` and carried with its side to ``A + 3`` in the share tag. A held leg writes its level (instrument, side and price) into the same slot as its share terms, so each lane holds one set of three level slots, written in ``A + 3`` with the share terms. The argument for the share terms holds unchanged: the group reads its slots in ``A + 3`` of its last leg, and the next leg 0 arrives no earlier than ``A + 8``.
+
+In ``A + 3`` a unit takes the held slots below its last leg and the level of the arriving leg. For every one of the six pairs of legs, an equality compare of the instruments and of the sides runs beside two 32-bit magnitude compares of the prices, one in each direction. The side of the lower leg selects the compare that puts the buy price at or above the sell price, and the crossing flag ``crossed`` is the OR of the six pair results over the legs that ``pos_lane`` marks valid. ``stp_lane`` is registered into ``A + 4`` with ``pos_lane`` and is valid with ``pos_lane_valid``. Every input of the stage leaves a register, so the path is the slot select, one 32-bit compare, the side select and a six-input OR. Legs that are not valid are zero.
+
+The lane part asserts that the valid legs of ``stp_lane`` equal those of ``pos_lane``, that each valid leg has the side of its share leg, that legs that are not valid are zero and that ``crossed`` is never set with fewer than two valid legs.
+
+Levels in the leg record
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The shared part carries the instrument of each valid leg from ``iss_stp`` in ``I + 2`` to the commit, in registers of ``log2(instruments)`` bits, as it carries the securities. At the group's commit it writes ``leg_order_t.stp[j]`` for every leg ``j`` below the count ``n``: ``held`` and ``slot`` from ``stp_commit.legs[j]`` and the leg's instrument. Every leg from ``n`` to 3 is written as zero, whatever ``stp_commit`` and ``iss_stp`` carry for it. The bank of a leg's level is its index ``j``, so it is not stored.
+
+``leg_order_t`` grows by 72 bits to 528. The RAM word holds per leg ``log2(instruments)`` bits of instrument, the slot bit and the held bit, and grows as the table shows. In each build the word crosses a macro column boundary, so the order half takes one more column of macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Instrument bits
+     - Order word (bits)
+     - Macros of the order half
+     - Pipeline flops
+   * - Small (1,024 records)
+     - 11
+     - 428 to 480
+     - 56 to 64 register files of 128x64
+     - 308
+   * - Large (8,192 records)
+     - 14
+     - 440 to 504
+     - 448 to 512 register files of 128x64
+     - 392
+   * - Reduced (16 records)
+     - 6
+     - 408 to 440
+     - 9 to 10 register files of 32x46
+     - 168
+
+The pipeline flops are the instrument registers from ``I + 3`` to ``C``. The lane part adds 444 flops per lane: 96 for the instrument and price in the share tag, 147 for the three level slots and 201 for the ``stp_lane`` register.
+
+The field travels with the rest of the order half. It is written into the RAM with the order half, forwarded by ID into the report tracking stages from ``order_seen`` for groups accepted in ``R + 3`` to ``R + 7``, and given to ``mrg_oid`` in ``leg_order`` (for a group accepted in ``R + 8``) and in ``leg_rpt_rsp`` in ``R + 8``. ``mrg_oid`` therefore sees the level of every leg at a report, with the instrument zero-extended to 16 bits.
+
+Note that ``stp_commit`` is combinational in ``C``, so the ``stp`` part of ``leg_order`` settles late in the commit cycle, after the slot choice of ``mrg_stp``, while the rest of the order half leaves registers. Every consumer of it registers it in ``C``: the RAM write, the ``order_seen`` register and the forwarding into the report evaluated in ``R + 8`` inside ``mrg_oid_commit``. The accept is not in this path, because ``stp_commit`` does not depend on it.
+
+The shared part asserts that ``iss_stp_valid`` equals ``iss_pos_valid`` and that the valid legs of both agree, that a group commit holds no level at or past its count and holds each level in the bank of its own leg, and that every leg of an accepted group is on an instrument of the build, so the cut to ``log2(instruments)`` bits loses nothing.
+
 Level table (mrg_stp)
 ~~~~~~~~~~~~~~~~~~~~~
 
