@@ -147,6 +147,22 @@ The model and the tests settle four points that the specification leaves open or
 * ``INS_SECURITY`` reads back all 16 bits that were written. Only the security that the record uses is reduced to ``log2(S)`` bits, so a listing written as ``s + S`` is security ``s``.
 * A ``SEC_READ`` written during the initialization has no bound on its ``W``. The scoreboard checks ``T + 5 <= W <= T + 10`` only for a ``SEC_READ`` accepted after the initialization, and ``pos_reset`` checks only that the one it writes during the initialization is not answered before the initialization ends.
 
+Self-trade prevention in the model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model keeps the eight level slots of every instrument twice. The check and the slot choice of a unit read a view that holds every earlier accepted unit and the removals of reports with ``R + 16 <= I``, so a slot that a report has emptied but that the unit cannot see yet is still occupied, and only its own tag can join it. The other copy is the state after every report commit, which ``mrg_model_stp_live`` and ``mrg_model_stp_tag`` return. Every open entry records whether its live and pending terms hold a reference and which slot, and every leg record does the same per leg, so a report removes the references held before it less those held after it. The groups of an account come from ``ACC_STP`` at ``ACC_COMMIT``, reduced to ``log2(G)`` bits and in force for units with ``I >= W + 3``.
+
+The staged read is modelled from the ``STP_READ`` write and its ``W``, as the share read is. ``mrg_model_stp_snapshot`` returns ``STP_PRICE_k`` and ``STP_LEVEL_k`` as loaded, with the tag in force for the commits with ``C <= W - 4`` and the count of those commits less the removals of reports with ``R <= W - 21``. The model replays the slot changes newest first, so a slot claimed again after ``W`` still reads its earlier tag.
+
+The model and the tests settle these points, which follow from the specification without being stated there:
+
+* The legs of a group that cross each other are checked only when ``g`` or ``g'`` is nonzero. A group of an account with neither is accepted.
+* A replace made after its account moved to another group has another tag, so at an unchanged price it claims a slot of its own rather than joining its live term's.
+* A replace of an order that is still pending new makes a pending reference, and a reject of the new order removes both.
+* ``ACC_STP`` reads back bits 5:0 and 13:8 as written, and only the groups in use are reduced.
+
+``make check-model`` runs eight self-tests of the feature with expected values worked from the specification, among them the four review rows 35 to 38, and a random run of 6,000 steps on three instruments that compares every slot count with the references held by the open entries. Fifteen one-line faults planted in a copy of the model, among them each of the four review faults, the crossing compares and the three visibility offsets, were each caught by these self-tests.
+
 Running a test
 --------------
 
@@ -873,6 +889,48 @@ Each directed plan test except ``luld_race`` and ``luld_band`` fails with an ``i
      - The last beats of a well-formed status and a trade on one instrument in one cycle (large build)
    * - ``cp_reband_auction``
      - A plan write of a re-band operation for an instrument in ``AUCTION``
+
+Self-trade prevention tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The self-trade tests are in ``dv/tb/tb_mrg_tests_stp.svh``. Each directed case states the reason that the specification gives it and fails with an ``intent`` error where the model gives another. After each case the test compares the model's row of eight slots with the slot choice worked by hand and reads the design's snapshot registers with ``STP_READ`` against ``mrg_model_stp_snapshot``. At its end each directed test requires exactly the intended number of ``SELF_TRADE`` and ``STP_LEVELS`` outcomes, each random run requires both, and ``REJECT_29`` and ``REJECT_30`` are read from the design. ``config_account_stp`` commits an account with its groups and stages ``ACC_STP`` back to zero, because staging registers keep their values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Cases
+   * - ``stp_cross``
+     - Crossings at the resting price and one tick either side, on both sides. Accounts of other groups and of group 0 never blocked. A group written as ``1 + G``.
+   * - ``stp_replace``
+     - A replace moved through the opposite side, the old price blocking until the replaced report, a replace reject after a partial fill, a full fill with a replace pending.
+   * - ``stp_same_price``
+     - Row 36: a replace at an unchanged price then a full fill, or a cancel, before the replaced report, the slot freed and claimed again.
+   * - ``stp_removal``
+     - Row 37: a cancel reject then a crossing order, a partial fill that removes nothing, a full fill of one leg that leaves the other leg's level, a fill of a done leg, a group cancel reject.
+   * - ``stp_levels``
+     - Row 35: the ninth level rejected with ``STP_LEVELS``, a level freed by a cancel and claimed again, leg 0 still finding room after single orders fill six slots, a leg whose own bank is full while others have room.
+   * - ``stp_groups``
+     - A leg crossing a resting order, two legs crossing each other (in a four-leg group too), groups rejected for ``PRICE_BAND``, ``DUPLICATE`` or ``MAX_QTY`` leaving no reference, a group cancel freeing every leg.
+   * - ``stp_lanes_large``
+     - Four lanes in one cycle on one instrument with lane order deciding, a rejected lane leaving no level, the last slots claimed from four lanes, groups on four lanes in one cycle.
+   * - ``stp_distance``
+     - Two commits on one instrument at every distance (0 to 12 on the large build, 4 to 12 on the small), crossing, claiming and joining, and on the large build groups on two lanes.
+   * - ``stp_race``
+     - Six kinds of report freeing the only crossing level, with the order at ``I = R + 15`` and ``R + 16``, spread over every lane, and on the large build four lanes in one cycle.
+   * - ``stp_move``
+     - Row 38: an account moved to another group and to group 0 with orders open, and one moved from group 0 into a group followed by a replace and its replaced report.
+   * - ``stp_reset``
+     - A reset in mid-traffic with levels live, ``STP_READ`` and a snapshot read in the first cycle after the reset, an ``ACC_COMMIT`` with groups during the initialization, every row empty afterwards.
+   * - ``stp_read``
+     - Snapshots zero after reset, a full row with counts above 1, freed slots reading zero, indexes at the count and ``0xFFFF``, commits at ``W - 4`` and ``W - 3`` and reports at ``W - 21`` and ``W - 20``.
+   * - ``stp_random``
+     - 10,000 orders with groups on most accounts, group moves, level reads, multi-leg orders, report races, kills and backpressure (seeds 1 and 2, and the large build).
+   * - ``stp_throughput_large``
+     - 200,000 orders on four lanes with groups on the accounts, full-rate reports and market data.
+
+Every test but ``stp_lanes_large`` and ``stp_throughput_large`` runs on both builds.
 
 Results
 -------
