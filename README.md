@@ -1,16 +1,17 @@
 # Merenguix-PTR
 
-Merenguix-PTR is an inline pre-trade risk gate in SystemVerilog. It sits between a strategy engine and an order-entry TCP engine and checks every order, cancel and replace at one order per clock at 390.625 MHz. Orders are checked against a price collar scaled by each instrument's live volatility, fat-finger limits, per-account exposure, share limits per security across venues, duplicate client order IDs and rate throttles, and are then released unchanged or answered with a reject message. Multi-leg orders of two to four legs are checked leg by leg and accepted or rejected as one. Execution reports release the exposure that orders reserved, and trade and quote updates drive the collar. Status messages from the feed handler carry each listing's state under a limit-up and limit-down plan, and orders are checked against the published band in continuous trading, against an auction collar that the gate computes, and are refused while the listing is halted.
+Merenguix-PTR is an inline pre-trade risk gate in SystemVerilog. It sits between a strategy engine and an order-entry TCP engine and checks every order, cancel and replace at one order per clock at 390.625 MHz. Orders are checked against a price collar scaled by each instrument's live volatility, fat-finger limits, per-account exposure, share limits per security across venues, duplicate client order IDs and rate throttles, and are then released unchanged or answered with a reject message. Multi-leg orders of two to four legs are checked leg by leg and accepted or rejected as one. Execution reports release the exposure that orders reserved, and trade and quote updates drive the collar. Status messages from the feed handler carry each listing's state under a limit-up and limit-down plan, and orders are checked against the published band in continuous trading, against an auction collar that the gate computes, and are refused while the listing is halted. Accounts belong to self-trade groups, and a new order, replace or leg whose price would cross a resting order of another account of its group on the same instrument and the opposite side is rejected.
 
 ```
  ord_in[i] ─► mrg_ord_rx ─► mrg_ref ─► mrg_collar ─► mrg_leg lane part
                                                              │
                      ┌───────────────────────────────────────┘
                      ▼
-                     mrg_dec serializer ─► mrg_oid, mrg_leg table ─┐
-                                       ─► mrg_thr ─────────────────┼─► commit ─► mrg_dec release ─► ord_out[i] / rej_out[i]
-                                       ─► mrg_expo, mrg_pos ───────┘
+                     mrg_dec serializer ─► mrg_oid, mrg_leg table ────┐
+                                       ─► mrg_thr ────────────────────┼─► commit ─► mrg_dec release ─► ord_out[i] / rej_out[i]
+                                       ─► mrg_expo, mrg_pos, mrg_stp ─┘
  rpt_in[j] ─► mrg_exec ─► merge ─► mrg_oid, mrg_leg table ─► amounts ─► mrg_expo, mrg_pos
+                                          └──► level references removed ─► mrg_stp
  md_in[m]  ─► mrg_vol ─► variance ─► mrg_band ─► mrg_ref bands
                     └──► mrg_luld status table ─► auction collar ─► mrg_ref plan entries
  s_axil    ─► mrg_cfg ─► table commits, kill, counters
@@ -25,6 +26,7 @@ Merenguix-PTR is an inline pre-trade risk gate in SystemVerilog. It sits between
 - Multi-leg orders: two to four legs on one lane, each checked against its own instrument's band and fat-finger limits, one commit for the group with both exposure sides and n throttle tokens, per-leg releases by execution reports, a leg timeout, and the outcomes of all legs released back to back.
 - Positions across venues: every instrument names its security, and each security has a maximum long and a maximum short in shares, checked for every order, replace and leg in the one commit against the open buy, open sell and position summed over every venue and account. Outside fills (report type 0x26) move positions for fills from venues the gate does not route, and a staged share read returns a security's position and open quantities.
 - Limit-up and limit-down bands tied to auction state: status messages (type 0x32) with the states NONE, CONTINUOUS, AUCTION and HALTED, the published edges taken as they are, an auction collar per class that widens with each extension and is rounded to the nearest tick, the reasons HALTED, LIMIT_UP and LIMIT_DOWN for every new order, replace and leg, a per-instrument flag that fails closed until the first status after a reset, and an auction gap in the volatility state that keeps auction prints out of the variance. The volatility band is checked in every state.
+- Self-trade prevention across accounts: a self-trade group and a previous group per account, eight level slots per instrument in four banks of two, each holding a group, side, price and a count of the open orders and legs that refer to it, the reasons SELF_TRADE and STP_LEVELS for every new order, replace and group (legs of one group that cross each other included), releases of every reference by the execution reports, and a staged read of an instrument's eight slots. Cancels are never checked, and the gate cancels nothing.
 - One fixed pass latency for accepts and rejects.
 - Registered ports: every ready and valid comes from a register, and no input reaches an output through logic alone.
 
@@ -108,10 +110,10 @@ Release 1.3 adds limit-up and limit-down bands tied to auction state to release 
 
 Each line is a failing check, a missed target, a step not yet run or a weakness found by a test, a review or by reading, with its reason. None of them fails CI.
 
-- The proof of the routed reduced build's `mrg_vol_var` against its RTL in `make pnr` ended with no answer after 3,591 s of its one-hour limit on commit `597c6fb` (15 compare points open), while a coverage and formal run shared the machine, so `make pnr` failed there. The same proof took 145 s on `816fdd1`. The unit's class parameters now carry the three auction fields, which it passes on unread. Every other unit, the top level and the routed netlist were proved. A second attempt (`make pnr-eqcheck-unit-mrg_vol_var` on the same netlist, which a new synthesis reproduced byte for byte) was stopped with no answer after 2,520 s, beside a coverage run for its first 25 minutes and alone after that. The miss is listed after these two attempts, and the cause is not known.
+- The equivalence proof of `mrg_vol_var` gave no answer twice on the routed reduced build of commit `597c6fb` (3,591 s and 2,520 s), where it had taken 145 s on `816fdd1`. The unit now takes only the state fields that it reads, and `mrg_vol` carries the class record beside it. On that RTL the proof of the unit in the synthesized reduced netlist passed in 128 s (`make pnr-eqcheck-unit-mrg_vol_var`), and `mrg_luld` and the top level passed in 5 s each. The layout of that netlist and the whole `make pnr` were not run again, so no routed netlist of this RTL is proved. Synthesis built different arithmetic gates from the same RTL in each of three runs compared (see [tools/README.rst](tools/README.rst)), and whether those gates or the carried fields stalled the earlier proof is not known.
 - The band proof starts at the plan table's write port. The status decode, the status table and the collar arithmetic of `mrg_luld` are checked in simulation only (`tb_mrg_luld` against a 64-bit reference, and every top-level outcome against the model), not formally. The proof of mutant m110 holds both designs with two instruments, takes the status table's read word in a cycle without a read as one unknown shared by both designs, and does not prove that the table size is irrelevant (see [dv/mutants/README.rst](dv/mutants/README.rst)).
-- The cover points of the plan state at an order's check and of a re-band write of an instrument in auction are fed by the testbench from the model's plan writes, because the ports do not show the plan entry. A design that wrote a wrong plan entry is caught by the scored outcomes, not by these points.
-- The partial product of `P * f` in `mrg_luld` meets the clock with 7.1 ps to spare with ideal clocks and unbuffered nets in `make synth` on the large build, which is little margin for a change of corner or synthesis settings.
+- In the large build each lane's `mrg_collar` has its own copy of the plan cover properties, and the coverage report counts every copy. Whether lanes 1 to 3 reach every plan state is decided by the traffic of the tests, not required by them.
+- The product `P * f` in `mrg_luld` is now formed as four partial products in `U + 2` and summed in `U + 3`. `make synth-luld` (the unit alone at the large build's size) gave +135.5 ps by the estimate of the layout, with the worst path now in the fraction stage `U + 1`, and -19.1 ps with ideal clocks at the worst product endpoint, against -100.7 ps before the change (that figure is no margin, because synthesis trades spare slack for area). The full `make synth` was not run on this RTL.
 - Reserved exposure equal to the sum over open orders is checked by SymbiYosys only as a bounded model check at small sizes, of 24 cycles from reset in `make formal` and 26 in `make formal-signoff`, with its supporting invariants checked in every cycle to a depth of 12 (`make formal`). k-induction did not close in two attempts. The second states a lemma that ties every lookup in flight in `mrg_oid_pipe` and `mrg_oid_commit` to the table (`make formal-oid.prove`), but its own induction step was not decided in 15 minutes, and the invariants that the `mrg_expo` and `mrg_exec_amt` pipelines need are not written. A bounded check that drives one order through new, acknowledged, partial fill, replace, replaced, cancel and cancelled with a second order on the account (`make formal-expo.lifecycle`) did not finish in 20 minutes and runs outside `make formal`. Only its cover, which reaches the whole lifecycle in cycle 29, is part of `make formal`. The same invariants run as concurrent SVA in every top-level test (see [dv/formal/README.rst](dv/formal/README.rst)).
 - The share property (per security and side, reserved less released shares equal to the share reservations of the open entries) is checked formally only as a bounded check at small sizes with every `ENABLE` clear: in every cycle to 18 cycles from reset in `make formal` and to 19 in `make formal-signoff`. Neither depth reaches the first released share write, which lands at the end of cycle 24. A run to 26 cycles (`make formal-share.deep`) gave no answer with two engines in two attempts (36 and 16 minutes), and the group tasks (`make formal-share.groups`) were not decided. Released share totals are therefore checked by the share assertions in every top-level test and by `tb_mrg_pos`, not formally. Outside fills, positions and the share read are not in the formal job.
 - `make formal` runs three bounded checks at a lower depth than at sign-off to shorten CI: the exposure sum to 24 cycles instead of 26, with groups to 18 instead of 24, and the share sum to 18 instead of 19. Runs that need the last cycles (an order issued in cycle 13 or 14 or a report merged in cycle 6 or 7 for the exposure sum, any group report at a quiescent cycle) are checked only by `make formal-signoff`, which is not part of CI. `make -j3 formal-signoff` passed on commit `9326df4` (`formal-signoff: 3 passed, 0 failed`) in 13.6 minutes on six cores shared with other work.
