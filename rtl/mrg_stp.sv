@@ -337,10 +337,12 @@ module mrg_stp
         );
 
       // A level freed by a report
+      cp_stp_free :
       cover property (@(posedge clk) disable iff (!rst_n)
           removed_wr_en[bank] && removal != '0 && removal == live);
 
       // A level freed by a removal of two references
+      cp_stp_free_two :
       cover property (@(posedge clk) disable iff (!rst_n)
           removed_wr_en[bank] && removal == count_t'(2) && removal == live);
     end

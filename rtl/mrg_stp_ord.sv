@@ -677,31 +677,40 @@ module mrg_stp_ord
   else $error("mrg_stp_ord: commit during table clear");
 
   // Reasons, joins, claims and full rows and banks
+  cp_stp_self_trade :
   cover property (@(posedge clk) disable iff (!rst_n)
       valid_q[StageCommit] && reason_o == RSN_SELF_TRADE);
 
+  cp_stp_levels :
   cover property (@(posedge clk) disable iff (!rst_n)
       valid_q[StageCommit] && reason_o == RSN_STP_LEVELS);
 
+  cp_stp_group_crossing :
   cover property (@(posedge clk) disable iff (!rst_n)
       valid_q[StageCommit] && unit_q[StageCommit].crossing && reason_o == RSN_SELF_TRADE);
 
+  cp_stp_join :
   cover property (@(posedge clk) disable iff (!rst_n)
       wr_en_o != '0 && (decision.same & on_q[StageCommit]) != '0);
 
+  cp_stp_claim :
   cover property (@(posedge clk) disable iff (!rst_n)
       wr_en_o != '0 && (~decision.same & on_q[StageCommit]) != '0);
 
+  cp_stp_full_row :
   cover property (@(posedge clk) disable iff (!rst_n)
       valid_q[StageCommit] && !unit_q[StageCommit].multi && decision.full[0]);
 
+  cp_stp_full_bank :
   cover property (@(posedge clk) disable iff (!rst_n)
       valid_q[StageCommit] && unit_q[StageCommit].multi && decision.full != '0);
 
+  cp_stp_full_bank_leg_found :
   cover property (@(posedge clk) disable iff (!rst_n)
       valid_q[StageCommit] && unit_q[StageCommit].multi && decision.full != '0 &&
       decision.refs[0].held);
 
+  cp_stp_outcomes_differ :
   cover property (@(posedge clk) disable iff (!rst_n)
       commit && last_accept_q && valid_q[StageCommit] &&
       decision_q[Accepted] != decision_q[Rejected]);

@@ -329,12 +329,15 @@ module mrg_stp_rpt
 
   // Removals of back-to-back reports on one row, and a staged read that waited
   for (genvar bank = 0; bank < StpBanks; bank++) begin : g_removed_cover
+    cp_stp_back_to_back :
     cover property (@(posedge clk) disable iff (!rst_n) add_valid_q[bank] && match_write_q[bank]);
 
+    cp_stp_remove_two :
     cover property (@(posedge clk) disable iff (!rst_n)
         add_valid_q[bank] && (add_amount_q[bank][0] == 2'd2 || add_amount_q[bank][1] == 2'd2));
   end
 
+  cp_stp_snap_waits :
   cover property (@(posedge clk) disable iff (!rst_n) snap_pending_q && snap_busy_i);
 `endif
 

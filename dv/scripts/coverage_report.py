@@ -203,12 +203,14 @@ def main():
             cells.append(f"{100.0 * covered / total:.1f}% ({covered}/{total}){mark}")
         rows.append(f"{unit:<8} {cells[0]:<24} {cells[1]:<24}")
 
-    # Testbench cover points, every one hit at least once
+    # Cover points, every one hit at least once. A cover property of the design
+    # counts over every instance of its unit, in every lane and every testbench.
     covers = collections.Counter()
     for key, fields, count in points:
         if fields["t"] == "user":
             where = (fields["f"], int(fields["l"]))
-            covers[(where, fields.get("o", ""), fields.get("h", ""))] += count
+            hierarchy = "every instance" if fields["f"].startswith("rtl/") else fields.get("h", "")
+            covers[(where, fields.get("o", ""), hierarchy)] += count
     rows.append("")
     if not covers:
         rows.append("no cover points")
