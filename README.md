@@ -72,6 +72,9 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Large-build throughput | four lanes each sending one order every four cycles, with full-rate reports and market data, no ingress backpressure | 200,000 orders in 200,036 cycles, no ingress backpressure | `make test` (`top_throughput_large_1`) |
 | Large-build throughput with share checks | as above, with share limits enabled on every security, outside fills and busy report lanes | 200,000 orders in 200,002 cycles, no ingress backpressure, 200,004 of 200,004 messages at a latency of 20 cycles, on commit `368bd42` | `make test` (`top_pos_throughput_large_1`) |
 | Large-build throughput with statuses | as above, with one market-data message in ten a status, and statuses seen within 40 cycles | 200,000 orders in 200,065 cycles, no ingress backpressure, every latency 20 cycles, every status's plan entry in force for orders 36 or 37 cycles after its last beat | `make test` (`top_luld_throughput_large_1`) |
+| Large-build throughput with self-trade groups | as above, with self-trade groups on the accounts | 200,000 orders in 200,001 cycles, no ingress backpressure, every one of 200,000 outcomes at a latency of 20 cycles, with 25,633 `SELF_TRADE` and 45,171 `STP_LEVELS` rejects | `make test` (`top_stp_throughput_large_1`) |
+| Level visibility | a report's removal of a level reference seen by orders with `I >= R + 16`, and not before; every earlier commit seen exactly | orders at `I = R + 15` rejected by the level that the report removes and at `R + 16` accepted, for six kinds of report on every lane of the large build, and two commits on one instrument at every distance from 0 to 12 cycles | `make test` (`top_stp_race_1`, `top_stp_race_large_1`, `top_stp_distance_large_1`) |
+| Level read | the write response of `STP_READ` at `T + 5 <= W <= T + 10`, the snapshot counting the commits with `C <= W - 4` and the reports with `R <= W - 21` | every read of every self-trade test within the bound and equal to the model's snapshot, the four edges of the counting hit in `stp_read` on both builds | `make test` (`top_stp_read_1`, `top_stp_read_large_1`) |
 | Multi-leg release | outcome `i` of a group or sequence unit leaves from `A_last + 20 + 4i`, back to back on one output | 40,000 of 40,000 outcomes at that cycle with groups on all four lanes (30,849 at index 0, 4,588 at 1, 3,045 at 2 and 1,518 at 3), 9,152 of them legs held for their group, and 36,600 lane cycles (18.6%) of ingress hold past the single-message four cycles, which the held-`tlast` rule gives after a unit of several outcomes. On one lane of the small build, 20,000 messages with every outcome at that cycle and 25.2% of lane cycles held | `make test` (`top_legs_throughput_large_1`, `top_legs_rate_1`) |
 | Ingress readiness | `ord_in_tready` low only for initialization, a held `tlast` and egress room, in the cycles the specification gives | predicted from the rule and matched on every cycle of every top-level test of both builds, with random output backpressure in `backpressure`, `random` and their large copies (20,205 lane cycles predicted low for egress room in `backpressure.1`) | `make test` |
 | Combinational paths from an input port to an output port | none | none in either build (29 input and 19 output ports) | `make elab` |
