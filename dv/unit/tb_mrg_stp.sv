@@ -869,6 +869,7 @@ module tb_mrg_stp;
   localparam int unsigned AcctPrevious = 5;
   localparam int unsigned AcctMove = 6;
   localparam int unsigned AcctOther = 7;
+  localparam int unsigned AcctAlias = 0;
 
   // Groups of the directed accounts, with bits above the group width set
   // where the build allows, so that only the low bits count
@@ -1069,6 +1070,21 @@ module tb_mrg_stp;
     drain();
   endtask
 
+  // A commit at the account count changes nothing. Cut to the table width,
+  // its index would name account 0.
+  task automatic test_account_past_count();
+    int unsigned x = fresh_instrument();
+    int unsigned base;
+    $display("[%0d] %s: an account commit at the count", cycle, NAME);
+    drain();
+    base = cycle + 4;
+    add_order(base, AcctA, x, 0, 100, Pass, 6);
+    set_groups(base + 1, CFG.accounts, 1, 0);
+    add_order(base + 1 + AcctSeen, AcctAlias, x, 1, 100, Pass);
+    add_order(base + 2 + AcctSeen, AcctAlias, x, 1, 90, Pass);
+    drain();
+  endtask
+
   // Staged reads of a busy instrument, of one outside the table and one
   // delayed by leg-3 reads to its bound
   task automatic test_snapshot();
@@ -1200,6 +1216,7 @@ module tb_mrg_stp;
     test_full_bank();
     test_remove_two();
     test_groups();
+    test_account_past_count();
     test_snapshot();
 
     // Random traffic, a reset in its middle, and an order in the first
