@@ -109,10 +109,16 @@ Release 1.2 adds positions across venues to release 1.1: the security of every i
 
 Release 1.3 adds limit-up and limit-down bands tied to auction state to release 1.2: the status message on the market-data lanes with every malformed case dropped and counted, the states `NONE`, `CONTINUOUS`, `AUCTION` and `HALTED` and `UNKNOWN` after initialization, the published edges taken as they are, the auction collar computed bit for bit from per-class fractions and re-collared by the sweep after a class commit, the instrument's `PLAN_REQUIRED` flag, the reasons `HALTED`, `LIMIT_UP` and `LIMIT_DOWN` for every new order, replace and leg with `PRICE_BAND` still checked in every state, the auction gap in the volatility state, the new registers and counters, and the unit `mrg_luld`. The pass latency stays 20 cycles. The review of the feature is rows 30 to 34 of [doc/design_review.rst](doc/design_review.rst). The whole CI run passed in a fresh clone on commit `5b69a4d`. The later commits change documents, and declare the plan cover points as cover properties, after which `make coverage` passed again on `23fe02a`. The release is marked on the commit that records these results (`v1.3` where tags are kept). Two items of its closure are not met, and both are in the known issues: the proof of `mrg_vol_var` in `make pnr` gave no answer within its limit, and the whole CI run was timed on 8 cores only, not pinned to two cores.
 
+Self-trade prevention across accounts, which follows release 1.3, is built into all three build tops and passes its tests on the small and large builds (the reduced build `mrg_pnr` passes Verilator's and slang's lint, and was not simulated), but it is not marked as release 1.4, because its closure is not complete (see the known issues).
+
 ## Known issues
 
 Each line is a failing check, a missed target, a step not yet run or a weakness found by a test, a review or by reading, with its reason. None of them fails CI.
 
+- Self-trade prevention is not closed as a release. Not run on its RTL: `make synth` with the new paths in its report, `make pnr` on the reduced build with `mrg_stp` (layout, equivalence of every unit including `mrg_stp`, whose module is not yet in the list of units that synthesis keeps apart), `make gl-test` and `make gl-xstart`, and the CI run pinned to two cores. `mrg_stp` was synthesized alone at the reduced size, where it met the clock by 110 ps by the synthesis estimate of the layout, on the loop from the commit decision through the forwarding into the next unit's slot choice. Release 1.3 passed CI on two cores in 95.7 of its 100 minutes, and the feature adds 28 test runs, three unit coverage models, 24 mutant rows and the level proofs to CI, so the two-core run of this RTL is expected to pass the 100 minutes unless CI is cut.
+- Mutants m123 (the write decode of the level snapshot registers in `mrg_cfg`) and m133 (the default bank and slot of a leg that holds no reference in `mrg_stp_ord`) survive their tests and rest on written reasons in `dv/mutants/waivers.tsv`, the two waivers that the rules allow. Their eqy jobs did not finish (m123 proved 3,125 of 6,235 parts before it was stopped, m133 gave no answer in 16 minutes), see [dv/mutants/README.rst](dv/mutants/README.rst).
+- `mrg_dec` holds about 631 lines of logic with the self-trade terms, past the split at about 600 lines. It was not split, because the formal harnesses read its hierarchy by name and every mutant row on it would move.
+- The leg record's order word grows by the level of each leg (to 480, 504 and 440 bits in the small, large and reduced builds), one more column of register-file macros in every build (64, 512 and 10 macros for the order half).
 - The equivalence proof of `mrg_vol_var` gave no answer twice on the routed reduced build of commit `597c6fb` (3,591 s and 2,520 s), where it had taken 145 s on `816fdd1`. The unit now takes only the state fields that it reads, and `mrg_vol` carries the class record beside it. On that RTL the proof of the unit in the synthesized reduced netlist passed in 128 s (`make pnr-eqcheck-unit-mrg_vol_var`), and `mrg_luld` and the top level passed in 5 s each. The layout of that netlist and the whole `make pnr` were not run again, so no routed netlist of this RTL is proved. Synthesis built different arithmetic gates from the same RTL in each of three runs compared (see [tools/README.rst](tools/README.rst)), and whether those gates or the carried fields stalled the earlier proof is not known.
 - The band proof starts at the plan table's write port. The status decode, the status table and the collar arithmetic of `mrg_luld` are checked in simulation only (`tb_mrg_luld` against a 64-bit reference, and every top-level outcome against the model), not formally. The proof of mutant m110 holds both designs with two instruments, takes the status table's read word in a cycle without a read as one unknown shared by both designs, and does not prove that the table size is irrelevant (see [dv/mutants/README.rst](dv/mutants/README.rst)).
 - In the large build each lane's `mrg_collar` has its own copy of the plan cover properties, and the coverage report counts every copy. Whether lanes 1 to 3 reach every plan state is decided by the traffic of the tests, not required by them.
