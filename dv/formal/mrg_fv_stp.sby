@@ -1,0 +1,65 @@
+[tasks]
+level_prove level
+level_cover level
+bmc table
+cover table
+groups table grouped
+groups_cover table grouped
+
+[options]
+level_prove: mode prove
+level_prove: depth 20
+level_prove: timeout 1800
+level_cover: mode cover
+level_cover: depth 24
+level_cover: timeout 1200
+bmc: mode bmc
+bmc: depth 22
+bmc: timeout 1800
+cover: mode cover
+cover: depth 26
+cover: timeout 1800
+groups: mode bmc
+groups: depth 22
+groups: timeout 2700
+groups_cover: mode cover
+groups_cover: depth 26
+groups_cover: timeout 1800
+
+# Writing a VCD of the table model takes minutes, so its traces are kept as witness files
+table: vcd off
+
+[engines]
+level: smtbmc yices
+table: smtbmc bitwuzla
+
+# The design is read without its own assertions, which these tools do not accept, and a
+# shell module brings out the state that the properties read. The level tasks take the
+# self-trade unit alone.
+[script]
+level: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL -D MRG_FV_STP_UNIT mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_stp.sv mrg_fv_stp_pkg.sv mrg_fv_stp_dut.sv --top mrg_fv_stp_dut
+level: read_slang mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_stp_pkg.sv mrg_fv_stp_level.sv --top mrg_fv_stp_level
+level: prep -flatten -top mrg_fv_stp_level
+table: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_leg.sv mrg_stp.sv mrg_fv_stp_pkg.sv mrg_fv_stp_dut.sv --top mrg_fv_stp_dut
+~grouped: read_slang mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_stp_pkg.sv mrg_fv_stp.sv --top mrg_fv_stp
+grouped: read_slang -D MRG_FV_STP_GROUPS mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_stp_pkg.sv mrg_fv_stp.sv --top mrg_fv_stp
+table: prep -flatten -top mrg_fv_stp
+memory_map
+setundef -zero
+opt -fast
+
+[files]
+rtl/mrg_pkg.sv
+rtl/mrg_oid_pkg.sv
+rtl/lib/mrg_ram_1r1w.sv
+rtl/lib/mrg_ram_2r1w.sv
+rtl/mrg_oid_table.sv
+rtl/mrg_oid_pipe.sv
+rtl/mrg_oid_commit.sv
+rtl/mrg_oid.sv
+rtl/mrg_leg.sv
+rtl/mrg_stp.sv
+dv/formal/mrg_fv_stp_pkg.sv
+dv/formal/mrg_fv_stp_dut.sv
+dv/formal/mrg_fv_stp_level.sv
+dv/formal/mrg_fv_stp.sv
