@@ -1,8 +1,9 @@
 [tasks]
 level_prove level
+level_bmc level
 level_cover level
-bmc table
-cover table
+bmc table single
+cover table single
 groups table grouped
 groups_cover table grouped
 
@@ -10,6 +11,9 @@ groups_cover table grouped
 level_prove: mode prove
 level_prove: depth 20
 level_prove: timeout 1800
+level_bmc: mode bmc
+level_bmc: depth 20
+level_bmc: timeout 1200
 level_cover: mode cover
 level_cover: depth 24
 level_cover: timeout 1200
@@ -29,19 +33,21 @@ groups_cover: timeout 1800
 # Writing a VCD of the table model takes minutes, so its traces are kept as witness files
 table: vcd off
 
+# Yices reaches the level covers in a quarter of the time that Bitwuzla takes, and Bitwuzla
+# checks the level bound in a fraction of the time of Yices
 [engines]
-level: smtbmc yices
-table: smtbmc bitwuzla
+level_cover: smtbmc yices
+~level_cover: smtbmc bitwuzla
 
 # The design is read without its own assertions, which these tools do not accept, and a
 # shell module brings out the state that the properties read. The level tasks take the
 # self-trade unit alone.
 [script]
-level: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL -D MRG_FV_STP_UNIT mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_stp.sv mrg_fv_stp_pkg.sv mrg_fv_stp_dut.sv --top mrg_fv_stp_dut
+level: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL -D MRG_FV_STP_UNIT mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_stp_ord.sv mrg_stp_rpt.sv mrg_stp.sv mrg_fv_stp_pkg.sv mrg_fv_stp_dut.sv --top mrg_fv_stp_dut
 level: read_slang mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_stp_pkg.sv mrg_fv_stp_level.sv --top mrg_fv_stp_level
 level: prep -flatten -top mrg_fv_stp_level
-table: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_leg.sv mrg_stp.sv mrg_fv_stp_pkg.sv mrg_fv_stp_dut.sv --top mrg_fv_stp_dut
-~grouped: read_slang mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_stp_pkg.sv mrg_fv_stp.sv --top mrg_fv_stp
+table: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_leg.sv mrg_stp_ord.sv mrg_stp_rpt.sv mrg_stp.sv mrg_fv_stp_pkg.sv mrg_fv_stp_dut.sv --top mrg_fv_stp_dut
+single: read_slang mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_stp_pkg.sv mrg_fv_stp.sv --top mrg_fv_stp
 grouped: read_slang -D MRG_FV_STP_GROUPS mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_stp_pkg.sv mrg_fv_stp.sv --top mrg_fv_stp
 table: prep -flatten -top mrg_fv_stp
 memory_map
@@ -58,6 +64,8 @@ rtl/mrg_oid_pipe.sv
 rtl/mrg_oid_commit.sv
 rtl/mrg_oid.sv
 rtl/mrg_leg.sv
+rtl/mrg_stp_ord.sv
+rtl/mrg_stp_rpt.sv
 rtl/mrg_stp.sv
 dv/formal/mrg_fv_stp_pkg.sv
 dv/formal/mrg_fv_stp_dut.sv

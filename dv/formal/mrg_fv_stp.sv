@@ -18,6 +18,7 @@ module mrg_fv_stp
     localparam int unsigned IdBits = 1,
     localparam int unsigned QtyBits = 2,
     localparam int unsigned CountBits = 6,
+    localparam int unsigned SlotBits = $clog2(StpSlots),
     localparam int unsigned MaxOrders = 3,
     localparam int unsigned MaxReports = 3
 ) (
@@ -53,13 +54,13 @@ module mrg_fv_stp
     input logic [StpGroupWidthMax-1:0] acct_wr_previous_i,
 
     // Merged reports, one per cycle
-    input logic                     rpt_valid_i,
-    input rpt_type_e                rpt_type_i,
-    input ord_kind_e                rpt_request_i,
-    input logic      [ QtyBits-1:0] rpt_price_i,
-    input logic      [ QtyBits-1:0] rpt_qty_i,
-    input logic      [  IdBits-1:0] rpt_id_i,
-    input logic      [         1:0] rpt_leg_i
+    input logic                    rpt_valid_i,
+    input rpt_type_e               rpt_type_i,
+    input ord_kind_e               rpt_request_i,
+    input logic      [QtyBits-1:0] rpt_price_i,
+    input logic      [QtyBits-1:0] rpt_qty_i,
+    input logic      [ IdBits-1:0] rpt_id_i,
+    input logic      [        1:0] rpt_leg_i
 );
 
   // Groups are sent only by the group tasks
@@ -112,6 +113,7 @@ module mrg_fv_stp
   logic rel_valid;
   stp_amt_t rel;
   stp_level_t [Instruments-1:0][StpSlots-1:0] level;
+  logic copies_equal;
   oid_order_t [Sets-1:0][OidSlots-1:0] order;
   oid_request_t [Sets-1:0][OidSlots-1:0] request;
   oid_report_t [Sets-1:0][OidSlots-1:0] report;
@@ -184,6 +186,8 @@ module mrg_fv_stp
       .snap_valid_o    (snap_valid),
       .snap_o          (snap),
       .level_o         (level),
+      .copies_equal_o  (copies_equal),
+      .groups_o        (),
       .order_o         (order),
       .request_o       (request),
       .report_o        (report),
@@ -195,8 +199,7 @@ module mrg_fv_stp
   // has no kind, and the lane rejects a new order, replace or leg of zero quantity, which
   // keeps a single order apart from a group entry in the table.
   m_traffic :
-  assume property (@(posedge clk)
-      init_done || (!iss_valid_i && !rpt_valid_i && !acct_wr_valid_i));
+  assume property (@(posedge clk) init_done || (!iss_valid_i && !rpt_valid_i && !acct_wr_valid_i));
 
   m_kind :
   assume property (@(posedge clk) kind_i != KIND_NONE || lane_fail_i);
@@ -316,7 +319,7 @@ module mrg_fv_stp
       stp.legs[1].instrument = InstrWidth'(term_stage.instrument);
       stp.legs[1].sell = term_stage.sell;
       stp.legs[1].price = PriceWidth'(term_stage.price);
-      stp.cross = fv_stp_legs_cross(stp);
+      stp = fv_stp_flag_cross(stp, fv_stp_legs_cross(stp));
     end else if (term_stage.kind == KIND_NEW || term_stage.kind == KIND_REPLACE) begin
       iss_pos.valid[0] = 1'b1;
       iss_pos.legs[0].sell = term_stage.sell;
@@ -430,7 +433,7 @@ module mrg_fv_stp
   fv_stp_tag_t [Instruments-1:0][StpSlots-1:0] tag_q;
   fv_stp_tag_t [LegMax-1:0] leg_tag;
   logic [LegMax-1:0][InstrumentBits-1:0] leg_instrument;
-  logic [LegMax-1:0][$clog2(StpSlots)-1:0] leg_slot;
+  logic [LegMax-1:0][SlotBits-1:0] leg_slot;
   logic [LegMax-1:0] leg_made;
 
   always_comb begin
@@ -443,8 +446,7 @@ module mrg_fv_stp
           commit_stage.price;
       leg_instrument[leg] = (commit_stage.group && leg == 0) ? commit_stage.leg_instrument :
           commit_stage.instrument;
-      leg_slot[leg] =
-          $clog2(StpSlots)'(fv_stp_slot(stp_commit.legs[leg].bank, stp_commit.legs[leg].slot));
+      leg_slot[leg] = SlotBits'(fv_stp_slot(stp_commit.legs[leg].bank, stp_commit.legs[leg].slot));
       leg_made[leg] = commit_accept && stp_commit.legs[leg].held;
       if (leg_made[leg]) added[leg_instrument[leg]][leg_slot[leg]] += 1'b1;
     end
@@ -492,7 +494,7 @@ module mrg_fv_stp
   end
 
   always_comb begin
-    view = pool_q;
+    view   = pool_q;
     stored = pool_q;
     for (int age = 1; age <= Hidden; age++) begin
       for (int instrument = 0; instrument < Instruments; instrument++) begin
@@ -510,9 +512,9 @@ module mrg_fv_stp
     for (int instrument = 0; instrument < Instruments; instrument++) begin
       for (int slot = 0; slot < StpSlots; slot++) begin
         pool_level[instrument][slot].group = StpGroupWidthMax'(tag_q[instrument][slot].group);
-        pool_level[instrument][slot].sell = tag_q[instrument][slot].sell;
+        pool_level[instrument][slot].sell  = tag_q[instrument][slot].sell;
         pool_level[instrument][slot].price = PriceWidth'(tag_q[instrument][slot].price);
-        pool_level[instrument][slot].live = StpCountWidthMax'(pool_q[instrument][slot]);
+        pool_level[instrument][slot].live  = StpCountWidthMax'(pool_q[instrument][slot]);
       end
     end
   end
@@ -522,8 +524,9 @@ module mrg_fv_stp
   for (genvar instrument = 0; instrument < Instruments; instrument++) begin : g_instrument
     // No two live levels of one group on the instrument cross
     a_level_cross :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !init_done || !fv_stp_row_cross(level[instrument]));
+    assert property (@(posedge clk) disable iff (!rst_n) !init_done || !fv_stp_row_cross(
+        level[instrument]
+    ));
 
     a_pool_cross :
     assert property (@(posedge clk) disable iff (!rst_n) !fv_stp_row_cross(pool_level[instrument]));
@@ -542,6 +545,9 @@ module mrg_fv_stp
           level[instrument][slot].live == StpCountWidthMax'(stored[instrument][slot]));
     end
   end
+
+  a_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done || copies_equal);
 
   // Reachability: a join, a claim, a freed slot and a self-trade reject
   logic joined;

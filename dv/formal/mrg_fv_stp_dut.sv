@@ -7,6 +7,7 @@ module mrg_fv_stp_dut
 #(
     localparam mrg_cfg_t CFG = FvStpCfg,
     localparam int unsigned Instruments = CFG.instruments,
+    localparam int unsigned Accounts = CFG.accounts,
     localparam int unsigned Sets = CFG.oid_sets,
     localparam int unsigned Records = CFG.leg_records
 ) (
@@ -22,29 +23,29 @@ module mrg_fv_stp_dut
     input acct_wr_t acct_wr_i,
 
     // Order stream, as the decision unit presents it
-    input  logic                        iss_valid_i,
-    input  ord_iss_t                    iss_i,
-    input  grp_iss_t                    grp_iss_i,
-    input  logic                        iss_lane_valid_i,
-    input  lane_res_t                   iss_lane_i,
-    input  logic                        iss_pos_valid_i,
-    input  pos_lane_t                   iss_pos_i,
-    input  logic                        iss_stp_valid_i,
-    input  stp_lane_t                   iss_stp_i,
-    output logic      [ReasonWidth-1:0] stp_reason_o,
-    output stp_commit_t                 stp_commit_o,
-    output logic      [ReasonWidth-1:0] oid_reason_o,
-    output logic      [ReasonWidth-1:0] leg_reason_o,
-    input  logic                        commit_valid_i,
-    input  logic                        commit_accept_i,
+    input  logic                          iss_valid_i,
+    input  ord_iss_t                      iss_i,
+    input  grp_iss_t                      grp_iss_i,
+    input  logic                          iss_lane_valid_i,
+    input  lane_res_t                     iss_lane_i,
+    input  logic                          iss_pos_valid_i,
+    input  pos_lane_t                     iss_pos_i,
+    input  logic                          iss_stp_valid_i,
+    input  stp_lane_t                     iss_stp_i,
+    output logic        [ReasonWidth-1:0] stp_reason_o,
+    output stp_commit_t                   stp_commit_o,
+    output logic        [ReasonWidth-1:0] oid_reason_o,
+    output logic        [ReasonWidth-1:0] leg_reason_o,
+    input  logic                          commit_valid_i,
+    input  logic                          commit_accept_i,
 
     // Held legs of the committing group, as the lane part returns them
     input leg_bank_rsp_t bank_rsp_i,
 
     // Merged execution reports
-    input logic                   rpt_valid_i,
-    input rpt_iss_t               rpt_i,
-    input logic [RptLegWidth-1:0] rpt_leg_i,
+    input logic                       rpt_valid_i,
+    input rpt_iss_t                   rpt_i,
+    input logic     [RptLegWidth-1:0] rpt_leg_i,
 
     // Report result and the references it removes. Without the table, the removals are
     // taken from the wrapper.
@@ -61,13 +62,16 @@ module mrg_fv_stp_dut
     output logic          snap_valid_o,
     output stp_snap_rsp_t snap_o,
 
-    // Level table as the order stream sees it, and the open-order and leg tables
-    output stp_level_t   [Instruments-1:0][StpSlots-1:0] level_o,
-    output oid_order_t   [       Sets-1:0][OidSlots-1:0] order_o,
-    output oid_request_t [       Sets-1:0][OidSlots-1:0] request_o,
-    output oid_report_t  [       Sets-1:0][OidSlots-1:0] report_o,
-    output leg_order_t   [    Records-1:0]               leg_order_o,
-    output leg_report_t  [    Records-1:0]               leg_report_o
+    // Level table as the order stream sees it, every copy equal to it, the groups of each
+    // account, and the open-order and leg tables
+    output stp_level_t   [Instruments-1:0][          StpSlots-1:0] level_o,
+    output logic                                                   copies_equal_o,
+    output logic         [   Accounts-1:0][2*StpGroupWidthMax-1:0] groups_o,
+    output oid_order_t   [       Sets-1:0][          OidSlots-1:0] order_o,
+    output oid_request_t [       Sets-1:0][          OidSlots-1:0] request_o,
+    output oid_report_t  [       Sets-1:0][          OidSlots-1:0] report_o,
+    output leg_order_t   [    Records-1:0]                         leg_order_o,
+    output leg_report_t  [    Records-1:0]                         leg_report_o
 );
 
   // The level proof takes the self-trade unit alone, with the report removals from the
@@ -116,18 +120,18 @@ module mrg_fv_stp_dut
 
   if (Table) begin : g_table
     // Leg table of the design
-    leg_alloc_t       leg_alloc;
-    leg_order_wr_t    leg_order;
-    logic             leg_req_valid;
-    leg_rpt_req_t     leg_req;
-    leg_rpt_rsp_t     leg_rsp;
-    leg_report_wr_t   leg_wr;
-    grp_rpt_res_t     grp_res;
-    logic             look_valid;
+    leg_alloc_t                           leg_alloc;
+    leg_order_wr_t                        leg_order;
+    logic                                 leg_req_valid;
+    leg_rpt_req_t                         leg_req;
+    leg_rpt_rsp_t                         leg_rsp;
+    leg_report_wr_t                       leg_wr;
+    grp_rpt_res_t                         grp_res;
+    logic                                 look_valid;
     // verilator lint_off UNUSEDSIGNAL
-    oid_look_t        look;
-    leg_bank_req_t    bank_req;
-    logic [LegRecordWidthMax:0] leg_free;
+    oid_look_t                            look;
+    leg_bank_req_t                        bank_req;
+    logic           [LegRecordWidthMax:0] leg_free;
     // verilator lint_on UNUSEDSIGNAL
 
     mrg_leg #(
@@ -215,7 +219,7 @@ module mrg_fv_stp_dut
 
     // Bring out the leg records and the table
     for (genvar record = 0; record < Records; record++) begin : g_record
-      assign leg_order_o[record] = u_leg.order_unpack(u_leg.u_order.g_flops.words[record]);
+      assign leg_order_o[record]  = u_leg.order_unpack(u_leg.u_order.g_flops.words[record]);
       assign leg_report_o[record] = u_leg.u_report.g_flops.words[record];
     end
 
@@ -286,6 +290,47 @@ module mrg_fv_stp_dut
             StpCountWidthMax'(LiveWidth'(word.added - removed));
       end
     end
+  end
+
+  // Every order copy and removed copy holds what copy 0 holds
+  logic [Instruments-1:0][StpBanks-1:0] copy_differs;
+
+  for (genvar instrument = 0; instrument < Instruments; instrument++) begin : g_copy_row
+    for (genvar bank = 0; bank < StpBanks; bank++) begin : g_copy_bank
+      logic [LegMax:1] differs;
+
+      for (genvar copy = 1; copy <= LegMax; copy++) begin : g_copy
+        logic order_differs;
+
+        if (copy < LegMax) begin : g_order
+          assign order_differs =
+              u_stp.g_order_bank[bank].g_order_slot[0].g_order_copy[copy].u_ram.g_flops.words[instrument] !=
+              u_stp.g_order_bank[bank].g_order_slot[0].g_order_copy[0].u_ram.g_flops.words[instrument] ||
+              u_stp.g_order_bank[bank].g_order_slot[1].g_order_copy[copy].u_ram.g_flops.words[instrument] !=
+              u_stp.g_order_bank[bank].g_order_slot[1].g_order_copy[0].u_ram.g_flops.words[instrument];
+        end else begin : g_report
+          assign order_differs = 1'b0;
+        end
+
+        assign differs[copy] = order_differs ||
+            u_stp.g_report_copy[copy].g_report_bank[bank].u_ram.g_flops.words[instrument] !=
+            u_stp.g_report_copy[0].g_report_bank[bank].u_ram.g_flops.words[instrument];
+      end
+
+      assign copy_differs[instrument][bank] = differs != '0;
+    end
+  end
+
+  assign copies_equal_o = copy_differs == '0;
+
+  // Groups of each account as the account table holds them, group above previous
+  for (genvar account = 0; account < Accounts; account++) begin : g_groups
+    logic [2*GroupWidth-1:0] word;
+
+    assign word = u_stp.u_groups.g_flops.words[account];
+    assign groups_o[account] = {
+      StpGroupWidthMax'(word[2*GroupWidth-1-:GroupWidth]), StpGroupWidthMax'(word[GroupWidth-1:0])
+    };
   end
 
 endmodule

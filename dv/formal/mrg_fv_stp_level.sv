@@ -12,37 +12,38 @@ module mrg_fv_stp_level
     localparam int unsigned AccountBits = $clog2(Accounts),
     localparam int unsigned GroupBits = FvStpGroupBits,
     localparam int unsigned PriceBits = FvStpPriceBits,
-    localparam int unsigned CountBits = 5
+    localparam int unsigned CountBits = 5,
+    localparam int unsigned SlotBits = $clog2(StpSlots)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Unit issue, one per cycle. A group has count legs, a new order or replace leg 0 only.
-    input logic                                           iss_valid_i,
-    input ord_kind_e                                      kind_i,
-    input logic      [   AccountBits-1:0]                 account_i,
-    input logic                                           group_i,
-    input logic      [ LegCountWidth-1:0]                 count_i,
-    input logic      [        LegMax-1:0][InstrumentBits-1:0] leg_instrument_i,
-    input logic      [        LegMax-1:0]                 leg_sell_i,
-    input logic      [        LegMax-1:0][     PriceBits-1:0] leg_price_i,
+    input logic                                              iss_valid_i,
+    input ord_kind_e                                         kind_i,
+    input logic      [  AccountBits-1:0]                     account_i,
+    input logic                                              group_i,
+    input logic      [LegCountWidth-1:0]                     count_i,
+    input logic      [       LegMax-1:0][InstrumentBits-1:0] leg_instrument_i,
+    input logic      [       LegMax-1:0]                     leg_sell_i,
+    input logic      [       LegMax-1:0][     PriceBits-1:0] leg_price_i,
 
     // Outcome of the other units in the commit cycle
     input logic other_fail_i,
 
     // Account groups as the register block writes them, in W + 1
-    input logic                              acct_wr_valid_i,
-    input logic [           AccountBits-1:0] acct_wr_account_i,
-    input logic [      StpGroupWidthMax-1:0] acct_wr_group_i,
-    input logic [      StpGroupWidthMax-1:0] acct_wr_previous_i,
+    input logic                        acct_wr_valid_i,
+    input logic [     AccountBits-1:0] acct_wr_account_i,
+    input logic [StpGroupWidthMax-1:0] acct_wr_group_i,
+    input logic [StpGroupWidthMax-1:0] acct_wr_previous_i,
 
     // References removed by a report, in R + 10
-    input logic                                                      rel_valid_i,
-    input logic [StpBanks-1:0][InstrumentBits-1:0]                   rel_instrument_i,
+    input logic                                                        rel_valid_i,
+    input logic [StpBanks-1:0][InstrumentBits-1:0]                     rel_instrument_i,
     input logic [StpBanks-1:0][  StpBankSlots-1:0][StpRemoveWidth-1:0] rel_amount_i,
 
     // Staged level read, in T + 1. The index may lie past the last instrument.
-    input logic                      snap_valid_i,
+    input logic                    snap_valid_i,
     input logic [InstrumentBits:0] snap_instrument_i
 );
 
@@ -60,6 +61,9 @@ module mrg_fv_stp_level
 
   typedef logic [CountBits-1:0] count_t;
 
+  // Level slot chosen for a reference, with the top bit set when one is found
+  typedef logic [SlotBits:0] placed_t;
+
   // Start in reset, then run without another
   logic init_q = 1'b0;
 
@@ -70,35 +74,37 @@ module mrg_fv_stp_level
   end
 
   // Design
-  logic init_done;
-  acct_wr_t acct_wr;
-  ord_iss_t iss;
-  grp_iss_t grp_iss;
-  logic stp_valid;
-  stp_lane_t stp;
-  logic [ReasonWidth-1:0] reason;
-  stp_commit_t commit;
-  logic commit_valid;
-  logic commit_accept;
-  logic rel_valid;
-  stp_amt_t rel;
-  stp_snap_req_t snap_req;
-  logic snap_valid;
-  stp_snap_rsp_t snap;
-  stp_level_t [Instruments-1:0][StpSlots-1:0] level;
+  logic                                                    init_done;
+  acct_wr_t                                                acct_wr;
+  ord_iss_t                                                iss;
+  grp_iss_t                                                grp_iss;
+  logic                                                    stp_valid;
+  stp_lane_t                                               stp;
+  logic          [ReasonWidth-1:0]                         reason;
+  stp_commit_t                                             commit;
+  logic                                                    commit_valid;
+  logic                                                    commit_accept;
+  logic                                                    rel_valid;
+  stp_amt_t                                                rel;
+  stp_snap_req_t                                           snap_req;
+  logic                                                    snap_valid;
+  stp_snap_rsp_t                                           snap;
+  stp_level_t    [Instruments-1:0][          StpSlots-1:0] level;
+  logic                                                    copies_equal;
+  logic          [   Accounts-1:0][2*StpGroupWidthMax-1:0] design_groups;
 
   // verilator lint_off UNUSEDSIGNAL
-  logic oid_init_done;
-  logic leg_init_done;
+  logic                                                    oid_init_done;
+  logic                                                    leg_init_done;
   // verilator lint_on UNUSEDSIGNAL
 
   // Unit formed at issue
-  logic [LegMax-1:0] iss_legs;
-  logic              iss_group;
+  logic          [     LegMax-1:0]                         iss_legs;
+  logic                                                    iss_group;
 
   always_comb begin
     iss_group = group_i && kind_i == KIND_NEW;
-    iss_legs = '0;
+    iss_legs  = '0;
     if (iss_group) begin
       for (int leg = 0; leg < LegMax; leg++) iss_legs[leg] = leg < int'(count_i);
     end else if (kind_i == KIND_NEW || kind_i == KIND_REPLACE) begin
@@ -170,6 +176,8 @@ module mrg_fv_stp_level
       .snap_valid_o    (snap_valid),
       .snap_o          (snap),
       .level_o         (level),
+      .copies_equal_o  (copies_equal),
+      .groups_o        (design_groups),
       .order_o         (),
       .request_o       (),
       .report_o        (),
@@ -226,12 +234,12 @@ module mrg_fv_stp_level
 
   // Unit stages from issue to commit
   typedef struct packed {
-    logic                                          group;
-    logic [LegMax-1:0]                             legs;
-    logic [LegMax-1:0][InstrumentBits-1:0]         instrument;
-    logic [LegMax-1:0]                             sell;
-    logic [LegMax-1:0][PriceBits-1:0]              price;
-    groups_t                                       groups;
+    logic                                  group;
+    logic [LegMax-1:0]                     legs;
+    logic [LegMax-1:0][InstrumentBits-1:0] instrument;
+    logic [LegMax-1:0]                     sell;
+    logic [LegMax-1:0][PriceBits-1:0]      price;
+    groups_t                               groups;
   } stage_t;
 
   logic [CommitOffset:1] stage_valid_q;
@@ -269,14 +277,14 @@ module mrg_fv_stp_level
       stp.legs[leg].sell = stp_stage.sell[leg];
       stp.legs[leg].price = PriceWidth'(stp_stage.price[leg]);
     end
-    stp.cross = stp_stage.group && fv_stp_legs_cross(stp);
+    stp = fv_stp_flag_cross(stp, stp_stage.group && fv_stp_legs_cross(stp));
   end
 
   // Commit in I + 9, accepted when no unit rejects
   stage_t commit_stage;
 
-  assign commit_stage = stage_q[CommitOffset];
-  assign commit_valid = stage_valid_q[CommitOffset];
+  assign commit_stage  = stage_q[CommitOffset];
+  assign commit_valid  = stage_valid_q[CommitOffset];
   assign commit_accept = commit_valid && !other_fail_i && reason == RSN_NONE;
 
   // Reference pool: the references that accepted commits made and no removal has taken
@@ -287,7 +295,7 @@ module mrg_fv_stp_level
   count_t [Instruments-1:0][StpSlots-1:0] removed;
   fv_stp_tag_t [LegMax-1:0] leg_tag;
   logic [LegMax-1:0][InstrumentBits-1:0] leg_instrument;
-  logic [LegMax-1:0][$clog2(StpSlots)-1:0] leg_slot;
+  logic [LegMax-1:0][SlotBits-1:0] leg_slot;
   logic [LegMax-1:0] leg_made;
 
   always_comb begin
@@ -297,7 +305,7 @@ module mrg_fv_stp_level
       leg_tag[leg].sell = commit_stage.sell[leg];
       leg_tag[leg].price = commit_stage.price[leg];
       leg_instrument[leg] = commit_stage.instrument[leg];
-      leg_slot[leg] = $clog2(StpSlots)'(fv_stp_slot(commit.legs[leg].bank, commit.legs[leg].slot));
+      leg_slot[leg] = SlotBits'(fv_stp_slot(commit.legs[leg].bank, commit.legs[leg].slot));
       leg_made[leg] = commit_accept && commit.legs[leg].held;
       if (leg_made[leg]) added[leg_instrument[leg]][leg_slot[leg]] += 1'b1;
     end
@@ -440,7 +448,7 @@ module mrg_fv_stp_level
   logic expect_cross;
   logic expect_full;
   logic [LegMax-1:0] expect_held;
-  logic [LegMax-1:0][$clog2(StpSlots)-1:0] expect_slot;
+  logic [LegMax-1:0][SlotBits-1:0] expect_slot;
   logic [ReasonWidth-1:0] expect_reason;
 
   always_comb begin
@@ -455,20 +463,25 @@ module mrg_fv_stp_level
         for (int slot = 0; slot < StpSlots; slot++) begin
           fv_stp_tag_t level_tag;
           level_tag = tag_q[commit_stage.instrument[leg]][slot];
-          if (view[commit_stage.instrument[leg]][slot] != '0 &&
-              tag_cross(level_tag, commit_stage.sell[leg], commit_stage.price[leg]) &&
-              ((groups.group != '0 && level_tag.group == groups.group) ||
-               (groups.previous != '0 && level_tag.group == groups.previous))) begin
+          if (view[commit_stage.instrument[leg]][slot] != '0 && tag_cross(
+                  level_tag, commit_stage.sell[leg], commit_stage.price[leg]
+              ) && ((groups.group != '0 && level_tag.group == groups.group) ||
+                    (groups.previous != '0 && level_tag.group == groups.previous))) begin
             expect_cross = 1'b1;
           end
         end
         if (groups.group != '0) begin
           placed_t placed;
-          placed = place(view[commit_stage.instrument[leg]], tag_q[commit_stage.instrument[leg]],
-                         leg_tag[leg], commit_stage.group, leg);
+          placed = place(
+            view[commit_stage.instrument[leg]],
+            tag_q[commit_stage.instrument[leg]],
+            leg_tag[leg],
+            commit_stage.group,
+            leg
+          );
           expect_held[leg] = 1'b1;
-          expect_slot[leg] = placed[$clog2(StpSlots)-1:0];
-          expect_full |= !placed[$clog2(StpSlots)];
+          expect_slot[leg] = placed[SlotBits-1:0];
+          expect_full |= !placed[SlotBits];
         end
       end
     end
@@ -489,26 +502,22 @@ module mrg_fv_stp_level
     return lane;
   endfunction
 
-  // Slot of a reference by the rules of the level table, with the top bit set when one is
-  // found
-  typedef logic [$clog2(StpSlots):0] placed_t;
-
+  // Slot of a reference by the rules of the level table
   function automatic placed_t place(input count_t [StpSlots-1:0] counts,
-                                    input fv_stp_tag_t [StpSlots-1:0] tags,
-                                    input fv_stp_tag_t tag, input logic group,
-                                    input int unsigned leg);
+                                    input fv_stp_tag_t [StpSlots-1:0] tags, input fv_stp_tag_t tag,
+                                    input logic group, input int unsigned leg);
     logic found;
-    logic [$clog2(StpSlots)-1:0] chosen;
+    logic [SlotBits-1:0] chosen;
     int unsigned best_free;
-    found = 1'b0;
+    found  = 1'b0;
     chosen = '0;
 
     // Join the lowest live slot with the tag, in the leg's bank for a group
     for (int slot = StpSlots - 1; slot >= 0; slot--) begin
       if (counts[slot] != '0 && tags[slot] == tag &&
           (!group || slot / StpBankSlots == int'(leg))) begin
-        found = 1'b1;
-        chosen = $clog2(StpSlots)'(slot);
+        found  = 1'b1;
+        chosen = SlotBits'(slot);
       end
     end
     if (found) return {1'b1, chosen};
@@ -527,7 +536,7 @@ module mrg_fv_stp_level
         found = 1'b1;
         for (int slot = StpBankSlots - 1; slot >= 0; slot--) begin
           if (counts[bank*StpBankSlots+slot] == '0) begin
-            chosen = $clog2(StpSlots)'(bank * StpBankSlots + slot);
+            chosen = SlotBits'(bank * StpBankSlots + slot);
           end
         end
       end
@@ -542,9 +551,9 @@ module mrg_fv_stp_level
     for (int instrument = 0; instrument < Instruments; instrument++) begin
       for (int slot = 0; slot < StpSlots; slot++) begin
         pool_level[instrument][slot].group = StpGroupWidthMax'(tag_q[instrument][slot].group);
-        pool_level[instrument][slot].sell = tag_q[instrument][slot].sell;
+        pool_level[instrument][slot].sell  = tag_q[instrument][slot].sell;
         pool_level[instrument][slot].price = PriceWidth'(tag_q[instrument][slot].price);
-        pool_level[instrument][slot].live = StpCountWidthMax'(pool_q[instrument][slot]);
+        pool_level[instrument][slot].live  = StpCountWidthMax'(pool_q[instrument][slot]);
       end
     end
   end
@@ -575,8 +584,9 @@ module mrg_fv_stp_level
     // No two live levels of one group on the instrument cross, in the design's table and
     // in the references it was given
     a_level_cross :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !init_done || !fv_stp_row_cross(level[instrument]));
+    assert property (@(posedge clk) disable iff (!rst_n) !init_done || !fv_stp_row_cross(
+        level[instrument]
+    ));
 
     a_pool_cross :
     assert property (@(posedge clk) disable iff (!rst_n) !fv_stp_row_cross(pool_level[instrument]));
@@ -595,6 +605,18 @@ module mrg_fv_stp_level
            level[instrument][slot].sell == pool_level[instrument][slot].sell &&
            level[instrument][slot].price == pool_level[instrument][slot].price));
     end
+  end
+
+  // The copies of the table agree, and the account table holds the groups in force
+  a_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done || copies_equal);
+
+  for (genvar account = 0; account < Accounts; account++) begin : g_account
+    a_groups :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !init_done || design_groups[account] ==
+        {StpGroupWidthMax'(groups_seen_q[account].group),
+         StpGroupWidthMax'(groups_seen_q[account].previous)});
   end
 
   // The reason of every commit is the one its levels give
@@ -635,7 +657,7 @@ module mrg_fv_stp_level
 
   always_comb begin
     for (int leg = 0; leg < LegMax; leg++) begin
-      joined[leg] = leg_made[leg] && view[leg_instrument[leg]][leg_slot[leg]] != '0;
+      joined[leg]  = leg_made[leg] && view[leg_instrument[leg]][leg_slot[leg]] != '0;
       claimed[leg] = leg_made[leg] && view[leg_instrument[leg]][leg_slot[leg]] == '0;
     end
     freed = 1'b0;
@@ -671,7 +693,9 @@ module mrg_fv_stp_level
   c_legs_cross :
   cover property (@(posedge clk) disable iff (!rst_n)
       commit_valid && reason == RSN_SELF_TRADE && expect_cross &&
-      fv_stp_legs_cross(stp_of(commit_stage)));
+      fv_stp_legs_cross(
+      stp_of(commit_stage)
+  ));
 
   c_levels :
   cover property (@(posedge clk) disable iff (!rst_n) commit_valid && reason == RSN_STP_LEVELS);

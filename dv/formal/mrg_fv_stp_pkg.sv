@@ -58,9 +58,14 @@ package mrg_fv_stp_pkg;
     found = 1'b0;
     for (int first = 0; first < StpSlots; first++) begin
       for (int second = first + 1; second < StpSlots; second++) begin
-        if (row[first].live != '0 && row[second].live != '0 &&
-            fv_stp_cross(row[first].group, row[first].sell, row[first].price,
-                         row[second].group, row[second].sell, row[second].price)) begin
+        if (row[first].live != '0 && row[second].live != '0 && fv_stp_cross(
+                row[first].group,
+                row[first].sell,
+                row[first].price,
+                row[second].group,
+                row[second].sell,
+                row[second].price
+            )) begin
           found = 1'b1;
         end
       end
@@ -77,13 +82,30 @@ package mrg_fv_stp_pkg;
       for (int second = first + 1; second < LegMax; second++) begin
         if (lane.valid[first] && lane.valid[second] &&
             lane.legs[first].instrument == lane.legs[second].instrument &&
-            fv_stp_cross('0, lane.legs[first].sell, lane.legs[first].price, '0,
-                         lane.legs[second].sell, lane.legs[second].price)) begin
+            fv_stp_cross(
+                '0,
+                lane.legs[first].sell,
+                lane.legs[first].price,
+                '0,
+                lane.legs[second].sell,
+                lane.legs[second].price
+            )) begin
           found = 1'b1;
         end
       end
     end
     return found;
+  endfunction
+
+  // Set the flag of legs that cross each other. The flag is set by its position, because its
+  // field name is a reserved word of the language that the formal front end rejects.
+  localparam int unsigned FvStpCrossBit = $bits(stp_leg_t) * LegMax;
+
+  function automatic stp_lane_t fv_stp_flag_cross(input stp_lane_t lane, input logic flag);
+    logic [$bits(stp_lane_t)-1:0] bits;
+    bits = lane;
+    bits[FvStpCrossBit] = flag;
+    return stp_lane_t'(bits);
   endfunction
 
 endpackage

@@ -40,12 +40,12 @@ module mrg_sva_stp
     input oid_report_wr_t report_wr,
 
     // Leg record writes: order half at a group commit, report half at a report commit
-    input logic                   leg_order_wr_en,
-    input logic [RecordWidth-1:0] leg_order_wr_addr,
-    input leg_order_t             leg_order_wr_data,
-    input logic                   leg_report_wr_en,
-    input logic [RecordWidth-1:0] leg_report_wr_addr,
-    input leg_report_t            leg_report_wr_data
+    input logic                          leg_order_wr_en,
+    input logic        [RecordWidth-1:0] leg_order_wr_addr,
+    input leg_order_t                    leg_order_wr_data,
+    input logic                          leg_report_wr_en,
+    input logic        [RecordWidth-1:0] leg_report_wr_addr,
+    input leg_report_t                   leg_report_wr_data
 );
 
   // Cycles in which a removal is not yet seen by a commit: a report merged in R is seen by
@@ -203,8 +203,10 @@ module mrg_sva_stp
     int best_free;
     int chosen;
     for (int slot = 0; slot < StpSlots; slot++) begin
-      if (seen(instrument, slot) != 0 && tag_q[instrument][slot] == tag &&
-          (!group || slot / StpBankSlots == int'(leg))) begin
+      if (seen(
+              instrument, slot
+          ) != 0 && tag_q[instrument][slot] == tag &&
+              (!group || slot / StpBankSlots == int'(leg))) begin
         return slot;
       end
     end
@@ -213,7 +215,7 @@ module mrg_sva_stp
     for (int bank = 0; bank < StpBanks; bank++) begin
       int free;
       int lowest;
-      free = 0;
+      free   = 0;
       lowest = -1;
       for (int slot = StpBankSlots - 1; slot >= 0; slot--) begin
         if (seen(instrument, bank * StpBankSlots + slot) == 0) begin
@@ -260,8 +262,9 @@ module mrg_sva_stp
     checked_rows++;
     for (int first = 0; first < StpSlots; first++) begin
       for (int second = first + 1; second < StpSlots; second++) begin
-        if (pool_q[instrument][first] != 0 && pool_q[instrument][second] != 0 &&
-            tags_cross(tag_q[instrument][first], tag_q[instrument][second])) begin
+        if (pool_q[instrument][first] != 0 && pool_q[instrument][second] != 0 && tags_cross(
+                tag_q[instrument][first], tag_q[instrument][second]
+            )) begin
           cross_ok = 1'b0;
           bad_instrument = instrument;
           bad_slot = first;
@@ -343,21 +346,21 @@ module mrg_sva_stp
       unit_group = unit_group_q[CommitOffset];
       terms = term_q[TermStages];
       if (commit_valid) begin
-        bit cross;
+        bit crossing;
         bit full;
         logic [ReasonWidth-1:0] expected;
         checked_commits++;
-        cross = 1'b0;
+        crossing = 1'b0;
         full = 1'b0;
         for (int first = 0; first < LegMax; first++) begin
           for (int second = first + 1; second < LegMax; second++) begin
             if (unit_group && terms.valid[first] && terms.valid[second] &&
                 terms.legs[first].instrument == terms.legs[second].instrument &&
-                tags_cross('{group: '0, sell: terms.legs[first].sell,
-                             price: terms.legs[first].price},
-                           '{group: '0, sell: terms.legs[second].sell,
-                             price: terms.legs[second].price})) begin
-              cross = 1'b1;
+                tags_cross(
+                    '{group: '0, sell: terms.legs[first].sell, price: terms.legs[first].price},
+                    '{group: '0, sell: terms.legs[second].sell, price: terms.legs[second].price}
+                )) begin
+              crossing = 1'b1;
             end
           end
         end
@@ -368,13 +371,15 @@ module mrg_sva_stp
           tag = '{group: groups.group, sell: terms.legs[leg].sell, price: terms.legs[leg].price};
           if (terms.valid[leg] && instrument < Instruments) begin
             for (int slot = 0; slot < StpSlots; slot++) begin
-              if (seen(instrument, slot) != 0 &&
-                  ((groups.group != '0 && tags_cross(tag_q[instrument][slot], tag)) ||
-                   (groups.previous != '0 &&
-                    tags_cross(tag_q[instrument][slot], '{group: groups.previous,
-                                                           sell: tag.sell,
-                                                           price: tag.price})))) begin
-                cross = 1'b1;
+              if (seen(
+                      instrument, slot
+                  ) != 0 && ((groups.group != '0 && tags_cross(
+                      tag_q[instrument][slot], tag
+                  )) || (groups.previous != '0 && tags_cross(
+                      tag_q[instrument][slot],
+                      '{group: groups.previous, sell: tag.sell, price: tag.price}
+                  )))) begin
+                crossing = 1'b1;
               end
             end
             if (groups.group != '0) begin
@@ -383,8 +388,9 @@ module mrg_sva_stp
               if (chosen < 0) full = 1'b1;
               if (stp_reason == RSN_NONE && chosen >= 0 &&
                   (!stp_commit.legs[leg].held ||
-                   int'(slot_of(stp_commit.legs[leg].bank, stp_commit.legs[leg].slot)) != chosen))
-              begin
+                   int'(slot_of(
+                      stp_commit.legs[leg].bank, stp_commit.legs[leg].slot
+                  )) != chosen)) begin
                 slot_ok = 1'b0;
               end
             end
@@ -394,8 +400,8 @@ module mrg_sva_stp
             slot_ok = 1'b0;
           end
         end
-        if (groups.group == '0 && groups.previous == '0) cross = 1'b0;
-        expected = cross ? RSN_SELF_TRADE : (full ? RSN_STP_LEVELS : RSN_NONE);
+        if (groups.group == '0 && groups.previous == '0) crossing = 1'b0;
+        expected = crossing ? RSN_SELF_TRADE : (full ? RSN_STP_LEVELS : RSN_NONE);
         if (stp_reason != expected) reason_ok = 1'b0;
       end
 
@@ -535,12 +541,13 @@ module mrg_sva_stp
         unit_groups_q[stage] = unit_groups_q[stage-1];
         unit_group_q[stage]  = unit_group_q[stage-1];
       end
-      unit_groups_q[1] = groups_seen_q[int'(iss.account) % Accounts];
-      unit_group_q[1] = iss_valid && grp_iss.group;
+      unit_groups_q[1] = groups_seen_q[int'(iss.account)%Accounts];
+      unit_group_q[1]  = iss_valid && grp_iss.group;
       for (int stage = TermStages; stage > 1; stage--) term_q[stage] = term_q[stage-1];
       term_q[1] = stp_valid ? stp : '0;
       unit_valid_q = {unit_valid_q[CommitOffset-1:1], iss_valid};
-      for (int account = 0; account < Accounts; account++) groups_seen_q[account] = groups_q[account];
+      for (int account = 0; account < Accounts; account++)
+      groups_seen_q[account] = groups_q[account];
       if (acct_wr_valid && int'(acct_wr.account) < Accounts) begin
         groups_q[acct_wr.account].group = acct_wr.stp.group[GroupWidth-1:0];
         groups_q[acct_wr.account].previous = acct_wr.stp.previous[GroupWidth-1:0];
@@ -558,8 +565,7 @@ module mrg_sva_stp
     end
     $display(
         "mrg_sva_stp: %0d commits checked, %0d removals, %0d level slots and %0d rows after changes, %0d slots differ at the end",
-        checked_commits, checked_removals, checked_cells, checked_rows, differ
-    );
+        checked_commits, checked_removals, checked_cells, checked_rows, differ);
     if (differ != 0) $error("mrg_sva_stp: %0d level slots differ from the references held", differ);
   end
 
@@ -569,7 +575,8 @@ module mrg_sva_stp
   else
     $error(
         "mrg_sva_stp: instrument %0d slot %0d count differs from the references held",
-        bad_instrument, bad_slot
+        bad_instrument,
+        bad_slot
     );
 
   // Each report removes the references held before it and not after it
