@@ -28,6 +28,15 @@ FORMAL_RUNS := \
 	band.cover \
 	egress.cover
 
+# Self-trade level and reference count checks
+FORMAL_RUNS += \
+	stp.groups \
+	stp.bmc \
+	stp.groups_cover \
+	stp.level_bmc \
+	stp.cover \
+	stp.level_cover
+
 # Bounded checks at their full depth, run by make formal-signoff outside CI
 FORMAL_SIGNOFF := \
 	expo.bmc \
@@ -38,6 +47,7 @@ FORMAL_SIGNOFF := \
 # dv/formal/README.rst
 FORMAL_TRIALS := expo.prove oid.prove expo.lifecycle dec.group_prove share.deep share.groups \
 	share.groups_cover
+FORMAL_TRIALS += stp.level_prove
 
 # Runs of dv/formal/mrg_fv_check.sby, each of which must fail with the given result
 FORMAL_CHECKS := \
