@@ -319,7 +319,7 @@ module mrg_fv_stp
       stp.legs[1].instrument = InstrWidth'(term_stage.instrument);
       stp.legs[1].sell = term_stage.sell;
       stp.legs[1].price = PriceWidth'(term_stage.price);
-      stp = fv_stp_flag_cross(stp, fv_stp_legs_cross(stp));
+      stp.crossed = fv_stp_legs_cross(stp);
     end else if (term_stage.kind == KIND_NEW || term_stage.kind == KIND_REPLACE) begin
       iss_pos.valid[0] = 1'b1;
       iss_pos.legs[0].sell = term_stage.sell;

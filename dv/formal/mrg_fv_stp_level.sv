@@ -277,7 +277,7 @@ module mrg_fv_stp_level
       stp.legs[leg].sell = stp_stage.sell[leg];
       stp.legs[leg].price = PriceWidth'(stp_stage.price[leg]);
     end
-    stp = fv_stp_flag_cross(stp, stp_stage.group && fv_stp_legs_cross(stp));
+    stp.crossed = stp_stage.group && fv_stp_legs_cross(stp);
   end
 
   // Commit in I + 9, accepted when no unit rejects

@@ -97,15 +97,4 @@ package mrg_fv_stp_pkg;
     return found;
   endfunction
 
-  // Set the flag of legs that cross each other. The flag is set by its position, because its
-  // field name is a reserved word of the language that the formal front end rejects.
-  localparam int unsigned FvStpCrossBit = $bits(stp_leg_t) * LegMax;
-
-  function automatic stp_lane_t fv_stp_flag_cross(input stp_lane_t lane, input logic flag);
-    logic [$bits(stp_lane_t)-1:0] bits;
-    bits = lane;
-    bits[FvStpCrossBit] = flag;
-    return stp_lane_t'(bits);
-  endfunction
-
 endpackage
