@@ -116,6 +116,7 @@ Self-trade prevention across accounts, which follows release 1.3, is built into 
 Each line is a failing check, a missed target, a step not yet run or a weakness found by a test, a review or by reading, with its reason. None of them fails CI.
 
 - Self-trade prevention is not closed as a release. Not run on its RTL: `make synth` with the new paths in its report, `make pnr` on the reduced build with `mrg_stp` (layout, equivalence of every unit including `mrg_stp`, whose module is not yet in the list of units that synthesis keeps apart), `make gl-test` and `make gl-xstart`, and the CI run pinned to two cores. `mrg_stp` was synthesized alone at the reduced size, where it met the clock by 110 ps by the synthesis estimate of the layout, on the loop from the commit decision through the forwarding into the next unit's slot choice. Release 1.3 passed CI on two cores in 95.7 of its 100 minutes, and the feature adds 28 test runs, three unit coverage models, 24 mutant rows and the level proofs to CI, so the two-core run of this RTL is expected to pass the 100 minutes unless CI is cut.
+- The self-trade properties (no two live levels of one group on one instrument cross, and every slot's live count equals the references held by the open entries) are checked formally only as bounded checks at small sizes: `mrg_stp` alone to 20 cycles from reset (`stp.level_bmc`), and `mrg_oid`, the leg table and `mrg_stp` together to 22 cycles with single orders (`stp.bmc`) and with two-leg groups (`stp.groups`). Neither depth reaches a removal written to the level table, which lands at the end of step 24, so a removal is checked in simulation only (`tb_mrg_stp`, the checker `mrg_sva_stp` in every top-level test, and the model's scoring). A planted fault that dropped the forwarding of removals was not caught by these jobs. The induction of the level job (`stp.level_prove`, outside `make formal`) ended with a counterexample after 24 minutes, and the lemmas that it needs are not written (see [dv/formal/README.rst](dv/formal/README.rst)).
 - Mutants m123 (the write decode of the level snapshot registers in `mrg_cfg`) and m133 (the default bank and slot of a leg that holds no reference in `mrg_stp_ord`) survive their tests and rest on written reasons in `dv/mutants/waivers.tsv`, the two waivers that the rules allow. Their eqy jobs did not finish (m123 proved 3,125 of 6,235 parts before it was stopped, m133 gave no answer in 16 minutes), see [dv/mutants/README.rst](dv/mutants/README.rst).
 - `mrg_dec` holds about 631 lines of logic with the self-trade terms, past the split at about 600 lines. It was not split, because the formal harnesses read its hierarchy by name and every mutant row on it would move.
 - The leg record's order word grows by the level of each leg (to 480, 504 and 440 bits in the small, large and reduced builds), one more column of register-file macros in every build (64, 512 and 10 macros for the order half).
