@@ -948,6 +948,8 @@ After ``LEG_FREE`` was gated with ``INIT_DONE`` and the multi-leg assertions wer
 
 The multi-leg tests were then audited against the required cases (see Required multi-leg cases), and 22 entries were added: eleven tests on both builds. ``make -j3 test TESTS="..." CHECKS=`` over all 111 entries of ``TB_TESTS`` gave 111 passed and 0 failed in 1,262 s, and all 106 cover points were hit in at least one of those runs. No new test found a fault in the design. The throughput figures of that run are in the table below.
 
+With self-trade prevention integrated, ``make -j6 test`` over every entry gave 212 passed and 2 failed on the first run. All 28 self-trade entries and the three ``tb_mrg_stp`` runs passed, and the two failures were ``tb_mrg_leg`` and ``tb_mrg_leg_large``, whose testbench did not yet drive the new ports of ``mrg_oid``. With the leg testbenches completed, ``tb_mrg_leg``, ``tb_mrg_leg_large``, ``tb_mrg_leg_lane`` and ``tb_mrg_leg_top`` passed. ``stp_throughput_large`` took 200,000 orders in 200,001 cycles with every outcome at a latency of 20. ``make -j5 coverage`` on that tree gave 100% of line and branch points in ``mrg_stp`` (101 and 90) and 99.8% and 99.9% in total. Its cover-point check first failed, because the design's cover properties were counted per instance and the instances in ``tb_mrg_leg_top`` and in lanes that a test does not drive stay at zero. The report now counts a cover property of the design over every instance of its unit, and on the same data all 157 cover points were hit. ``make lint`` and ``make elab`` passed on both builds, and Verilator and slang passed on the reduced build ``mrg_pnr``.
+
 .. list-table::
    :header-rows: 1
 
