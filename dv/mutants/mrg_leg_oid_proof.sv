@@ -401,6 +401,7 @@ module mrg_leg_oid_proof
     end
     for (int stage = PosIssueOffset + 1; stage <= LegCommit; stage++) begin
       leg_equal &= u_gold.u_leg.securities_q[stage] == u_gate.u_leg.securities_q[stage];
+      leg_equal &= u_gold.u_leg.instruments_q[stage] == u_gate.u_leg.instruments_q[stage];
     end
     leg_equal &= u_gold.u_leg.head_valid_q == u_gate.u_leg.head_valid_q;
     leg_equal &= u_gold.u_leg.next_valid_q == u_gate.u_leg.next_valid_q;
@@ -515,6 +516,11 @@ module mrg_leg_oid_proof
     if (u_gold.u_oid.u_commit.report_wr_q2_valid) begin
       oid_equal &= u_gold.u_oid.u_commit.report_wr_q2 == u_gate.u_oid.u_commit.report_wr_q2;
     end
+    oid_equal &= u_gold.u_oid.u_commit.ord_replace_q == u_gate.u_oid.u_commit.ord_replace_q;
+    oid_equal &= u_gold.u_oid.u_commit.stp_rel_q[0] == u_gate.u_oid.u_commit.stp_rel_q[0];
+    oid_equal &= u_gold.u_oid.u_commit.stp_rel_q[1] == u_gate.u_oid.u_commit.stp_rel_q[1];
+    oid_equal &= u_gold.u_oid.u_commit.stp_rel_valid_q == u_gate.u_oid.u_commit.stp_rel_valid_q;
+    oid_equal &= u_gold.u_oid.u_commit.stp_result_q == u_gate.u_oid.u_commit.stp_result_q;
     oid_equal &= u_gold.u_oid.u_commit.rpt_res_valid_q == u_gate.u_oid.u_commit.rpt_res_valid_q;
     if (u_gold.u_oid.u_commit.rpt_res_valid_q) begin
       oid_equal &= u_gold.u_oid.u_commit.rpt_result_q == u_gate.u_oid.u_commit.rpt_result_q;
