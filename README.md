@@ -93,7 +93,7 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on commit `7d0d2f2`, whose RTL differs from the release's only by the shared carry-save functions and the shared port list of the build tops (which left the reduced build's netlist byte for byte the same), 1,049,431 cells (120,580 registers) and 22,224 register-file macros, +50 ps by the synthesis estimate of the layout, worst path from `u_top.u_exec.u_amt.leg_part_q` to `leg_over_q` of the same unit. The plan path's worst endpoint is the high partial product of `P * f` in `mrg_luld`, from the fraction register, at +7.1 ps with ideal clocks and unbuffered nets, and no plan path is among the estimate's worst. On the positions RTL 1,009,847 cells and +23 ps | `make synth` |
 | Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on commit `597c6fb`, which has the release's RTL, 472,312 cells after synthesis and 621,724 after layout, 475 register-file macros, 615,438 of 615,438 nets routed, 0 violations, setup slack +79.2 ps (slow) and +1,016.5 ps (fast), hold slack +27.9 ps (slow) and +14.7 ps (fast), 1,164 s on three cores | `make pnr-layout` |
 | Equivalence of the routed reduced build with its RTL | every proof passes | not met on commit `597c6fb`, in one `make -j3 pnr`: of the eighteen unit modules (the volatility unit as its four parts, the leg table and its lane part each as its own, `mrg_pos` and `mrg_luld`), seventeen were proved against the RTL at `CFG_PNR` (`mrg_luld` in 7 s, the longest `mrg_pos` in 324 s), the top level in 4 s and the routed netlist against the synthesized one in 29 s, but the proof of `mrg_vol_var` gave no answer within its one-hour limit (3,591 s, 15 compare points open) beside a coverage and formal run, and a second attempt was stopped after 2,520 s with no answer, where it took 145 s on `816fdd1` (see the known issues) | `make pnr` |
-| CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within 100 minutes on 2 cores | 36.9 minutes on 8 cores with nothing else on the machine, on commit `5b69a4d` (284 CPU-minutes), passing with `184 passed, 0 failed`, and 41.8 minutes on `98340d1`. On 2 cores (`taskset -c 0,1`) with nothing else on the machine, 95.7 minutes on commit `96c35e3`, which marks release 1.3 (190 CPU-minutes), passing with the same counts (see [tools/README.rst](tools/README.rst)) | `.ci/run` |
+| CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within 100 minutes on 2 cores | 45.8 minutes on 8 cores with nothing else on the machine, on commit `163ae71` with self-trade prevention (354 CPU-minutes), passing with `214 passed, 0 failed`; 36.9 minutes on 8 cores with nothing else on the machine, on commit `5b69a4d` (284 CPU-minutes), passing with `184 passed, 0 failed`, and 41.8 minutes on `98340d1`. On 2 cores (`taskset -c 0,1`) with nothing else on the machine, 95.7 minutes on commit `96c35e3`, which marks release 1.3 (190 CPU-minutes), passing with the same counts (see [tools/README.rst](tools/README.rst)) | `.ci/run` |
 | Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on commit `b3f25f0`, which has the release's RTL and testbench. On the netlist of an earlier multi-leg commit, the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
 | Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on commit `b3f25f0`, the small build's netlist: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles, `STATUS` reads initialization done. The reduced build's synthesized and routed netlists were last started from unknown values on `816fdd1` (ready after 67 cycles) | `make gl-xstart` |
 
@@ -115,7 +115,7 @@ Self-trade prevention across accounts, which follows release 1.3, is built into 
 
 Each line is a failing check, a missed target, a step not yet run or a weakness found by a test, a review or by reading, with its reason. None of them fails CI.
 
-- Self-trade prevention is not closed as a release. Not run on its RTL: `make synth` with the new paths in its report, `make pnr` on the reduced build with `mrg_stp` (layout, equivalence of every unit including `mrg_stp`, whose module is not yet in the list of units that synthesis keeps apart), `make gl-test` and `make gl-xstart`, and the CI run pinned to two cores. `mrg_stp` was synthesized alone at the reduced size, where it met the clock by 110 ps by the synthesis estimate of the layout, on the loop from the commit decision through the forwarding into the next unit's slot choice. Release 1.3 passed CI on two cores in 95.7 of its 100 minutes, and the feature adds 28 test runs, three unit coverage models, 24 mutant rows and the level proofs to CI, so the two-core run of this RTL is expected to pass the 100 minutes unless CI is cut.
+- Self-trade prevention is not closed as a release. Not run on its RTL: `make synth` with the new paths in its report, `make pnr` on the reduced build with `mrg_stp` (layout, equivalence of every unit including `mrg_stp`, whose module is not yet in the list of units that synthesis keeps apart), `make gl-test` and `make gl-xstart`, and the CI run pinned to two cores. `mrg_stp` was synthesized alone at the reduced size, where it met the clock by 110 ps by the synthesis estimate of the layout, on the loop from the commit decision through the forwarding into the next unit's slot choice. Release 1.3 passed CI on two cores in 95.7 of its 100 minutes, and the feature adds 30 test runs, three unit coverage models, 24 mutant rows and six formal runs to CI. The 8-core run of `163ae71` took 45.8 minutes and 354 CPU-minutes against 36.9 and 284 for release 1.3, so the two-core run of this RTL is expected to exceed the 100 minutes unless CI is cut.
 - The self-trade properties (no two live levels of one group on one instrument cross, and every slot's live count equals the references held by the open entries) are checked formally only as bounded checks at small sizes: `mrg_stp` alone to 20 cycles from reset (`stp.level_bmc`), and `mrg_oid`, the leg table and `mrg_stp` together to 22 cycles with single orders (`stp.bmc`) and with two-leg groups (`stp.groups`). Neither depth reaches a removal written to the level table, which lands at the end of step 24, so a removal is checked in simulation only (`tb_mrg_stp`, the checker `mrg_sva_stp` in every top-level test, and the model's scoring). A planted fault that dropped the forwarding of removals was not caught by these jobs. The induction of the level job (`stp.level_prove`, outside `make formal`) ended with a counterexample after 24 minutes, and the lemmas that it needs are not written (see [dv/formal/README.rst](dv/formal/README.rst)).
 - Mutants m123 (the write decode of the level snapshot registers in `mrg_cfg`) and m133 (the default bank and slot of a leg that holds no reference in `mrg_stp_ord`) survive their tests and rest on written reasons in `dv/mutants/waivers.tsv`, the two waivers that the rules allow. Their eqy jobs did not finish (m123 proved 3,125 of 6,235 parts before it was stopped, m133 gave no answer in 16 minutes), see [dv/mutants/README.rst](dv/mutants/README.rst).
 - `mrg_dec` holds about 631 lines of logic with the self-trade terms, past the split at about 600 lines. It was not split, because the formal harnesses read its hierarchy by name and every mutant row on it would move.
