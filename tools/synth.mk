@@ -42,7 +42,7 @@ SYN_small_LIST := rtl/small.f
 SYN_pnr_TOP := mrg_pnr
 SYN_pnr_LIST := rtl/pnr.f
 SYN_pnr_UNITS := mrg_ord_rx mrg_collar mrg_leg_lane mrg_ref mrg_dec mrg_leg mrg_oid mrg_exec \
-	mrg_thr mrg_expo mrg_pos mrg_vol_rx mrg_vol_merge mrg_vol_state mrg_vol_var mrg_band mrg_luld mrg_cfg
+	mrg_thr mrg_expo mrg_pos mrg_vol_rx mrg_vol_merge mrg_vol_state mrg_vol_var mrg_band mrg_luld mrg_stp mrg_cfg
 SYN_pnr_OPTIONS = $(addprefix inplace=,$(SYN_pnr_UNITS))
 SYN_luld_TOP := mrg_luld
 SYN_luld_LIST := rtl/large.f
