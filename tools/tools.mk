@@ -15,8 +15,14 @@ SYNTH_THREADS ?= $(shell nproc)
 # The simulator exits 1 on $error or a failed assertion. A run ends at its
 # SIM_ERROR_LIMIT-th error, because a broken design can print millions of
 # assertion failures and then outlast a mutant run's wall-clock limit.
+#
+# Each run builds and simulates on SIM_THREADS threads. Make already runs one
+# test a core, and with the simulator's own threads beside them a test took
+# about a third more CPU time (18.4 against 13.6 CPU-seconds for smoke).
 SIM_ERROR_LIMIT ?= 1000
+SIM_THREADS ?= 1
 SIM = $(POPPY) sim --timescale $(SIM_TIMESCALE) --stop-after-errors $(SIM_ERROR_LIMIT) \
+	--threads $(SIM_THREADS) --build-threads $(SIM_THREADS) \
 	$(addprefix -D ,$(5)) $(addprefix -f ,$(1)) $(2) --top $(3) --seed $(4) $(6)
 
 # Read and elaborate without running, to tell a build error from a failed run
