@@ -68,6 +68,8 @@ TB_TESTS := \
 	report_lanes_large.1 \
 	commits_rate_large.1 \
 	reset_lanes_large.1 \
+	warmup_large.1 \
+	counters_carry_large.1 \
 	legs_registers.1 \
 	legs_band.1 \
 	legs_reasons.1 \
