@@ -9,6 +9,17 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # rtl/lib/, and the package, top and build tops make up the top
 COVERAGE_UNITS := ord_rx ref collar vol band oid exec expo thr dec cfg leg pos luld stp
 
+# Runs that are measured: the top-level tests of the large build, less the
+# runs of 200,000 orders, and the three unit tests that reach points that no
+# top-level test reaches. On the self-trade RTL these runs reached every line,
+# branch and cover point that all 212 tests together reached, once the warm-up
+# and counter carry tests ran on the large build too. The small build's model
+# and the other unit models were then left out to keep CI within its time.
+# Every test still runs in make test.
+COVERAGE_UNIT_TESTS := tb_mrg_expo tb_mrg_pos tb_mrg_stp
+COVERAGE_TESTS ?= $(foreach test,$(filter top_%,$(TESTS)),$(if $(findstring _large_,$(test)),$(if \
+	$(findstring _throughput_,$(test)),,$(test)))) $(filter $(COVERAGE_UNIT_TESTS),$(TESTS))
+
 # The design and the testbench's classes are compiled at COVERAGE_OPT, and the
 # cold code at COVERAGE_COLD_OPT. Cold code is what Verilator files as slow
 # (constructors, initial blocks and the registration of the coverage points)
@@ -61,10 +72,10 @@ coverage_defines = $(if $(filter undefined,$(origin $(1)_COVERAGE_DEFINES)),$($(
 coverage_empty :=
 coverage_space := $(coverage_empty) $(coverage_empty)
 coverage_signature = $(subst $(coverage_space),:,$(strip $($(1)_TOP)|$($(1)_LISTS)|$($(1)_SOURCES)|$(call coverage_defines,$(1))))
-$(foreach test,$(TESTS),$(eval coverage_signature_$(test) := $(call coverage_signature,$(test))))
-coverage_first = $(firstword $(foreach other,$(TESTS),$(if $(filter $(coverage_signature_$(1)),$(coverage_signature_$(other))),$(other))))
-$(foreach test,$(TESTS),$(eval coverage_model_$(test) := $(COVERAGE_DIR)/model/$(call coverage_first,$(test))))
-COVERAGE_MODELS := $(sort $(foreach test,$(TESTS),$(coverage_model_$(test))))
+$(foreach test,$(COVERAGE_TESTS),$(eval coverage_signature_$(test) := $(call coverage_signature,$(test))))
+coverage_first = $(firstword $(foreach other,$(COVERAGE_TESTS),$(if $(filter $(coverage_signature_$(1)),$(coverage_signature_$(other))),$(other))))
+$(foreach test,$(COVERAGE_TESTS),$(eval coverage_model_$(test) := $(COVERAGE_DIR)/model/$(call coverage_first,$(test))))
+COVERAGE_MODELS := $(sort $(foreach test,$(COVERAGE_TESTS),$(coverage_model_$(test))))
 COVERAGE_SOURCES := $(shell find rtl dv -type f -name '*.sv*' -o -type f -name '*.[ch]' -o -type f -name '*.f')
 
 # Verilator's run-time library is compiled once, in a model of an empty top
@@ -119,7 +130,7 @@ $(2)/model.stamp: $(COVERAGE_RUNTIME)/runtime.stamp $(2)/verilated.stamp
 	@touch $$@
 endef
 $(foreach model,$(COVERAGE_MODELS),$(eval $(call coverage_model_rule,$(firstword \
-	$(foreach test,$(TESTS),$(if $(filter $(model),$(coverage_model_$(test))),$(test)))),$(model))))
+	$(foreach test,$(COVERAGE_TESTS),$(if $(filter $(model),$(coverage_model_$(test))),$(test)))),$(model))))
 
 # Run each test with its seed and plusargs. Its other options are the
 # simulator's own, and the only ones the tests use start the design from
@@ -147,7 +158,7 @@ $(COVERAGE_DIR)/run/$(1).dat: $(coverage_model_$(1))/model.stamp $(MAKEFILE_LIST
 		exit 1; \
 	fi
 endef
-$(foreach test,$(TESTS),$(eval $(call coverage_run_rule,$(test))))
+$(foreach test,$(COVERAGE_TESTS),$(eval $(call coverage_run_rule,$(test))))
 
 # Report
 #
@@ -162,7 +173,7 @@ $(foreach test,$(TESTS),$(eval $(call coverage_run_rule,$(test))))
 # The report then lists every cover point of the testbenches with its count,
 # and fails when there is none or when one was never hit.
 # Top-level runs are listed first, so that make starts their large models first
-coverage_runs = $(foreach test,$(filter top_%,$(TESTS)) $(filter-out top_%,$(TESTS)),\
+coverage_runs = $(foreach test,$(filter top_%,$(COVERAGE_TESTS)) $(filter-out top_%,$(COVERAGE_TESTS)),\
 	$(COVERAGE_DIR)/run/$(test).dat)
 
 # A parallel make starts the jobs of all its goals in one pass and starts a
@@ -175,7 +186,7 @@ coverage:
 	+@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) coverage-report
 
 coverage-report: $(coverage_runs)
-	@echo "coverage: merging $(words $(TESTS)) runs"
+	@echo "coverage: merging $(words $(COVERAGE_TESTS)) runs"
 	@$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(coverage_runs)
 	@rm -rf $(COVERAGE_DIR)/report
 	@$(PYTHON) dv/scripts/coverage_report.py --merged $(COVERAGE_DIR)/merged.dat \
