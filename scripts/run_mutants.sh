@@ -351,11 +351,14 @@ run_row() {
     proof_pid=$!
   fi
 
-  # Run each of the row's tests until one catches the fault
+  # Run each of the row's tests until one catches the fault. A row with a proof
+  # runs only the first, because the proof decides it and the run only shows
+  # that the copy builds and passes.
   for run in ${runs[$test]}; do
     limit=${MUTANT_TIMEOUT:-$((120 + 10 * ${base_seconds[$run]}))}
     read -r result taken < <(run_test "$tree" "$run" "$limit" "$tree/$run.log")
     [ "$result" = survived ] || break
+    [ -z "$proof_pid" ] || break
   done
 
   # Take the proof for a survivor, and stop it otherwise. Stopping timeout
