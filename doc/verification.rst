@@ -41,7 +41,7 @@ Environment
      - One-line faults applied to a copy of ``rtl/``. Each row names the test expected to kill it.
    * - Line and branch coverage
      - ``make coverage``
-     - Every test rebuilt under Verilator, with line and branch points of ``rtl/`` merged over all runs.
+     - The top-level tests of the large build, less its throughput runs, and ``tb_mrg_expo``, ``tb_mrg_pos`` and ``tb_mrg_stp`` rebuilt under Verilator, with line and branch points of ``rtl/`` merged over these runs (see Coverage runs).
    * - Cover points
      - ``dv/tb/mrg_tb_cover.sv``
      - The cases of the test plan below, seen at the top-level ports.
@@ -212,6 +212,11 @@ The testbench predicts ``ord_in_tready`` of every lane on every cycle from the r
 For the third case the testbench keeps the state of the egress buffers itself. Every message of the lane is in flight from cycle ``Am + 2``, with ``Am`` its own arrival, up to the cycle in which its outcome is written, ``A + 18 + 4i`` for outcome ``i`` of a unit with arrival ``A``. A leg held for its group therefore stays in flight until its unit has an outcome, and the testbench learns its end from ``mrg_model_expect_info`` when the model gives that outcome. The outcome takes an entry of its buffer (eight entries) from cycle ``A + 19 + 4i`` and frees it in the cycle in which its first beat is first presented, however long ``tready`` held it back. A message counts as at a boundary when no beat of it has been taken.
 
 At the end of a run the testbench prints the cycles it checked and the lane cycles in which it predicted a low ``tready``, split by case, and the lane cycles of hold beyond the four cycles that a single message needs, which only units of several outcomes cause. The tests that hold the output ``tready`` low at random are ``backpressure``, ``random`` and their large-build copies, ``top_random_start_6``, and ``reset`` and ``reset_large`` in some of their rounds. All but the reset tests fail with an ``intent`` error if their backpressure never left the egress buffers short of room.
+
+Coverage runs
+-------------
+
+``make coverage`` builds one Verilator model of the large build's top-level testbench and models of ``tb_mrg_expo``, ``tb_mrg_pos`` and ``tb_mrg_stp``, and runs on them every top-level test of the large build except the five throughput runs, and those three unit tests (``COVERAGE_TESTS`` in ``dv/coverage.mk``). Every test still runs in the simulator in ``make test``. The selection was made from the per-run coverage files of the CI run of commit ``163ae71``, in which all 212 tests ran under Verilator and reached 3,189 line, branch and cover points. The large build's top-level tests reach every line and branch point that the small build's tests reach, and these three unit tests reach the five points that no top-level test reaches (in ``mrg_exec_amt``, ``mrg_expo_rpt``, ``mrg_pos_rpt`` and ``mrg_stp_rpt``). Four cover points were reached only by the small build's ``warmup`` and ``counters_carry``, which therefore also run on the large build. The small build's model, nineteen unit and library models and the throughput runs were left out to keep CI within its time on two cores. A line that only a left-out run reaches after a later change shows up as missed in the report, and the test that reaches it must then be added to ``COVERAGE_TESTS``.
 
 Cover points
 ------------
