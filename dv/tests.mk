@@ -196,6 +196,9 @@ TB_TESTS := \
 	stp_random.1 \
 	stp_random.2 \
 	stp_random_large.1 \
+	stp_stress.1 \
+	stp_stress.2 \
+	stp_stress_large.1 \
 	stp_throughput_large.1
 
 # Extra plusargs of a test, by name; NAME_large takes those of NAME unless it has its own
@@ -214,6 +217,7 @@ TB_ARGS_luld_random_large := +ORDERS=10000
 TB_ARGS_luld_throughput_large := +ORDERS=200000
 TB_ARGS_stp_random := +ORDERS=10000
 TB_ARGS_stp_random_large := +ORDERS=10000
+TB_ARGS_stp_stress := +ORDERS=20000
 TB_ARGS_stp_throughput_large := +ORDERS=200000
 
 TB_TOP := tb_mrg

@@ -1491,10 +1491,154 @@
     stp_finish("stp_throughput_large", 0);
   endtask
 
+  // stp_stress: most accounts in three groups on three instruments seven ticks wide, with
+  // replaces, cancels, groups of legs, fast racing reports and group moves under traffic
+  int stress_instruments[$];
+  int stress_live[int];
+  int stress_tag[int];
+  longint stress_joins;
+  int stress_deepest;
+
+  // Count references added to a slot that was already live, as the model's row shows them
+  function automatic void stress_sample();
+    foreach (stress_instruments[i])
+      for (int k = 0; k < LevelSlots; k++) begin
+        int ins = stress_instruments[i];
+        int key = ins * LevelSlots + k;
+        int live = mrg_model_stp_live(ins, k);
+        int tag = live == 0 ? 0 : (mrg_model_stp_tag(ins, k, 0) << 25) ^
+            ((mrg_model_stp_tag(ins, k, 1) != 0 ? 1 : 0) << 24) ^
+            (mrg_model_stp_tag(ins, k, 2) & 'hFF_FFFF);
+        int seen = stress_live.exists(key) ? stress_live[key] : 0;
+        bit same = seen != 0 && stress_tag[key] == tag;
+        if (same && live > seen) stress_joins += live - seen;
+        else if (!same && live > 1) stress_joins += live - 1;
+        if (live > stress_deepest) stress_deepest = live;
+        stress_live[key] = live;
+        stress_tag[key]  = tag;
+      end
+  endfunction
+
+  task automatic stress_wait(int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      stress_sample();
+    end
+  endtask
+
+  // Take an account out of its group to group 0, or bring one in group 0 back to the group
+  // it left
+  task automatic stress_zero_move();
+    int account = rnd(8);
+    if (stp_group_of[account] == 0 && stp_previous_of[account] != 0)
+      standard_account(account, stp_previous_of[account], 0);
+    else if (stp_group_of[account] != 0)
+      standard_account(account, 0, stp_group_of[account]);
+    else
+      standard_account(account, 1 + rnd(3), 0);
+    stp_moves++;
+    $display("cycle %0d: account %0d now in group %0d, previous group %0d", cycle, account,
+             stp_group_of[account], stp_previous_of[account]);
+  endtask
+
+  task automatic test_stp_stress();
+    /*verilator no_inline_task*/
+    longint orders = plus_orders(20000);
+    int groups[8] = '{1, 1, 2, 2, 1, 3, 2, 3};
+    int narrow = 5;
+
+    cycle_limit = 100 * orders + 150000;
+    strict_latency = 0;
+    expect_credit_lows = 1;
+    log_outcomes = 0;
+    group_counters = 1;
+    boot();
+    setup_standard();
+
+    // Bands of 997 to 1003 on three instruments of their own
+    config_class(narrow, 10, 'h400, 3, 3);
+    for (int i = 0; i < 3; i++) begin
+      stress_instruments.push_back(scaled(740 + i));
+      flat_instrument(stress_instruments[i], narrow);
+    end
+    setup.traded = stress_instruments;
+    setup.session_list = '{0, 1, 2};
+    pick_base();
+    foreach (groups[a]) standard_account(a, groups[a], 0);
+    $display("cycle %0d: groups of accounts 0 to 7: %p, instruments %p", cycle, groups,
+             stress_instruments);
+    write_leg_timeout(8 + rnd(40));
+
+    // Crowd the levels
+    foreach (strategy[l]) begin
+      strategy[l].own_limit = 24;
+      strategy[l].pct_cancel = 20;
+      strategy[l].pct_replace = 30;
+      strategy[l].pct_newest = 30;
+      strategy[l].pct_group = 12;
+      strategy[l].pct_group_break = 2;
+      strategy[l].pct_outside = 2;
+      strategy[l].pct_big_qty = 1;
+    end
+    exchange.enabled = 1;
+    exchange.pct_reject_new = 8;
+    exchange.pct_fill = 75;
+    exchange.pct_second_fill = 50;
+    exchange.pct_reject_cancel = 15;
+    exchange.pct_reject_replace = 20;
+    exchange.pct_race = 40;
+    exchange.pct_short_full = 20;
+    exchange.per_mille_unknown = 5;
+    exchange.per_mille_unexpected = 5;
+    exchange.latency_min = 1 + rnd(4);
+    exchange.latency_max = exchange.latency_min + 8 + rnd(40);
+    $display("cycle %0d: exchange latency %0d to %0d cycles", cycle, exchange.latency_min,
+             exchange.latency_max);
+
+    start_traffic(orders, 60 + rnd(40), orders / 4, 20);
+    while (orders_left > 0) begin
+      stress_wait(40 + rnd(160));
+      case (rnd(10))
+        0, 1: stp_random_move();
+        2, 3: stress_zero_move();
+        4, 5: level_snapshot(stress_instruments[rnd(3)], "level read under traffic");
+        6:
+        foreach (ord_ready[l]) begin
+          ord_ready[l].ready_pct = chance(60) ? 100 : 40 + rnd(60);
+          rej_ready[l].ready_pct = chance(60) ? 100 : 40 + rnd(60);
+        end
+        7: begin
+          exchange.latency_min = 1 + rnd(4);
+          exchange.latency_max = exchange.latency_min + 8 + rnd(40);
+        end
+        default: order_rate_pct = 50 + rnd(51);
+      endcase
+    end
+
+    // Drain, then read every row
+    settle();
+    stress_sample();
+    foreach (stress_instruments[i])
+      level_snapshot(stress_instruments[i], "level read after the traffic");
+    $display("cycle %0d: %0d moves, %0d level reads, %0d references joined a live slot, %0d at most in one slot, %0d live slots at the end",
+             cycle, stp_moves, level_reads, stress_joins, stress_deepest, live_levels());
+    $display("cycle %0d: model outcomes SELF_TRADE %0d, STP_LEVELS %0d, orders accepted %0d, groups accepted %0d",
+             cycle, expected_reason.exists(ReasonSelfTrade) ? expected_reason[ReasonSelfTrade] : 0,
+             expected_reason.exists(ReasonStpLevels) ? expected_reason[ReasonStpLevels] : 0,
+             mrg_model_counter(CntOrdAccepted), mrg_model_counter(CntGrpAccepted));
+    stp_require_both("stp_stress");
+    if (stress_joins == 0 || stress_deepest < 2)
+      fail("intent", "no accepted order joined a live level");
+    if (mrg_model_counter(CntGrpAccepted) == 0 || stp_moves == 0)
+      fail("intent", "the traffic accepted no group or moved no account");
+    stp_finish("stp_stress", 0);
+  endtask
+
   function automatic bit known_stp_test(string name);
     string both[] = '{
         "stp_cross", "stp_replace", "stp_same_price", "stp_removal", "stp_levels", "stp_groups",
-        "stp_distance", "stp_race", "stp_move", "stp_reset", "stp_read", "stp_random"
+        "stp_distance", "stp_race", "stp_move", "stp_reset", "stp_read", "stp_random",
+        "stp_stress"
     };
     string large_only[] = '{"stp_lanes_large", "stp_throughput_large"};
     string base = base_name(name);
@@ -1520,6 +1664,7 @@
         "stp_reset": test_stp_reset();
         "stp_read": test_stp_read();
         "stp_random": test_stp_random();
+        "stp_stress": test_stp_stress();
         default:
         case (test_name)
           "stp_lanes_large": test_stp_lanes_large();
