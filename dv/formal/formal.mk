@@ -35,7 +35,9 @@ FORMAL_RUNS += \
 	stp.groups_cover \
 	stp.level_bmc \
 	stp.cover \
-	stp.level_cover
+	stp.level_cover \
+	stp.level_warm \
+	stp.level_warm_cover
 
 # Bounded checks at their full depth, run by make formal-signoff outside CI
 FORMAL_SIGNOFF := \

@@ -44,8 +44,21 @@ module mrg_fv_stp_level
 
     // Staged level read, in T + 1. The index may lie past the last instrument.
     input logic                    snap_valid_i,
-    input logic [InstrumentBits:0] snap_instrument_i
+    input logic [InstrumentBits:0] snap_instrument_i,
+
+    // Starting pool, tags and account groups of the warm start, taken in reset
+    input logic        [Instruments-1:0][   StpSlots-1:0][CountBits-1:0] start_pool_i,
+    input fv_stp_tag_t [Instruments-1:0][   StpSlots-1:0]                start_tag_i,
+    input logic        [   Accounts-1:0][2*GroupBits-1:0]                start_groups_i
 );
+
+  // The warm start lets the table, the account table and the pool begin from any
+  // consistent contents, with the table clear skipped by the RAM model of the task
+`ifdef MRG_FV_STP_WARM
+  localparam bit Warm = 1'b1;
+`else
+  localparam bit Warm = 1'b0;
+`endif
 
   // Cycles in which a removal is not yet seen by a commit: a report merged in R is seen by
   // orders issued from R + 16, which commit from R + 25, and its removal comes in R + 10
@@ -221,8 +234,8 @@ module mrg_fv_stp_level
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      groups_q <= '0;
-      groups_seen_q <= '0;
+      groups_q <= Warm ? start_groups_i : '0;
+      groups_seen_q <= Warm ? start_groups_i : '0;
     end else begin
       if (acct_wr_valid_i) begin
         groups_q[acct_wr_account_i].group <= acct_wr_group_i[GroupBits-1:0];
@@ -321,8 +334,8 @@ module mrg_fv_stp_level
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pool_q  <= '0;
-      tag_q   <= '0;
+      pool_q  <= Warm ? start_pool_i : '0;
+      tag_q   <= Warm ? start_tag_i : '0;
       added_q <= '0;
     end else begin
       for (int instrument = 0; instrument < Instruments; instrument++) begin
@@ -558,6 +571,52 @@ module mrg_fv_stp_level
     end
   end
 
+  // Warm start. Until the clear is done, the table holds the pool, every copy agrees, the
+  // account table holds the groups in force, and the pool is one that commits and
+  // removals can leave: no crossing, counts below the full bound, a group on every live
+  // slot and no tag live twice in one bank.
+  logic init_seen_q;
+  logic warm_start;
+  logic warm_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) init_seen_q <= 1'b0;
+    else if (init_done) init_seen_q <= 1'b1;
+  end
+
+  assign warm_start = Warm && !init_seen_q;
+
+  always_comb begin
+    warm_ok = copies_equal;
+    for (int account = 0; account < Accounts; account++) begin
+      warm_ok &= design_groups[account] ==
+          {StpGroupWidthMax'(groups_seen_q[account].group),
+           StpGroupWidthMax'(groups_seen_q[account].previous)};
+    end
+    for (int instrument = 0; instrument < Instruments; instrument++) begin
+      warm_ok &= !fv_stp_row_cross(pool_level[instrument]);
+      for (int slot = 0; slot < StpSlots; slot++) begin
+        warm_ok &= 32'(pool_q[instrument][slot]) < CountMax;
+        warm_ok &= level[instrument][slot].live == StpCountWidthMax'(pool_q[instrument][slot]);
+        if (pool_q[instrument][slot] != '0) begin
+          warm_ok &= tag_q[instrument][slot].group != '0;
+          warm_ok &= level[instrument][slot].group == pool_level[instrument][slot].group &&
+              level[instrument][slot].sell == pool_level[instrument][slot].sell &&
+              level[instrument][slot].price == pool_level[instrument][slot].price;
+        end
+        for (int other = slot + 1; other < StpSlots; other++) begin
+          if (other / StpBankSlots == slot / StpBankSlots && pool_q[instrument][slot] != '0 &&
+              pool_q[instrument][other] != '0) begin
+            warm_ok &= tag_q[instrument][slot] != tag_q[instrument][other];
+          end
+        end
+      end
+    end
+  end
+
+  m_warm :
+  assume property (@(posedge clk) disable iff (!rst_n) !warm_start || warm_ok);
+
   // Snapshot expected in W from the levels that its cycle counts
   logic [InstrumentBits:0] snap_instrument_q;
   stp_snap_rsp_t snap_expect;
@@ -702,5 +761,51 @@ module mrg_fv_stp_level
 
   c_snap :
   cover property (@(posedge clk) disable iff (!rst_n) snap_valid && snap.slots != '0);
+
+  // From a warm start: a removal seen in the table, removals of one row and bank in the
+  // cycle after and two cycles after another, and a commit on a slot whose removal is
+  // being written
+  if (Warm) begin : g_warm_cover
+    localparam int unsigned Landed = FvStpStoreLag + 1;
+
+    logic [Hidden:1][Instruments-1:0][StpBanks-1:0] bank_removed;
+    logic landed;
+    logic forward_write;
+    logic forward_written;
+    logic meet;
+
+    always_comb begin
+      for (int age = 1; age <= Hidden; age++) begin
+        for (int instrument = 0; instrument < Instruments; instrument++) begin
+          for (int bank = 0; bank < StpBanks; bank++) begin
+            bank_removed[age][instrument][bank] = 1'b0;
+            for (int slot = 0; slot < StpBankSlots; slot++) begin
+              bank_removed[age][instrument][bank] |=
+                  removed_q[age][instrument][bank*StpBankSlots+slot] != '0;
+            end
+          end
+        end
+      end
+      landed = bank_removed[Landed] != '0;
+      forward_write = (bank_removed[Landed] & bank_removed[Landed+1]) != '0;
+      forward_written = (bank_removed[Landed] & bank_removed[Landed+2]) != '0;
+      meet = 1'b0;
+      for (int leg = 0; leg < LegMax; leg++) begin
+        meet |= leg_made[leg] && removed_q[FvStpStoreLag][leg_instrument[leg]][leg_slot[leg]] != '0;
+      end
+    end
+
+    c_landed :
+    cover property (@(posedge clk) disable iff (!rst_n) landed);
+
+    c_forward_write :
+    cover property (@(posedge clk) disable iff (!rst_n) forward_write);
+
+    c_forward_written :
+    cover property (@(posedge clk) disable iff (!rst_n) forward_written);
+
+    c_meet :
+    cover property (@(posedge clk) disable iff (!rst_n) meet);
+  end
 
 endmodule
