@@ -30,7 +30,7 @@ FORMAL_RUNS := \
 
 # Self-trade level and reference count checks
 FORMAL_RUNS += \
-	stp.groups \
+	stp.groups_ci \
 	stp.bmc \
 	stp.groups_cover \
 	stp.level_bmc \
@@ -43,7 +43,8 @@ FORMAL_RUNS += \
 FORMAL_SIGNOFF := \
 	expo.bmc \
 	expo.groups \
-	share.bmc
+	share.bmc \
+	stp.groups
 
 # Runs kept out of make formal because they do not pass or take too long, see
 # dv/formal/README.rst

@@ -7,6 +7,7 @@ level_warm_cover level warm yices
 bmc table single
 cover table single
 groups table grouped
+groups_ci table grouped
 groups_cover table grouped
 
 [options]
@@ -34,6 +35,9 @@ cover: timeout 1800
 groups: mode bmc
 groups: depth 22
 groups: timeout 2700
+groups_ci: mode bmc
+groups_ci: depth 20
+groups_ci: timeout 1800
 groups_cover: mode cover
 groups_cover: depth 26
 groups_cover: timeout 1800
