@@ -58,11 +58,11 @@ make -j$(nproc) formal-first mutant-base mutants coverage formal lint test elab
 | `lint` | Verilator `-Wall` and slang on both builds and on the library |
 | `test` | the unit testbenches, every top-level test on the small build (register-file macros) and on the large build (every RAM in flops, see [doc/verification.rst](doc/verification.rst)) with the SVA checkers of `dv/formal` bound in, the model's own test and the NumPy check, ending with a line `N passed, N failed` |
 | `elab` | both builds read as synthesis does, refusing latches, combinational loops, undriven or multiply driven nets and any path from an input port to an output port through logic alone |
-| `coverage` | every unit and top-level test under Verilator, merged line and branch points of `rtl/` per unit, and the count of every cover point of the testbench. It fails below 90% in any unit or in total, and on a cover point that no test hits. Exclusions and their reasons are in [dv/coverage_exclusions.txt](dv/coverage_exclusions.txt). |
-| `formal` | the SymbiYosys jobs of `dv/formal` (see [dv/formal/README.rst](dv/formal/README.rst)), every induction and cover at its full depth, and three bounded checks at a lower depth than at sign-off: the exposure sum to 24 of 26 cycles, with groups to 18 of 24, and the share sum to 18 of 19. An undecided induction, an unreached cover, a time-out or a tool error fails it. |
-| `mutants` | the 94 deliberate test bugs of `dv/mutants/mutants.tsv` (34 drawn in the first two draws, 36 added for multi-leg orders and 24 for share limits, and the eight rows that had left the table brought back on the lines that now do their jobs), each applied to a copy of `rtl/` and run against its own test (see [dv/mutants/README.rst](dv/mutants/README.rst)) |
+| `coverage` | the top-level tests of the large build (less its throughput runs) and the unit tests `tb_mrg_expo`, `tb_mrg_pos` and `tb_mrg_stp` under Verilator, which reach every point that all tests reach (see [doc/verification.rst](doc/verification.rst)), merged line and branch points of `rtl/` per unit, and the count of every cover point of the testbench. It fails below 90% in any unit or in total, and on a cover point that no test hits. Exclusions and their reasons are in [dv/coverage_exclusions.txt](dv/coverage_exclusions.txt). |
+| `formal` | the SymbiYosys jobs of `dv/formal` (see [dv/formal/README.rst](dv/formal/README.rst)), every induction and cover at its full depth, and four bounded checks at a lower depth than at sign-off: the exposure sum to 24 of 26 cycles, with groups to 18 of 24, the share sum to 18 of 19, and the self-trade references with groups to 20 of 22. An undecided induction, an unreached cover, a time-out or a tool error fails it. |
+| `mutants` | the 138 deliberate test bugs of `dv/mutants/mutants.tsv` (34 drawn in the first two draws, 36 added for multi-leg orders, 24 for share limits, 20 for the plan bands and 24 for self-trade prevention, and the eight rows that had left the table brought back on the lines that now do their jobs), each applied to a copy of `rtl/` and run against its own test (see [dv/mutants/README.rst](dv/mutants/README.rst)) |
 
-The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synthesis, layout and equivalence of the reduced build), `gl-test` and `gl-xstart` (the small build's netlist), and `formal-signoff` (the three bounded checks that CI runs at a lower depth, at their full depth). The layout flow runs serially inside `make pnr` whatever its `-j`, and the proofs beside it run in parallel. Which tool runs each step, and how long each took, is listed in [tools/README.rst](tools/README.rst). The test plan and the cover points are described in [doc/verification.rst](doc/verification.rst).
+The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synthesis, layout and equivalence of the reduced build), `gl-test` and `gl-xstart` (the small build's netlist), and `formal-signoff` (the four bounded checks that CI runs at a lower depth, at their full depth). The layout flow runs serially inside `make pnr` whatever its `-j`, and the proofs beside it run in parallel. Which tool runs each step, and how long each took, is listed in [tools/README.rst](tools/README.rst). The test plan and the cover points are described in [doc/verification.rst](doc/verification.rst).
 
 ## Measured results
 
@@ -90,12 +90,12 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Line and branch coverage of `rtl/`, and the testbench's cover points, over every unit and top-level run under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.8% of line points (838 of 840) and 99.9% of branch points (919 of 920) in total in the CI run of `5b69a4d`, every unit at least 98.6% (`luld` 100% of 25 line and 42 branch points), 120 of 120 cover points hit. On `23fe02a`, which declares the fifteen plan cover points as cover properties, `make -j7 coverage` gave the same line and branch figures and 135 of 135 cover points hit | `make coverage` |
 | Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band, and no new order, replace or leg passing its lane check beyond the plan edges in force at its arrival or in `HALTED` (or `UNKNOWN` with `PLAN_REQUIRED`), proved by k-induction at depth 14 with 38 covers reached, reserved exposure equal to the sum over open orders to a bound of 24 cycles from reset in CI and 26 at sign-off, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 18 cycles from reset in CI and 24 at sign-off (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled. Per security and side, reserved less released shares equal to the share reservations of the open entries in every cycle to 18 cycles from reset in CI and 19 at sign-off, with its cover reaching a share reject and a fill and a cancel that release shares. `make formal` passed with 22 of 22 runs in the CI runs of `368bd42`, `98340d1` and `5b69a4d`, and `make formal-signoff` with 3 of 3 on `9326df4`, which changes no formal file | `make formal`, `make formal-signoff` |
 | Mutants | every row killed or proved equivalent, at most two waived | of the 114 rows, in the CI run of `5b69a4d`: 98 killed by their tests and 16 proved equivalent (13 by eqy, m49, m75 and m110 by SymbiYosys on a miter of both designs), none waived and none open. Draw 6 put 20 rows on the lines of the plan bands, ten of them in `mrg_luld` | `make mutants` |
-| Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on commit `7d0d2f2`, whose RTL differs from the release's only by the shared carry-save functions and the shared port list of the build tops (which left the reduced build's netlist byte for byte the same), 1,049,431 cells (120,580 registers) and 22,224 register-file macros, +50 ps by the synthesis estimate of the layout, worst path from `u_top.u_exec.u_amt.leg_part_q` to `leg_over_q` of the same unit. The plan path's worst endpoint is the high partial product of `P * f` in `mrg_luld`, from the fraction register, at +7.1 ps with ideal clocks and unbuffered nets, and no plan path is among the estimate's worst. On the positions RTL 1,009,847 cells and +23 ps | `make synth` |
-| Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | on commit `597c6fb`, which has the release's RTL, 472,312 cells after synthesis and 621,724 after layout, 475 register-file macros, 615,438 of 615,438 nets routed, 0 violations, setup slack +79.2 ps (slow) and +1,016.5 ps (fast), hold slack +27.9 ps (slow) and +14.7 ps (fast), 1,164 s on three cores | `make pnr-layout` |
-| Equivalence of the routed reduced build with its RTL | every proof passes | not met on commit `597c6fb`, in one `make -j3 pnr`: of the eighteen unit modules (the volatility unit as its four parts, the leg table and its lane part each as its own, `mrg_pos` and `mrg_luld`), seventeen were proved against the RTL at `CFG_PNR` (`mrg_luld` in 7 s, the longest `mrg_pos` in 324 s), the top level in 4 s and the routed netlist against the synthesized one in 29 s, but the proof of `mrg_vol_var` gave no answer within its one-hour limit (3,591 s, 15 compare points open) beside a coverage and formal run, and a second attempt was stopped after 2,520 s with no answer, where it took 145 s on `816fdd1` (see the known issues) | `make pnr` |
+| Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on the self-trade RTL (commit `8bf841d`), 1,279,239 cells (130,278 registers) and 28,952 register-file macros, +49.0 ps by the synthesis estimate of the layout, worst path in `mrg_pos` from `security_q` to `forward_sum_q`. No `mrg_stp` endpoint is among the 1,000 worst endpoints with ideal clocks and unbuffered nets, the last of which is at +95.9 ps. On the plan-band RTL 1,049,431 cells and +50 ps, on the positions RTL 1,009,847 cells and +23 ps | `make synth` |
+| Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | not met on the self-trade RTL after two attempts. With the release 1.3 settings, 658,295 cells after synthesis and 476 register-file macros, detailed routing left 175 violations (shorts on M4 and M6) after 2,454 s, and no timing after routing was reported. With the core at 35% instead of 40% and every register kept, global routing failed on congestion. On the plan-band RTL (`597c6fb`) 472,312 cells, every net routed, 0 violations, setup slack +79.2 ps (slow) and +1,016.5 ps (fast), hold slack +27.9 ps and +14.7 ps | `make pnr-layout` |
+| Equivalence of the routed reduced build with its RTL | every proof passes | not met on the self-trade RTL. Of the nineteen unit modules of the synthesized netlist, eighteen were proved against the RTL at `CFG_PNR` in each of two syntheses (`mrg_vol_var` in 134 s, the longest `mrg_pos` in 221 s), and the top level in 4 s, but the proof of `mrg_stp` gave no answer in 3,222 s, because no relation was found between its registers, many of which synthesis had merged with equal copies. With the registers kept it was stopped after 1,920 s with no answer. No routed netlist of this RTL exists to prove, see the layout row | `make pnr` |
 | CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within 100 minutes on 2 cores | 45.8 minutes on 8 cores with nothing else on the machine, on commit `163ae71` with self-trade prevention (354 CPU-minutes), passing with `214 passed, 0 failed`; 36.9 minutes on 8 cores with nothing else on the machine, on commit `5b69a4d` (284 CPU-minutes), passing with `184 passed, 0 failed`, and 41.8 minutes on `98340d1`. On 2 cores (`taskset -c 0,1`) with nothing else on the machine, 95.7 minutes on commit `96c35e3`, which marks release 1.3 (190 CPU-minutes), passing with the same counts (see [tools/README.rst](tools/README.rst)) | `.ci/run` |
-| Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on commit `b3f25f0`, which has the release's RTL and testbench. On the netlist of an earlier multi-leg commit, the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
-| Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on commit `b3f25f0`, the small build's netlist: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles, `STATUS` reads initialization done. The reduced build's synthesized and routed netlists were last started from unknown values on `816fdd1` (ready after 67 cycles) | `make gl-xstart` |
+| Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on the self-trade RTL (`8bf841d`). On the netlist of an earlier multi-leg commit, the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
+| Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on the self-trade RTL (`8bf841d`), the small build's netlist: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles, `STATUS` reads initialization done. The reduced build's synthesized netlist was ready after 67 cycles. No routed netlist of this RTL was made | `make gl-xstart` |
 
 The layout, its timing and the equivalence proofs run on the reduced build `mrg_pnr` (configuration `CFG_PNR`), because the small and large builds exceed the size the layout flow handles, and the 128x64 register file, which only they use, left M4 end-to-end spacing violations at the router. The reduced build keeps every unit and every pipeline of the design at one lane each, and the sign-off rules allow reduced sizes past 40,000 cells. The routed netlist is proved equal to the RTL unit by unit: each unit of `mrg_top` (the volatility unit as its four parts) is kept as its own module in synthesis and proved against its RTL at `CFG_PNR`, the top level is proved with the units as boxes, and the routed netlist is proved against the synthesized one register by register. The commands and settings of each step are in [tools/README.rst](tools/README.rst).
 
@@ -115,29 +115,30 @@ Self-trade prevention across accounts, which follows release 1.3, is built into 
 
 Each line is a failing check, a missed target, a step not yet run or a weakness found by a test, a review or by reading, with its reason. None of them fails CI.
 
-- Self-trade prevention is not closed as a release. Not run on its RTL: `make synth` with the new paths in its report, `make pnr` on the reduced build with `mrg_stp` (layout, equivalence of every unit including `mrg_stp`, whose module is not yet in the list of units that synthesis keeps apart), `make gl-test` and `make gl-xstart`, and the CI run pinned to two cores. `mrg_stp` was synthesized alone at the reduced size, where it met the clock by 110 ps by the synthesis estimate of the layout, on the loop from the commit decision through the forwarding into the next unit's slot choice. Release 1.3 passed CI on two cores in 95.7 of its 100 minutes, and the feature adds 30 test runs, three unit coverage models, 24 mutant rows and six formal runs to CI. The 8-core run of `163ae71` took 45.8 minutes and 354 CPU-minutes against 36.9 and 284 for release 1.3, so the two-core run of this RTL is expected to exceed the 100 minutes unless CI is cut.
-- The self-trade properties (no two live levels of one group on one instrument cross, and every slot's live count equals the references held by the open entries) are checked formally only as bounded checks at small sizes: `mrg_stp` alone to 20 cycles from reset (`stp.level_bmc`), and `mrg_oid`, the leg table and `mrg_stp` together to 22 cycles with single orders (`stp.bmc`) and with two-leg groups (`stp.groups`). Neither depth reaches a removal written to the level table, which lands at the end of step 24, so a removal is checked in simulation only (`tb_mrg_stp`, the checker `mrg_sva_stp` in every top-level test, and the model's scoring). A planted fault that dropped the forwarding of removals was not caught by these jobs. The induction of the level job (`stp.level_prove`, outside `make formal`) ended with a counterexample after 24 minutes, and the lemmas that it needs are not written (see [dv/formal/README.rst](dv/formal/README.rst)).
+- The layout of the reduced build with self-trade prevention misses its target after two attempts. With the release 1.3 settings, detailed routing left 175 violations, shorts on M4 and M6 in and beside `mrg_oid`, so the final report stopped and no timing after routing exists. With the core utilization lowered from 40% to 35% and every register kept for the equivalence check, global routing failed on congestion. The best figure is the first attempt's 175 violations (see [tools/README.rst](tools/README.rst)). The reduced build grew from 472,312 to 658,295 cells with the feature. No routed netlist of this RTL exists, so neither its proof against the synthesized netlist nor `make gl-xstart` on it was run.
+- The self-trade properties (no two live levels of one group on one instrument cross, and every slot's live count equals the references held by the open entries) are checked formally only as bounded checks at small sizes: `mrg_stp` alone to 20 cycles from reset (`stp.level_bmc`), and `mrg_oid`, the leg table and `mrg_stp` together to 22 cycles with single orders (`stp.bmc`) and with two-leg groups (`stp.groups`). Neither depth reaches a removal written to the level table, which lands at the end of step 24. The warm tasks (`stp.level_warm`, 15 cycles) start `mrg_stp` alone from any level table that equals the wrapper's pool of references and meets the properties, with empty pipelines, and so reach landed removals, removals one and two cycles apart on one slot and a commit meeting a removal. They caught a planted fault that drops the forwarding of removals. That start state rests on assumptions (no tag live twice in one bank, a nonzero group in every live slot) that are argued from the join and claim rules and not proved, and it says nothing about states with work in flight. With groups, CI checks to 20 cycles (`stp.groups_ci`) and `make formal-signoff` to 22. The induction of the level job (`stp.level_prove`, outside `make formal`) ended with a counterexample after 24 minutes, and the lemmas that it needs are not written (see [dv/formal/README.rst](dv/formal/README.rst)).
 - Mutants m123 (the write decode of the level snapshot registers in `mrg_cfg`) and m133 (the default bank and slot of a leg that holds no reference in `mrg_stp_ord`) survive their tests and rest on written reasons in `dv/mutants/waivers.tsv`, the two waivers that the rules allow. Their eqy jobs did not finish (m123 proved 3,125 of 6,235 parts before it was stopped, m133 gave no answer in 16 minutes), see [dv/mutants/README.rst](dv/mutants/README.rst).
-- `mrg_dec` holds about 631 lines of logic with the self-trade terms, past the split at about 600 lines. It was not split, because the formal harnesses read its hierarchy by name and every mutant row on it would move.
 - The leg record's order word grows by the level of each leg (to 480, 504 and 440 bits in the small, large and reduced builds), one more column of register-file macros in every build (64, 512 and 10 macros for the order half).
-- The equivalence proof of `mrg_vol_var` gave no answer twice on the routed reduced build of commit `597c6fb` (3,591 s and 2,520 s), where it had taken 145 s on `816fdd1`. The unit now takes only the state fields that it reads, and `mrg_vol` carries the class record beside it. On that RTL the proof of the unit in the synthesized reduced netlist passed in 128 s (`make pnr-eqcheck-unit-mrg_vol_var`), and `mrg_luld` and the top level passed in 5 s each. The layout of that netlist and the whole `make pnr` were not run again, so no routed netlist of this RTL is proved. Synthesis built different arithmetic gates from the same RTL in each of three runs compared (see [tools/README.rst](tools/README.rst)), and whether those gates or the carried fields stalled the earlier proof is not known.
+- The equivalence proof of `mrg_vol_var` gave no answer twice on the routed reduced build of commit `597c6fb` (3,591 s and 2,520 s), where it had taken 145 s on `816fdd1`. Since the unit takes only the state fields that it reads, it was proved in 128 s and, with self-trade prevention, in 134 s in each of two syntheses of the reduced build. No routed netlist has been proved since `816fdd1`. Synthesis built different arithmetic gates from the same RTL in each of three runs compared (see [tools/README.rst](tools/README.rst)), and whether those gates or the carried fields stalled the earlier proof is not known.
 - The band proof starts at the plan table's write port. The status decode, the status table and the collar arithmetic of `mrg_luld` are checked in simulation only (`tb_mrg_luld` against a 64-bit reference, and every top-level outcome against the model), not formally. The proof of mutant m110 holds both designs with two instruments, takes the status table's read word in a cycle without a read as one unknown shared by both designs, and does not prove that the table size is irrelevant (see [dv/mutants/README.rst](dv/mutants/README.rst)).
 - In the large build each lane's `mrg_collar` has its own copy of the plan cover properties, and the coverage report counts every copy. Whether lanes 1 to 3 reach every plan state is decided by the traffic of the tests, not required by them.
-- The product `P * f` in `mrg_luld` is now formed as four partial products in `U + 2` and summed in `U + 3`. `make synth-luld` (the unit alone at the large build's size) gave +135.5 ps by the estimate of the layout, with the worst path now in the fraction stage `U + 1`, and -19.1 ps with ideal clocks at the worst product endpoint, against -100.7 ps before the change (that figure is no margin, because synthesis trades spare slack for area). The full `make synth` was not run on this RTL.
+- The product `P * f` in `mrg_luld` is now formed as four partial products in `U + 2` and summed in `U + 3`. `make synth-luld` (the unit alone at the large build's size) gave +135.5 ps by the estimate of the layout, with the worst path now in the fraction stage `U + 1`, and -19.1 ps with ideal clocks at the worst product endpoint, against -100.7 ps before the change (that figure is no margin, because synthesis trades spare slack for area). The full `make synth` of the self-trade RTL met the clock by +49.0 ps by the estimate, with no `mrg_luld` endpoint among its 1,000 worst endpoints with ideal clocks, the last of which is at +95.9 ps.
 - Reserved exposure equal to the sum over open orders is checked by SymbiYosys only as a bounded model check at small sizes, of 24 cycles from reset in `make formal` and 26 in `make formal-signoff`, with its supporting invariants checked in every cycle to a depth of 12 (`make formal`). k-induction did not close in two attempts. The second states a lemma that ties every lookup in flight in `mrg_oid_pipe` and `mrg_oid_commit` to the table (`make formal-oid.prove`), but its own induction step was not decided in 15 minutes, and the invariants that the `mrg_expo` and `mrg_exec_amt` pipelines need are not written. A bounded check that drives one order through new, acknowledged, partial fill, replace, replaced, cancel and cancelled with a second order on the account (`make formal-expo.lifecycle`) did not finish in 20 minutes and runs outside `make formal`. Only its cover, which reaches the whole lifecycle in cycle 29, is part of `make formal`. The same invariants run as concurrent SVA in every top-level test (see [dv/formal/README.rst](dv/formal/README.rst)).
 - The share property (per security and side, reserved less released shares equal to the share reservations of the open entries) is checked formally only as a bounded check at small sizes with every `ENABLE` clear: in every cycle to 18 cycles from reset in `make formal` and to 19 in `make formal-signoff`. Neither depth reaches the first released share write, which lands at the end of cycle 24. A run to 26 cycles (`make formal-share.deep`) gave no answer with two engines in two attempts (36 and 16 minutes), and the group tasks (`make formal-share.groups`) were not decided. Released share totals are therefore checked by the share assertions in every top-level test and by `tb_mrg_pos`, not formally. Outside fills, positions and the share read are not in the formal job.
-- `make formal` runs three bounded checks at a lower depth than at sign-off to shorten CI: the exposure sum to 24 cycles instead of 26, with groups to 18 instead of 24, and the share sum to 18 instead of 19. Runs that need the last cycles (an order issued in cycle 13 or 14 or a report merged in cycle 6 or 7 for the exposure sum, any group report at a quiescent cycle) are checked only by `make formal-signoff`, which is not part of CI. `make -j3 formal-signoff` passed on commit `9326df4` (`formal-signoff: 3 passed, 0 failed`) in 13.6 minutes on six cores shared with other work.
+- `make formal` runs four bounded checks at a lower depth than at sign-off to shorten CI: the exposure sum to 24 cycles instead of 26, with groups to 18 instead of 24, the share sum to 18 instead of 19, and the self-trade references with groups to 20 instead of 22. Runs that need the last cycles (an order issued in cycle 13 or 14 or a report merged in cycle 6 or 7 for the exposure sum, any group report at a quiescent cycle) are checked only by `make formal-signoff`, which is not part of CI. `make -j3 formal-signoff` passed on commit `9326df4` (`formal-signoff: 3 passed, 0 failed`) in 13.6 minutes on six cores shared with other work. `make formal-signoff` has not been run since `stp.groups` joined it.
 - A share position cannot reach its saturation at 2^63 - 1 from the top-level ports in a test of practical length (about 2^31 outside fills at the largest quantity). It is reached only in `tb_mrg_pos`, and the account's currency position saturation by outside fills is reached at the top level (`pos_saturation`).
 - In the top-level tests the design answered `SEC_READ` at `W = T + 5`, `T + 6` or `T + 7` (461, 3 and 7 reads in the CI run of commit `368bd42`), so the upper end of the bound `T + 5 <= W <= T + 10` is met only in `tb_mrg_cfg`, which checks a response at every delay from five to ten cycles.
 - The serializer order is proved unbounded with two lanes. A four-lane induction at depth 24 ran out of its 15-minute limit in its base case (step 15 of 24), so four lanes are reached by a cover task only.
 - Multi-leg groups are checked formally only to a bound, with two-leg groups at the jobs' small sizes. The ordering properties hold with groups to 29 cycles from reset (`make formal-dec.groups`), which reaches the second-leg push of the earliest groups only, and the group induction (`make formal-dec.group_prove`) was not decided: at depth 8 its base case passed and its induction step was stopped after 22 minutes, and it still needs a lemma on the serializer queue. The exposure sum holds with groups to 24 cycles from reset (`make formal-expo.groups`, part of `make formal-signoff`, with 18 cycles in `make formal`) and its invariants in every cycle to 18 (`make formal-expo.groups_invariants`). At 24 cycles no quiescent cycle follows a report that releases from a group with nonzero amounts, so the released totals that such reports write are checked in simulation only. The 26-cycle check with groups gave no answer in 34 minutes. The covers of both jobs reach accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled.
 - The CI run misses its time target on 8 cores in two attempts. The first attempt ordered the goals, moved the test tasks out of line and compiled the coverage models' cold code at `-O0`. The second ran three bounded formal checks at a lower depth in CI with their full depths in `make formal-signoff`, gave one coverage model behavioural RAMs, compiled the simulator's run-time library once for all coverage models and the unit models at `-O1`. The best figure is 36.9 minutes on 8 cores against the aim of half an hour, with 284 CPU-minutes in all, on commit `5b69a4d` with nothing else on the machine, after 41.8 minutes with 306 CPU-minutes on `98340d1` and 42.5 minutes with 320 CPU-minutes on `368bd42`. The critical path on 8 cores is the two top-level coverage models, which took 1,359 s and 1,396 s to build on `5b69a4d`, and then the top-level runs on them. On two cores (`taskset -c 0,1`) with nothing else on the machine, the run of `96c35e3`, which marks release 1.3, passed in 95.7 minutes with 190 CPU-minutes, within the 100 minutes asked of two cores but with less than five minutes to spare, so every check that a later feature adds to CI must come with a cut elsewhere. The mutants ended 38 minutes in and the coverage report 72 minutes in, and the large-build tests ran last. The CPU time of an 8-core run does not bound a two-core run, whose jobs contend less for memory and caches. The mutant proofs and the double run of every test, once in the simulator and once in its coverage model, are the parts left to cut.
 - Three line and branch points of `rtl/` are never reached: the default arm of the report-outcome case in `mrg_cfg`, the saturation of a queued message's age in `mrg_dec`, and the overflow arm of the market-data merge in `mrg_vol_merge`.
+- `make coverage` measures the large build's top-level tests less its throughput runs, and three unit tests. On the self-trade RTL these runs reached every point that all tests reached, but a line that only a left-out run reaches after a later change shows up as missed until its test is added to `COVERAGE_TESTS` (see [doc/verification.rst](doc/verification.rst)).
 - The proof of mutant m13 rests on the merge's own outputs. That `mrg_oid` takes a merged report only together with its valid flag is read from the RTL, not proved. The proofs of m08, m23, m38, m46 and m49 likewise assume what their neighbours do, read from the RTL and not proved: for m08 and m38 that the leg, open-order, throttle and exposure units and the counters act on an issue record only with its valid flag, for m23 that `mrg_vol` takes the class only in the cycle after a class read, for m46 that `mrg_oid` reads the free-list head only at a group commit, and for m49 that no new order or replace reaches `mrg_oid` with a zero quantity, which `mrg_ord_rx` does not assert (see [dv/mutants/README.rst](dv/mutants/README.rst)).
 - The proof of mutant m75 holds the small build's report path with one lane, so the large build's four-lane receiver and merge are not part of it. The proof of m49 took 489 s of its 1,500 s limit on one quiet core, so on a busy machine it may run out of time, which fails `make mutants`.
 - The first draw's rows m17 to m20 left the table before any run, and the files that draw read were never committed, so the lines of m18 and m19 were taken from their line numbers when they came back as m99 and m100. The other line that m19 may have meant, the default arm of the report-type case in `mrg_oid_pkg.sv`, survives `tb_mrg_oid` when mutated the same way. It looks unreachable at the top level, because the report receiver refuses unknown report types, but it is not in the mutant table and has no proof.
-- `make synth` on the full large build meets the clock by the synthesis estimate (+23 ps on the positions RTL), not after layout. The small and large builds cannot be laid out with this router, because the 128x64 register file leaves M4 end-to-end spacing violations, so the layout runs on the reduced build.
+- `make synth` on the full large build meets the clock by the synthesis estimate (+49.0 ps on the self-trade RTL), not after layout. The small and large builds cannot be laid out with this router, because the 128x64 register file leaves M4 end-to-end spacing violations, so the layout runs on the reduced build.
 - A proof of the whole reduced build against its RTL did not finish within its one-hour limit, so the routed netlist is proved unit by unit, with `mrg_vol` as its four parts. On the multi-leg RTL the proof of `mrg_exec` took 1,276 to 2,473 s of its one-hour limit (1 to 27 s on release 1.0), and on the positions RTL the proof of `mrg_pos` took 1,786 s under a load average of 13 to 70, so on a busier machine either may time out, which fails `make pnr`. The proof of `mrg_pos` took 320 s in a run of `make pnr` on a machine with little other load. The proof of the top level turns off the check for glitches on the internal reset, which comes straight from the last flop of the reset synchronizer.
+- The proof of `mrg_stp` against its synthesized netlist gave no answer in 3,222 s of its hour: no relation was found between its registers, and the checker named registers that synthesis had merged with equal copies of the level tables. A second synthesis that keeps every register paired by name with the RTL did not help within 1,920 s, when the proof was stopped to free the machine for the two-core CI run. The unit is checked against its specification in simulation and by the bounded formal tasks only.
 - At gate level only the small build's netlist is simulated, with `smoke` in `make gl-test` and the multi-leg tests run by hand with `GL_TEST`. The share tests have not been run at gate level, and the large build's netlist is not simulated.
 - The random multi-leg tests never put a runt or a wrong `tkeep` inside a group. Runts and short messages are sent right after groups (`legs_pacing`) and in broken sequences, but not as a middle leg.
 - A runt's `tlast` beat that the lane holds counts its pass latency of 20 cycles from the end of the hold, which the specification defines as its arrival cycle. Counted from the beat's transfer at the port, such a reject leaves 21 to 23 cycles later. Well-formed messages never meet this.
