@@ -934,6 +934,8 @@ The self-trade tests are in ``dv/tb/tb_mrg_tests_stp.svh``. Each directed case s
      - 10,000 orders with groups on most accounts, group moves, level reads, multi-leg orders, report races, kills and backpressure (seeds 1 and 2, and the large build).
    * - ``stp_throughput_large``
      - 200,000 orders on four lanes with groups on the accounts, full-rate reports and market data.
+   * - ``stp_stress``
+     - 20,000 orders crowded onto three instruments with bands of seven ticks, most accounts in three groups, 20% cancels, 30% replaces, 12% groups of legs, reports within 1 to 53 cycles racing the orders, group moves and moves to group 0 and back. It requires ``SELF_TRADE`` and ``STP_LEVELS`` outcomes and references joining a live slot, counted from the model's level rows in every cycle as a lower bound (seeds 1 and 2, and the large build). Seeds 1 to 6 and two seeds of the large build passed, with about 5,000 to 6,000 ``SELF_TRADE`` and 1,400 to 2,500 ``STP_LEVELS`` outcomes and 400 to 600 joins a run. About a third of the cancels and replaces are refused as unknown orders, because the fast reports close their orders first.
 
 Every test but ``stp_lanes_large`` and ``stp_throughput_large`` runs on both builds.
 
