@@ -120,7 +120,7 @@ CI run
      - 42:27
      - not started
 
-Every run was made in a fresh clone with an empty ``HOME``. The run of commit ``163ae71``, which integrates self-trade prevention, took 45.8 minutes on 8 cores with nothing else on the machine and 354 CPU-minutes, and passed with ``214 passed, 0 failed``, ``mutants: 138 rows, 116 killed, 20 proved equivalent, 2 waived``, ``formal: 28 passed, 0 failed``, 99.8% of line and 99.9% of branch points (``mrg_stp`` 100% of both) and 149 of 149 cover points. It was not pinned to two cores. The run of commit ``5b69a4d``, which adds the plan bands, took 36.9 minutes on 8 cores with nothing else on the machine, with the package install, and 284 CPU-minutes (266 of user and 18 of system time). It passed with ``184 passed, 0 failed``, ``mutants: 114 rows, 98 killed, 16 proved equivalent``, ``formal: 22 passed, 0 failed`` and coverage at 99.8% of line and 99.9% of branch points. The top-level coverage models took 1,359 s (small) and 1,396 s (large) to build. No run of that commit was pinned to two cores. The run of commit ``96c35e3``, which marks release 1.3 and differs from ``5b69a4d`` only in documents and in the plan cover points declared as cover properties, was pinned to cores 0 and 1 (``taskset -c 0,1``) with nothing else on the machine. It passed in 95.7 minutes with the package install, within the 100 minutes asked of two cores, and took 190 CPU-minutes (179 of user and 11 of system time), with the same counts as the 8-core run of ``5b69a4d``. The run of commit ``98340d1``, which proves every surviving mutant and adds ``legs_report_race``, took 41.8 minutes on 8 cores with the package install, and 306 CPU-minutes. One proof job of other work ran on one core during its first 13 minutes. Every check passed: ``162 passed, 0 failed``, ``formal: 22 passed, 0 failed``, ``mutants: 94 rows, 79 killed, 15 proved equivalent, 0 waived, 0 survived, 0 open`` and the coverage of the README's results table. The mutants ended six minutes later than on ``368bd42``, because four more proofs run, the longest (m49) for 666 s, but they did not lie on the critical path. The 8-core run of ``368bd42`` had the machine to itself and took 42.5 minutes with the package install, and 320 CPU-minutes. The 2-core run was pinned to cores 0 and 1 while other work used the rest of the machine, and was stopped after 122 minutes, past the two-hour limit of a CI run, with every goal that had ended passed and no test failed. The runs are also listed with the whole CI run in ``tools/README.rst``. In the 8-core run every check passed: ``160 passed, 0 failed``, ``formal: 22 passed, 0 failed``, the mutant count of the README and the coverage of its results table.
+Every run was made in a fresh clone with an empty ``HOME``. The run of commit ``a364afa``, with self-trade prevention and the cuts of Coverage runs, one simulator thread a test and one seed for a proved mutant row, was pinned to cores 0 and 1 with nothing else on the machine. It passed in 94.7 minutes with the package install and took 187 CPU-minutes (178 of user and 9 of system time), with ``219 passed, 0 failed``, ``formal: 30 passed, 0 failed``, ``mutants: 138 rows, 116 killed, 20 proved equivalent, 2 waived``, 99.8% of line and 99.9% of branch points and 149 of 149 cover points. The mutants ended 39:55 in, the coverage report 42:53 in, the formal runs 93:10 in and the tests last. The run of commit ``163ae71``, which integrates self-trade prevention, took 45.8 minutes on 8 cores with nothing else on the machine and 354 CPU-minutes, and passed with ``214 passed, 0 failed``, ``mutants: 138 rows, 116 killed, 20 proved equivalent, 2 waived``, ``formal: 28 passed, 0 failed``, 99.8% of line and 99.9% of branch points (``mrg_stp`` 100% of both) and 149 of 149 cover points. It was not pinned to two cores. The run of commit ``5b69a4d``, which adds the plan bands, took 36.9 minutes on 8 cores with nothing else on the machine, with the package install, and 284 CPU-minutes (266 of user and 18 of system time). It passed with ``184 passed, 0 failed``, ``mutants: 114 rows, 98 killed, 16 proved equivalent``, ``formal: 22 passed, 0 failed`` and coverage at 99.8% of line and 99.9% of branch points. The top-level coverage models took 1,359 s (small) and 1,396 s (large) to build. No run of that commit was pinned to two cores. The run of commit ``96c35e3``, which marks release 1.3 and differs from ``5b69a4d`` only in documents and in the plan cover points declared as cover properties, was pinned to cores 0 and 1 (``taskset -c 0,1``) with nothing else on the machine. It passed in 95.7 minutes with the package install, within the 100 minutes asked of two cores, and took 190 CPU-minutes (179 of user and 11 of system time), with the same counts as the 8-core run of ``5b69a4d``. The run of commit ``98340d1``, which proves every surviving mutant and adds ``legs_report_race``, took 41.8 minutes on 8 cores with the package install, and 306 CPU-minutes. One proof job of other work ran on one core during its first 13 minutes. Every check passed: ``162 passed, 0 failed``, ``formal: 22 passed, 0 failed``, ``mutants: 94 rows, 79 killed, 15 proved equivalent, 0 waived, 0 survived, 0 open`` and the coverage of the README's results table. The mutants ended six minutes later than on ``368bd42``, because four more proofs run, the longest (m49) for 666 s, but they did not lie on the critical path. The 8-core run of ``368bd42`` had the machine to itself and took 42.5 minutes with the package install, and 320 CPU-minutes. The 2-core run was pinned to cores 0 and 1 while other work used the rest of the machine, and was stopped after 122 minutes, past the two-hour limit of a CI run, with every goal that had ended passed and no test failed. The runs are also listed with the whole CI run in ``tools/README.rst``. In the 8-core run every check passed: ``160 passed, 0 failed``, ``formal: 22 passed, 0 failed``, the mutant count of the README and the coverage of its results table.
 
 Multi-leg orders in the model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

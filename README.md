@@ -93,7 +93,7 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on the self-trade RTL (commit `8bf841d`), 1,279,239 cells (130,278 registers) and 28,952 register-file macros, +49.0 ps by the synthesis estimate of the layout, worst path in `mrg_pos` from `security_q` to `forward_sum_q`. No `mrg_stp` endpoint is among the 1,000 worst endpoints with ideal clocks and unbuffered nets, the last of which is at +95.9 ps. On the plan-band RTL 1,049,431 cells and +50 ps, on the positions RTL 1,009,847 cells and +23 ps | `make synth` |
 | Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | not met on the self-trade RTL after two attempts. With the release 1.3 settings, 658,295 cells after synthesis and 476 register-file macros, detailed routing left 175 violations (shorts on M4 and M6) after 2,454 s, and no timing after routing was reported. With the core at 35% instead of 40% and every register kept, global routing failed on congestion. On the plan-band RTL (`597c6fb`) 472,312 cells, every net routed, 0 violations, setup slack +79.2 ps (slow) and +1,016.5 ps (fast), hold slack +27.9 ps and +14.7 ps | `make pnr-layout` |
 | Equivalence of the routed reduced build with its RTL | every proof passes | not met on the self-trade RTL. Of the nineteen unit modules of the synthesized netlist, eighteen were proved against the RTL at `CFG_PNR` in each of two syntheses (`mrg_vol_var` in 134 s, the longest `mrg_pos` in 221 s), and the top level in 4 s, but the proof of `mrg_stp` gave no answer in 3,222 s, because no relation was found between its registers, many of which synthesis had merged with equal copies. With the registers kept it was stopped after 1,920 s with no answer. No routed netlist of this RTL exists to prove, see the layout row | `make pnr` |
-| CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within 100 minutes on 2 cores | 45.8 minutes on 8 cores with nothing else on the machine, on commit `163ae71` with self-trade prevention (354 CPU-minutes), passing with `214 passed, 0 failed`; 36.9 minutes on 8 cores with nothing else on the machine, on commit `5b69a4d` (284 CPU-minutes), passing with `184 passed, 0 failed`, and 41.8 minutes on `98340d1`. On 2 cores (`taskset -c 0,1`) with nothing else on the machine, 95.7 minutes on commit `96c35e3`, which marks release 1.3 (190 CPU-minutes), passing with the same counts (see [tools/README.rst](tools/README.rst)) | `.ci/run` |
+| CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within 100 minutes on 2 cores | 94.7 minutes on 2 cores (`taskset -c 0,1`) with nothing else on the machine, on commit `a364afa` with self-trade prevention and the cuts to coverage, simulator threads and proved mutant rows (187 CPU-minutes), passing with `219 passed, 0 failed`, `formal: 30 passed, 0 failed`, 138 mutant rows (116 killed, 20 proved, 2 waived), 99.8% line and 99.9% branch points and 149 of 149 cover points; 45.8 minutes on 8 cores with nothing else on the machine, on commit `163ae71` with self-trade prevention (354 CPU-minutes), passing with `214 passed, 0 failed`; 36.9 minutes on 8 cores with nothing else on the machine, on commit `5b69a4d` (284 CPU-minutes), passing with `184 passed, 0 failed`, and 41.8 minutes on `98340d1`. On 2 cores (`taskset -c 0,1`) with nothing else on the machine, 95.7 minutes on commit `96c35e3`, which marks release 1.3 (190 CPU-minutes), passing with the same counts (see [tools/README.rst](tools/README.rst)) | `.ci/run` |
 | Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on the self-trade RTL (`8bf841d`). On the netlist of an earlier multi-leg commit, the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
 | Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on the self-trade RTL (`8bf841d`), the small build's netlist: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles, `STATUS` reads initialization done. The reduced build's synthesized netlist was ready after 67 cycles. No routed netlist of this RTL was made | `make gl-xstart` |
 
@@ -130,7 +130,7 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 - In the top-level tests the design answered `SEC_READ` at `W = T + 5`, `T + 6` or `T + 7` (461, 3 and 7 reads in the CI run of commit `368bd42`), so the upper end of the bound `T + 5 <= W <= T + 10` is met only in `tb_mrg_cfg`, which checks a response at every delay from five to ten cycles.
 - The serializer order is proved unbounded with two lanes. A four-lane induction at depth 24 ran out of its 15-minute limit in its base case (step 15 of 24), so four lanes are reached by a cover task only.
 - Multi-leg groups are checked formally only to a bound, with two-leg groups at the jobs' small sizes. The ordering properties hold with groups to 29 cycles from reset (`make formal-dec.groups`), which reaches the second-leg push of the earliest groups only, and the group induction (`make formal-dec.group_prove`) was not decided: at depth 8 its base case passed and its induction step was stopped after 22 minutes, and it still needs a lemma on the serializer queue. The exposure sum holds with groups to 24 cycles from reset (`make formal-expo.groups`, part of `make formal-signoff`, with 18 cycles in `make formal`) and its invariants in every cycle to 18 (`make formal-expo.groups_invariants`). At 24 cycles no quiescent cycle follows a report that releases from a group with nonzero amounts, so the released totals that such reports write are checked in simulation only. The 26-cycle check with groups gave no answer in 34 minutes. The covers of both jobs reach accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled.
-- The CI run misses its time target on 8 cores in two attempts. The first attempt ordered the goals, moved the test tasks out of line and compiled the coverage models' cold code at `-O0`. The second ran three bounded formal checks at a lower depth in CI with their full depths in `make formal-signoff`, gave one coverage model behavioural RAMs, compiled the simulator's run-time library once for all coverage models and the unit models at `-O1`. The best figure is 36.9 minutes on 8 cores against the aim of half an hour, with 284 CPU-minutes in all, on commit `5b69a4d` with nothing else on the machine, after 41.8 minutes with 306 CPU-minutes on `98340d1` and 42.5 minutes with 320 CPU-minutes on `368bd42`. The critical path on 8 cores is the two top-level coverage models, which took 1,359 s and 1,396 s to build on `5b69a4d`, and then the top-level runs on them. On two cores (`taskset -c 0,1`) with nothing else on the machine, the run of `96c35e3`, which marks release 1.3, passed in 95.7 minutes with 190 CPU-minutes, within the 100 minutes asked of two cores but with less than five minutes to spare, so every check that a later feature adds to CI must come with a cut elsewhere. The mutants ended 38 minutes in and the coverage report 72 minutes in, and the large-build tests ran last. The CPU time of an 8-core run does not bound a two-core run, whose jobs contend less for memory and caches. The mutant proofs and the double run of every test, once in the simulator and once in its coverage model, are the parts left to cut.
+- The CI run misses its time target on 8 cores in two attempts. The first attempt ordered the goals, moved the test tasks out of line and compiled the coverage models' cold code at `-O0`. The second ran three bounded formal checks at a lower depth in CI with their full depths in `make formal-signoff`, gave one coverage model behavioural RAMs, compiled the simulator's run-time library once for all coverage models and the unit models at `-O1`. The best figure is 36.9 minutes on 8 cores against the aim of half an hour, with 284 CPU-minutes in all, on commit `5b69a4d` with nothing else on the machine, after 41.8 minutes with 306 CPU-minutes on `98340d1` and 42.5 minutes with 320 CPU-minutes on `368bd42`. The critical path on 8 cores is the two top-level coverage models, which took 1,359 s and 1,396 s to build on `5b69a4d`, and then the top-level runs on them. On two cores (`taskset -c 0,1`) with nothing else on the machine, the run of `96c35e3`, which marks release 1.3, passed in 95.7 minutes with 190 CPU-minutes, within the 100 minutes asked of two cores but with less than five minutes to spare, so every check that a later feature adds to CI must come with a cut elsewhere. The mutants ended 38 minutes in and the coverage report 72 minutes in, and the large-build tests ran last. The CPU time of an 8-core run does not bound a two-core run, whose jobs contend less for memory and caches. The mutant proofs and the double run of every test, once in the simulator and once in its coverage model, are the parts left to cut. With self-trade prevention the run grew to 45.8 minutes and 354 CPU-minutes on 8 cores (`163ae71`). CI was then cut: coverage runs only the large build's top-level tests and three unit tests (four models instead of 24), every test of the simulator runs on one thread, a proved mutant row runs only the first seed of its test, and the self-trade group task runs to 20 cycles in CI. The two-core run of `a364afa` then passed in 94.7 minutes (187 CPU-minutes), within the 100 minutes but again with about five minutes to spare, so the next feature must come with a further cut. The 8-core run of that commit was not taken.
 - Three line and branch points of `rtl/` are never reached: the default arm of the report-outcome case in `mrg_cfg`, the saturation of a queued message's age in `mrg_dec`, and the overflow arm of the market-data merge in `mrg_vol_merge`.
 - `make coverage` measures the large build's top-level tests less its throughput runs, and three unit tests. On the self-trade RTL these runs reached every point that all tests reached, but a line that only a left-out run reaches after a later change shows up as missed until its test is added to `COVERAGE_TESTS` (see [doc/verification.rst](doc/verification.rst)).
 - The proof of mutant m13 rests on the merge's own outputs. That `mrg_oid` takes a merged report only together with its valid flag is read from the RTL, not proved. The proofs of m08, m23, m38, m46 and m49 likewise assume what their neighbours do, read from the RTL and not proved: for m08 and m38 that the leg, open-order, throttle and exposure units and the counters act on an issue record only with its valid flag, for m23 that `mrg_vol` takes the class only in the cycle after a class read, for m46 that `mrg_oid` reads the free-list head only at a group commit, and for m49 that no new order or replace reaches `mrg_oid` with a zero quantity, which `mrg_ord_rx` does not assert (see [dv/mutants/README.rst](dv/mutants/README.rst)).
