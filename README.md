@@ -109,7 +109,7 @@ Release 1.2 adds positions across venues to release 1.1: the security of every i
 
 Release 1.3 adds limit-up and limit-down bands tied to auction state to release 1.2: the status message on the market-data lanes with every malformed case dropped and counted, the states `NONE`, `CONTINUOUS`, `AUCTION` and `HALTED` and `UNKNOWN` after initialization, the published edges taken as they are, the auction collar computed bit for bit from per-class fractions and re-collared by the sweep after a class commit, the instrument's `PLAN_REQUIRED` flag, the reasons `HALTED`, `LIMIT_UP` and `LIMIT_DOWN` for every new order, replace and leg with `PRICE_BAND` still checked in every state, the auction gap in the volatility state, the new registers and counters, and the unit `mrg_luld`. The pass latency stays 20 cycles. The review of the feature is rows 30 to 34 of [doc/design_review.rst](doc/design_review.rst). The whole CI run passed in a fresh clone on commit `5b69a4d`. The later commits change documents, and declare the plan cover points as cover properties, after which `make coverage` passed again on `23fe02a`. The release is marked on the commit that records these results (`v1.3` where tags are kept). Two items of its closure are not met, and both are in the known issues: the proof of `mrg_vol_var` in `make pnr` gave no answer within its limit, and the whole CI run was timed on 8 cores only, not pinned to two cores.
 
-Self-trade prevention across accounts, which follows release 1.3, is built into all three build tops and passes its tests on the small and large builds (the reduced build `mrg_pnr` passes Verilator's and slang's lint, and was not simulated), but it is not marked as release 1.4, because its closure is not complete (see the known issues).
+Release 1.4 adds self-trade prevention across accounts to release 1.3: a group and a previous group per account, the level table of eight slots per instrument in four banks of two with its join and claim rules, references held by every open order, pending replace and leg and removed by the execution reports, the reasons `SELF_TRADE` and `STP_LEVELS` for every new order, replace and leg, legs of one group crossing each other, the staged level read, the new registers and counters, and the unit `mrg_stp`. The pass latency stays 20 cycles. The review of the feature is rows 35 to 38 of [doc/design_review.rst](doc/design_review.rst). The whole CI run passed in a fresh clone on commit `a364afa`, pinned to two cores, in 94.7 minutes. `make synth`, `make gl-test` and `make gl-xstart` passed on its RTL. The release is marked on the commit that records these results (`v1.4` where tags are kept), with two items of its closure not met, both in the known issues: the layout of the reduced build missed its target in two attempts, and the proof of `mrg_stp` against its netlist gave no answer.
 
 ## Known issues
 
