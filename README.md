@@ -115,7 +115,7 @@ Release 1.4 adds self-trade prevention across accounts to release 1.3: a group a
 
 Each line is a failing check, a missed target, a step not yet run or a weakness found by a test, a review or by reading, with its reason. None of them fails CI.
 
-- The layout of the reduced build with self-trade prevention misses its target after two attempts. With the release 1.3 settings, detailed routing left 175 violations, shorts on M4 and M6 in and beside `mrg_oid`, so the final report stopped and no timing after routing exists. With the core utilization lowered from 40% to 35% and every register kept for the equivalence check, global routing failed on congestion. The best figure is the first attempt's 175 violations (see [tools/README.rst](tools/README.rst)). The reduced build grew from 472,312 to 658,295 cells with the feature. No routed netlist of this RTL exists, so neither its proof against the synthesized netlist nor `make gl-xstart` on it was run.
+- The layout of the reduced build with self-trade prevention misses its target after two attempts. With the release 1.3 settings, detailed routing left 175 violations, shorts on M4 and M6 in and beside `mrg_oid`, so the final report stopped and no timing after routing exists. With the core utilization lowered from 40% to 35% and every register kept for the equivalence check, global routing failed on congestion. The best figure is the first attempt's 175 violations (see [tools/README.rst](tools/README.rst)). The reduced build has 658,295 cells after synthesis, against 472,312 on the plan-band RTL (`597c6fb`). No routed netlist of this RTL exists, so neither its proof against the synthesized netlist nor `make gl-xstart` on it was run.
 - The self-trade properties (no two live levels of one group on one instrument cross, and every slot's live count equals the references held by the open entries) are checked formally only as bounded checks at small sizes: `mrg_stp` alone to 20 cycles from reset (`stp.level_bmc`), and `mrg_oid`, the leg table and `mrg_stp` together to 22 cycles with single orders (`stp.bmc`) and with two-leg groups (`stp.groups`). Neither depth reaches a removal written to the level table, which lands at the end of step 24. The warm tasks (`stp.level_warm`, 15 cycles) start `mrg_stp` alone from any level table that equals the wrapper's pool of references and meets the properties, with empty pipelines, and so reach landed removals, removals one and two cycles apart on one slot and a commit meeting a removal. They caught a planted fault that drops the forwarding of removals. That start state rests on assumptions (no tag live twice in one bank, a nonzero group in every live slot) that are argued from the join and claim rules and not proved, and it says nothing about states with work in flight. With groups, CI checks to 20 cycles (`stp.groups_ci`) and `make formal-signoff` to 22. The induction of the level job (`stp.level_prove`, outside `make formal`) ended with a counterexample after 24 minutes, and the lemmas that it needs are not written (see [dv/formal/README.rst](dv/formal/README.rst)).
 - Mutants m123 (the write decode of the level snapshot registers in `mrg_cfg`) and m133 (the default bank and slot of a leg that holds no reference in `mrg_stp_ord`) survive their tests and rest on written reasons in `dv/mutants/waivers.tsv`, the two waivers that the rules allow. Their eqy jobs did not finish (m123 proved 3,125 of 6,235 parts before it was stopped, m133 gave no answer in 16 minutes), see [dv/mutants/README.rst](dv/mutants/README.rst).
 - The leg record's order word grows by the level of each leg (to 480, 504 and 440 bits in the small, large and reduced builds), one more column of register-file macros in every build (64, 512 and 10 macros for the order half).
@@ -138,7 +138,7 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 - The first draw's rows m17 to m20 left the table before any run, and the files that draw read were never committed, so the lines of m18 and m19 were taken from their line numbers when they came back as m99 and m100. The other line that m19 may have meant, the default arm of the report-type case in `mrg_oid_pkg.sv`, survives `tb_mrg_oid` when mutated the same way. It looks unreachable at the top level, because the report receiver refuses unknown report types, but it is not in the mutant table and has no proof.
 - `make synth` on the full large build meets the clock by the synthesis estimate (+49.0 ps on the self-trade RTL), not after layout. The small and large builds cannot be laid out with this router, because the 128x64 register file leaves M4 end-to-end spacing violations, so the layout runs on the reduced build.
 - A proof of the whole reduced build against its RTL did not finish within its one-hour limit, so the routed netlist is proved unit by unit, with `mrg_vol` as its four parts. On the multi-leg RTL the proof of `mrg_exec` took 1,276 to 2,473 s of its one-hour limit (1 to 27 s on release 1.0), and on the positions RTL the proof of `mrg_pos` took 1,786 s under a load average of 13 to 70, so on a busier machine either may time out, which fails `make pnr`. The proof of `mrg_pos` took 320 s in a run of `make pnr` on a machine with little other load. The proof of the top level turns off the check for glitches on the internal reset, which comes straight from the last flop of the reset synchronizer.
-- The proof of `mrg_stp` against its synthesized netlist gave no answer in 3,222 s of its hour: no relation was found between its registers, and the checker named registers that synthesis had merged with equal copies of the level tables. A second synthesis that keeps every register paired by name with the RTL did not help within 1,920 s, when the proof was stopped to free the machine for the two-core CI run. The unit is checked against its specification in simulation and by the bounded formal tasks only.
+- The proof of `mrg_stp` against its synthesized netlist gave no answer in 3,222 s of its hour: no relation was found between its registers, and the checker named registers that synthesis had merged with equal ones. Which registers of the unit these are was not traced. A second synthesis that keeps every register paired by name with the RTL did not help within 1,920 s, when the proof was stopped to free the machine for the two-core CI run. The unit is checked against its specification in simulation and by the bounded formal tasks only.
 - At gate level only the small build's netlist is simulated, with `smoke` in `make gl-test` and the multi-leg tests run by hand with `GL_TEST`. The share tests have not been run at gate level, and the large build's netlist is not simulated.
 - The random multi-leg tests never put a runt or a wrong `tkeep` inside a group. Runts and short messages are sent right after groups (`legs_pacing`) and in broken sequences, but not as a middle leg.
 - A runt's `tlast` beat that the lane holds counts its pass latency of 20 cycles from the end of the hold, which the specification defines as its arrival cycle. Counted from the beat's transfer at the port, such a reject leaves 21 to 23 cycles later. Well-formed messages never meet this.
