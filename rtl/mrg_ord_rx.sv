@@ -64,8 +64,11 @@ module mrg_ord_rx
 
   logic      [      MsgBeats-1:0][BeatWidth-1:0] beat_q;
   logic      [BeatCountWidth-1:0]                count_q;
+  logic      [BeatCountWidth-1:0]                count_d;
   logic                                          keep_bad_q;
+  logic                                          keep_bad_d;
   logic      [     HoldWidth-1:0]                hold_q;
+  logic      [     HoldWidth-1:0]                hold_d;
   logic                                          early_valid_q;
   logic                                          msg_valid_q;
   ord_kind_e                                     kind_q;
@@ -80,7 +83,7 @@ module mrg_ord_rx
   logic                                          expire;
   logic                                          arrive;
 
-  // Input register, which holds a tlast beat that comes too early
+  // Input register, which holds an early tlast that is not on a fourth beat
   logic                                          ready_q;
   logic                                          ready_d;
   logic                                          skid_valid_q;
@@ -111,8 +114,10 @@ module mrg_ord_rx
   assign next_first = last_xfer || (!xfer && first_beat);
 
   // The credit seen here gates the first beat of the next cycle. The egress slack covers
-  // the cycle of delay.
-  assign ready_d = init_done_i && !skid_valid_d && !(next_first && !credit_ok_i);
+  // the cycle of delay. Hold back a fourth beat until the hold ends, so that the tlast of a
+  // four-beat message transfers in its arrival cycle and never enters the input register.
+  assign ready_d = init_done_i && !skid_valid_d && !(next_first && !credit_ok_i) &&
+      !(count_d == LastBeatIndex && hold_d != '0);
   assign s_tready_o = ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -227,24 +232,36 @@ module mrg_ord_rx
   assign timeout_o = timeout_q;
 
   // Framing state
+  always_comb begin
+    count_d = count_q;
+    keep_bad_d = keep_bad_q;
+    if (last_xfer) begin
+      count_d = '0;
+      keep_bad_d = 1'b0;
+    end else if (xfer) begin
+      if (count_q != CountFull) count_d = count_q + 1'b1;
+      keep_bad_d = keep_bad_q || !in_keep_ok;
+    end
+  end
+
+  // Load at every arrival, and extend by 4(k - 1) when k comes in A + 2
+  always_comb begin
+    if (arrive) hold_d = HoldStart;
+    else if (pace_valid_i) hold_d = hold_q - 1'b1 + hold_extend;
+    else if (hold_q != '0) hold_d = hold_q - 1'b1;
+    else hold_d = hold_q;
+  end
+
+  // Framing registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
       keep_bad_q <= 1'b0;
       hold_q <= '0;
     end else begin
-      if (last_xfer) begin
-        count_q <= '0;
-        keep_bad_q <= 1'b0;
-      end else if (xfer) begin
-        if (count_q != CountFull) count_q <= count_q + 1'b1;
-        keep_bad_q <= keep_bad_q || !in_keep_ok;
-      end
-
-      // Load at every arrival, and extend by 4(k - 1) when k comes in A + 2
-      if (arrive) hold_q <= HoldStart;
-      else if (pace_valid_i) hold_q <= hold_q - 1'b1 + hold_extend;
-      else if (hold_q != '0) hold_q <= hold_q - 1'b1;
+      count_q <= count_d;
+      keep_bad_q <= keep_bad_d;
+      hold_q <= hold_d;
     end
   end
 
@@ -360,8 +377,9 @@ module mrg_ord_rx
 
   a_ready_causes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_done_i && $past(init_done_i) && !s_tready_o |-> skid_valid_q || first_beat)
-  else $error("lane %0d: tready low inside a message with no beat held", LANE);
+      init_done_i && $past(init_done_i) && !s_tready_o |->
+      skid_valid_q || first_beat || (count_q == LastBeatIndex && hold_q != '0))
+  else $error("lane %0d: tready low inside a message with no beat held or hold running", LANE);
 
   a_held_beat_no_change :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -381,6 +399,15 @@ module mrg_ord_rx
   a_skid_only_tlast :
   assert property (@(posedge clk) disable iff (!rst_n) port_xfer && !xfer |-> s_tlast_i)
   else $error("lane %0d: a beat without tlast was held", LANE);
+
+  a_skid_not_fourth :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_d |-> count_q != LastBeatIndex)
+  else $error("lane %0d: tlast on a fourth beat held", LANE);
+
+  a_fourth_beat_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_xfer && count_q == LastBeatIndex |-> hold_q == '0)
+  else $error("lane %0d: fourth beat taken while the hold runs", LANE);
 
   a_skid_catch :
   assert property (@(posedge clk) disable iff (!rst_n) port_xfer && !xfer |=> skid_valid_q)
