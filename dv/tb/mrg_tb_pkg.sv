@@ -788,11 +788,14 @@ package mrg_tb_pkg;
     longint w_taken;
   endclass
 
-  // Expected output waiting for the design; arrival is A + 4i for outcome i of its unit
+  // Expected output waiting for the design; arrival is A + 4i for outcome i of its unit, and
+  // port_tlast the port transfer of the tlast that closed the unit, or the expiry of a timeout
   class mrg_tb_expect;
     msg_t beats;
     longint arrival;
     longint unit_arrival;
+    longint port_tlast;
+    bit held_runt;
     int index;
     int outcomes;
     int stream;
@@ -806,6 +809,7 @@ package mrg_tb_pkg;
     longint arrival;
     longint unit_arrival;
     longint message_arrival;
+    longint port_tlast;
     int index;
     int outcomes;
   endclass

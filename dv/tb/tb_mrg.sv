@@ -228,6 +228,8 @@ module tb_mrg;
   int ord_held_nbeats[Lanes];
   bit ord_held_keep_ok[Lanes];
   longint held_tlasts;
+  longint port_tlast[Lanes][longint];
+  bit port_runt[Lanes][longint];
   msg_t rpt_beats[ReportLanes];
   int rpt_nbeats[ReportLanes];
   bit rpt_keep_ok[ReportLanes];
@@ -250,6 +252,9 @@ module tb_mrg;
   longint outputs_matched;
   longint latency_hist[int];
   longint unit_latency_hist[int][int];
+  longint port_hist[int];
+  longint runt_port_hist[int];
+  longint port_checked;
   longint late_after_backlog;
   longint expected_reason[int];
   bit log_outcomes = 1;
@@ -276,6 +281,7 @@ module tb_mrg;
   longint ready_low_total;
   longint ready_low_init;
   longint ready_low_pacing;
+  longint ready_low_fourth;
   longint ready_low_credit;
   bit expect_credit_lows;
 
@@ -339,6 +345,8 @@ module tb_mrg;
       ord_beats[l] = '0;
       ord_last_tlast[l] = -100;
       ord_held[l] = 0;
+      port_tlast[l].delete();
+      port_runt[l].delete();
       lane_last_arrival[l] = -1;
       flight[l].delete();
       credit_short[l] = 0;
@@ -469,23 +477,31 @@ module tb_mrg;
     initialized = !in_reset && block_active && ready_init_seen;
     for (int l = 0; l < Lanes; l++) begin
       bit holding = initialized && ord_held[l] && cycle > ord_held_from[l];
+      bit fourth = initialized && !holding && ord_nbeats[l] == 3;
+      longint hold_end = fourth ? mrg_model_order_hold(l, cycle) : -1;
+      bit waiting = fourth && cycle < hold_end;
       bit boundary = ord_nbeats[l] == 0;
       bit no_room = initialized && !holding && boundary && credit_short[l];
-      bit predicted = initialized && !holding && !no_room;
+      bit predicted = initialized && !holding && !waiting && !no_room;
       if (!predicted) begin
         ready_low_total++;
         if (!initialized) ready_low_init++;
         else if (holding) ready_low_pacing++;
-        else ready_low_credit++;
+        else if (waiting) begin
+          ready_low_fourth++;
+          group_hold_cycles++;
+        end else ready_low_credit++;
       end
       if (ord_in_tready[l] !== predicted)
         fail("ord_in_tready", $sformatf(
-             "lane %0d ord_in_tready %b, predicted %b (initialized %b, tlast held %b, boundary %b; in cycle %0d: ord_out %0d free, rej_out %0d free, %0d in flight, tlast %0d cycles ago)",
+             "lane %0d ord_in_tready %b, predicted %b (initialized %b, tlast held %b, three beats taken %b with the hold ending in %0d, boundary %b; in cycle %0d: ord_out %0d free, rej_out %0d free, %0d in flight, tlast %0d cycles ago)",
              l,
              ord_in_tready[l],
              predicted,
              initialized,
              holding,
+             fourth,
+             hold_end,
              boundary,
              cycle - 1,
              credit_free[2*l],
@@ -541,9 +557,12 @@ module tb_mrg;
         setup.instrument_records[instrument].plan_required;
   endfunction
 
-  // Pass one order message to the model with its arrival cycle
-  function automatic void order_arrival(int l, msg_t beats, int nbeats, bit keep_ok);
+  // Pass one order message to the model with its arrival cycle, and keep its port transfer
+  function automatic void order_arrival(int l, msg_t beats, int nbeats, bit keep_ok,
+                                        longint transfer);
     mrg_model_order(l, cycle, beats, nbeats, keep_ok, time_ns, kill_i);
+    port_tlast[l][cycle] = transfer;
+    port_runt[l][cycle] = transfer != cycle && nbeats < 4;
     if (trace)
       $display(
           "trace %0d: ord_in %0d [%s] %0d beats keep %b time %0d kill %b",
@@ -572,7 +591,8 @@ module tb_mrg;
     for (int l = 0; l < Lanes; l++) begin
       // A held tlast arrives when the model's hold for the lane ends
       if (ord_held[l] && cycle == ord_release[l]) begin
-        order_arrival(l, ord_held_beats[l], ord_held_nbeats[l], ord_held_keep_ok[l]);
+        order_arrival(l, ord_held_beats[l], ord_held_nbeats[l], ord_held_keep_ok[l],
+                      ord_held_from[l]);
         ord_held[l] = 0;
       end
       if (ord_in_tvalid[l] && ord_in_tready[l]) begin
@@ -594,7 +614,7 @@ module tb_mrg;
             ord_held_keep_ok[l] = ord_keep_ok[l];
             held_tlasts++;
           end else begin
-            order_arrival(l, ord_beats[l], ord_nbeats[l], ord_keep_ok[l]);
+            order_arrival(l, ord_beats[l], ord_nbeats[l], ord_keep_ok[l], cycle);
           end
           ord_beats[l] = '0;
           ord_nbeats[l] = 0;
@@ -808,6 +828,7 @@ module tb_mrg;
     longint message_arrival;
     int     index;
     int     outcomes;
+    longint own_port;
     for (int l = 0; l < Lanes; l++) begin
       for (int s = 0; s < 2; s++) begin
         while (mrg_model_expect_info(
@@ -824,6 +845,24 @@ module tb_mrg;
           e.beats   = beats;
           e.arrival = arrival;
           e.unit_arrival = unit_arrival;
+
+          // Port transfer of the unit's closing tlast, the expiry for a timeout unit
+          if (port_tlast[l].exists(unit_arrival)) begin
+            e.port_tlast = port_tlast[l][unit_arrival];
+            e.held_runt  = port_runt[l][unit_arrival];
+          end else begin
+            if (message_arrival == unit_arrival)
+              fail("scoreboard", $sformatf("lane %0d: no tlast seen for the arrival in %0d", l,
+                                           unit_arrival));
+            e.port_tlast = unit_arrival;
+            e.held_runt  = 0;
+          end
+          own_port = port_tlast[l].exists(message_arrival) ? port_tlast[l][message_arrival] : -1;
+
+          // The closing message is the unit's last outcome
+          port_tlast[l].delete(message_arrival);
+          port_runt[l].delete(message_arrival);
+
           e.index   = index;
           e.outcomes = outcomes;
           e.stream  = s;
@@ -844,6 +883,7 @@ module tb_mrg;
             o.arrival = arrival;
             o.unit_arrival = unit_arrival;
             o.message_arrival = message_arrival;
+            o.port_tlast = own_port;
             o.index = index;
             o.outcomes = outcomes;
             outcome_log.push_back(o);
@@ -924,6 +964,34 @@ module tb_mrg;
     if (s == StreamOrd) exchange.on_accept(cycle, seen);
   endfunction
 
+  // Latency from the port transfer of the unit's closing tlast. Outputs that backpressure held
+  // back are measured but not checked.
+  function automatic void check_port_latency(int l, mrg_tb_expect e, bit on_time);
+    longint latency = cycle - e.port_tlast - 4 * e.index;
+    if (e.held_runt) begin
+      if (runt_port_hist.exists(int'(latency))) runt_port_hist[int'(latency)]++;
+      else runt_port_hist[int'(latency)] = 1;
+      return;
+    end
+    if (port_hist.exists(int'(latency))) port_hist[int'(latency)]++;
+    else port_hist[int'(latency)] = 1;
+    if (!strict_latency && !on_time) return;
+    port_checked++;
+    if (latency != PassLatency)
+      fail("port latency", $sformatf(
+           "lane %0d: %s, outcome %0d of %0d of the unit closed at the port in %0d, left %0d cycles after it, due in %0d",
+           l,
+           expect_text(
+               e
+           ),
+           e.index,
+           e.outcomes,
+           e.port_tlast,
+           latency,
+           e.port_tlast + PassLatency + 4 * e.index
+           ));
+  endfunction
+
   function automatic void monitor_outputs();
     for (int l = 0; l < Lanes; l++) begin
       for (int s = 0; s < 2; s++) begin
@@ -984,6 +1052,8 @@ module tb_mrg;
                    PassLatency
                    ));
             else if (out_first_seen[k] != due) late_after_backlog++;
+            check_port_latency(l, e, out_first_seen[k] == cycle &&
+                               cycle == e.arrival + PassLatency);
           end
         end
         out_seen[k][64*out_beat[k]+:64] = data;

@@ -738,6 +738,16 @@
         line = {line, $sformatf(" %0d:%0d:%0d", i, l, unit_latency_hist[i][l])};
       $display("Latency from the unit's arrival (outcome index:cycles:messages):%s", line);
     end
+    line = "";
+    foreach (port_hist[l]) line = {line, $sformatf(" %0d:%0d", l, port_hist[l])};
+    $display("Pass latency from the closing tlast at the port, less 4i (cycles:messages):%s", line);
+    $display("Port latency checked on %0d outcomes", port_checked);
+    if (runt_port_hist.size() != 0) begin
+      line = "";
+      foreach (runt_port_hist[l]) line = {line, $sformatf(" %0d:%0d", l, runt_port_hist[l])};
+      $display("Outcomes of units closed by a held runt, from its transfer (cycles:messages):%s",
+               line);
+    end
     if (!strict_latency)
       $display(
           "Messages presented later than the earliest cycle the output allowed: %0d",
@@ -756,8 +766,9 @@
       $display("Level reads by W - T (cycles:reads):%s", line);
     end
     $display(
-        "ord_in_tready predicted in %0d cycles on %0d lanes, low in %0d lane cycles: %0d for egress room, %0d for a held tlast, %0d in reset or initialization",
-        ready_cycles, Lanes, ready_low_total, ready_low_credit, ready_low_pacing, ready_low_init);
+        "ord_in_tready predicted in %0d cycles on %0d lanes, low in %0d lane cycles: %0d for egress room, %0d for a held tlast, %0d before a fourth beat, %0d in reset or initialization",
+        ready_cycles, Lanes, ready_low_total, ready_low_credit, ready_low_pacing, ready_low_fourth,
+        ready_low_init);
     if (held_legs != 0 || group_hold_cycles != 0)
       $display("Groups: %0d held legs scored, %0d lane cycles of ingress hold past the single-message four",
                held_legs, group_hold_cycles);
