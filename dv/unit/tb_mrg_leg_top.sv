@@ -2,11 +2,11 @@
 //
 // A directed bench with no dependence on dv/tb: it configures two instruments and one
 // account over AXI4-Lite, sets their bands with one trade each, and sends on order lane 0
-// a two-leg group, a message held behind it, a broken sequence, a group rejected for one
-// leg's reason, a stray leg, a leg 0 with a bad count and a timeout. Arrival cycles follow
-// the held-tlast rule of the specification (Ap + 4k), computed here from the observed tlast
-// transfers, and every outcome must present its first beat in A + 20 + 4i with the data
-// and reason the specification gives.
+// a two-leg group, a message that waits behind it, a broken sequence, a group rejected for
+// one leg's reason, a stray leg, a leg 0 with a bad count and a timeout. The lane takes the
+// fourth beat of a message no earlier than Ap + 4k, the arrival is the tlast transfer, and
+// every outcome must present its first beat in A + 20 + 4i with the data and reason the
+// specification gives.
 //
 // The shared part of mrg_leg and the group paths of mrg_oid, mrg_thr and mrg_expo are not
 // in this build yet, so an accepted group is checked only where they do not matter: both
@@ -294,8 +294,7 @@ module tb_mrg_leg_top;
   int unsigned pause_left;
   int unsigned timeout_at;
   bit          started;
-  int unsigned held_from;
-  int unsigned held_until;
+  int unsigned fourth_waits;
 
   int unsigned out_beat[2];
   raw_t        out_data[2];
@@ -308,21 +307,20 @@ module tb_mrg_leg_top;
     logic v;
     logic l;
     logic [63:0] d;
+    bit wait_fourth;
     if (rst_n && started) begin
-      // Expected tready: low from the cycle after a held tlast up to its arrival
-      if (held_until != 0 && cycle > held_from && cycle <= held_until && ord_in_tready[0])
-        fail("tready high while a tlast is held");
-      if (held_until != 0 && cycle > held_until) held_until = 0;
+      // Expected tready: low with three beats taken until Ap + 4k, high otherwise, because
+      // both outputs are always ready
+      wait_fourth = beat_index == 3 && prev_arrival != 0 && cycle < prev_arrival + 4 * prev_k;
+      if (wait_fourth) fourth_waits++;
+      if (ord_in_tready[0] !== !wait_fourth)
+        fail($sformatf("ord_in_tready %b with %0d beats taken, Ap %0d, k %0d", ord_in_tready[0],
+                       beat_index, prev_arrival, prev_k));
 
-      // A tlast transfer: its arrival under the held-tlast rule
+      // A tlast transfer is the arrival
       if (ord_in_tvalid[0] && ord_in_tready[0] && ord_in_tlast[0]) begin
         a = cycle;
         m = plan[msg_index];
-        if (prev_arrival != 0 && a < prev_arrival + 4 * prev_k) begin
-          a = prev_arrival + 4 * prev_k;
-          held_from = cycle;
-          held_until = a;
-        end
         arrivals.push_back(a);
         unit_msgs.push_back(msg_index);
         prev_arrival = a;
@@ -446,7 +444,7 @@ module tb_mrg_leg_top;
     prev_arrival = 0;
     prev_k = 1;
     timeout_at = 0;
-    held_until = 0;
+    fourth_waits = 0;
     msg_index = 0;
     beat_index = 0;
     units_done = 0;
@@ -467,7 +465,7 @@ module tb_mrg_leg_top;
     trade(2, 2000);
     repeat (100) @(negedge clk);
 
-    // Two-leg group, accepted, and a new order right behind it, held until A + 8
+    // Two-leg group, accepted, and a new order right behind it, its fourth beat taken in A + 8
     add(order(8'h04, 0, 0, 2, 1, 1000, 10, 100), 0, 1, 0, 1, 0);
     add(order(8'h04, 1, 1, 2, 2, 2000, 20, 100), 0, 0, 2, 1, 0);
     add(order(8'h01, 0, 0, 0, 1, 1000, 5, 200), 0, 0, 1, 1, 0);
@@ -505,9 +503,13 @@ module tb_mrg_leg_top;
     end
     repeat (40) @(negedge clk);
 
-    $display("units %0d, outcomes checked %0d of %0d messages", units_done, outcomes_checked,
-             plan.size());
+    $display("units %0d, outcomes checked %0d of %0d messages, %0d cycles before a fourth beat",
+             units_done, outcomes_checked, plan.size(), fourth_waits);
     if (outcomes_checked != plan.size()) fail("not every message got its outcome");
+
+    // Behind units of 2, 2, 3, 4 and 2 outcomes the next message waits 4(k - 1) cycles
+    if (fourth_waits != 32) fail($sformatf("%0d cycles before a fourth beat, the plan gives 32",
+                                           fourth_waits));
     $display("self-trade terms checked for %0d units, %0d of them crossing", stp_checked,
              stp_crossings);
     if (exp_stp.size() != 0 || stp_checked != units_done || stp_crossings != 1)
