@@ -78,6 +78,7 @@ TB_TESTS := \
 	legs_sequence.1 \
 	legs_timeout_backpressure.1 \
 	legs_pacing.1 \
+	legs_next_latency.1 \
 	legs_free_list.1 \
 	legs_kill.1 \
 	legs_reset.1 \
@@ -104,6 +105,7 @@ TB_TESTS := \
 	legs_sequence_large.1 \
 	legs_timeout_backpressure_large.1 \
 	legs_pacing_large.1 \
+	legs_next_latency_large.1 \
 	legs_free_list_large.1 \
 	legs_kill_large.1 \
 	legs_reset_large.1 \

@@ -890,9 +890,13 @@
   endtask
 
   // Messages sent right behind a unit of k outcomes arrive at A + 4k
-  task automatic expect_paced(mrg_tb_sent unit_last, mrg_tb_sent behind, int k, string what);
+  // A message longer than four beats waits at its fourth beat, so its tlast comes beats - 4
+  // cycles after the end of the hold
+  task automatic expect_paced(mrg_tb_sent unit_last, mrg_tb_sent behind, int k, string what,
+                              int beats = 4);
     mrg_tb_outcome o;
     longint seen;
+    int due = 4 * k + (beats > 4 ? beats - 4 : 0);
     wait_cycles(30);
     o = outcome_rec(unit_last);
     seen = arrival_own(behind);
@@ -900,10 +904,27 @@
       fail("intent", $sformatf("%s: no outcome to place", what));
       return;
     end
-    if (seen != o.unit_arrival + 4 * k)
-      fail("intent", $sformatf("%s: arrived in %0d, the unit of %0d outcomes in %0d", what, seen,
-                               k, o.unit_arrival));
-    else $display("cycle %0d: %s: arrived at A + %0d as intended", cycle, what, 4 * k);
+    if (seen != o.unit_arrival + due)
+      fail("intent", $sformatf("%s: arrived in %0d, the unit of %0d outcomes in %0d, due A + %0d",
+                               what, seen, k, o.unit_arrival, due));
+    else $display("cycle %0d: %s: arrived at A + %0d as intended", cycle, what, due);
+  endtask
+
+  // A four-beat message right behind a unit arrives with its own tlast at the port, in A + 4k
+  task automatic expect_next(mrg_tb_sent unit_last, mrg_tb_sent next, int k, string what);
+    mrg_tb_outcome o;
+    expect_outcome(next, 0, what);
+    expect_paced(unit_last, next, k, what);
+    o = outcome_rec(next);
+    if (o == null) return;
+    if (o.port_tlast != o.message_arrival)
+      fail("port latency", $sformatf(
+           "%s: tlast taken at the port in %0d and arrived in %0d, so it leaves %0d cycles after it",
+           what, o.port_tlast, o.message_arrival,
+           o.message_arrival + PassLatency - o.port_tlast));
+    else
+      $display("cycle %0d: %s: tlast taken in %0d, first beat due %0d cycles later", cycle, what,
+               o.port_tlast, PassLatency);
   endtask
 
   // legs_pacing: runts and short messages right behind groups, broken units and timeouts
@@ -934,7 +955,7 @@
           expect_outcome(behind[l], ReasonMalformed, $sformatf(
                          "lane %0d, %0d beats behind %0d legs", l, beats, count));
           expect_paced(g[l].sent[count-1], behind[l], count, $sformatf(
-                       "lane %0d, %0d beats behind %0d legs", l, beats, count));
+                       "lane %0d, %0d beats behind %0d legs", l, beats, count), beats);
         end
       end
     end
@@ -987,6 +1008,96 @@
                      "lane %0d, runt behind a timeout of %0d", l, held));
       end
     end
+  endtask
+
+  // legs_next_latency: a four-beat new order sent at once behind groups, a broken sequence and
+  // timeouts leaves 20 cycles after its own tlast at the port
+  task automatic test_legs_next_latency();
+    /*verilator no_inline_task*/
+    int timeout = 5;
+    mrg_tb_group g[Lanes];
+    mrg_tb_sent next[Lanes];
+    longint start;
+    longint checked_before;
+    longint fourth_before;
+    int outcomes = 0;
+    int waits = 0;
+
+    legs_boot(20000);
+    write_leg_timeout(timeout);
+    checked_before = port_checked;
+    fourth_before = ready_low_fourth;
+
+    // Groups of two, three and four legs, each size on some lane in every round
+    for (int round = 0; round < 3; round++) begin
+      start = cycle + 10;
+      for (int l = 0; l < Lanes; l++) begin
+        int count = 2 + (round + l) % 3;
+        g[l] = group_of(new_id(), count, l % 4, 0);
+        send_group(g[l], start, l);
+        next[l] = submit(plain_new(new_id(), l % 4), 0, l);
+        outcomes += count + 1;
+        waits += 4 * (count - 1);
+      end
+      for (int l = 0; l < Lanes; l++) begin
+        int count = 2 + (round + l) % 3;
+        expect_group(g[l], 0, $sformatf("lane %0d, %0d legs", l, count));
+        expect_next(g[l].sent[count-1], next[l], count, $sformatf(
+                    "lane %0d, new order behind %0d legs", l, count));
+      end
+    end
+
+    // Broken sequence: legs 0 and 1 of three, then a new order
+    start = cycle + 10;
+    for (int l = 0; l < Lanes; l++) begin
+      g[l] = group_of(new_id(), 3, l % 4, 0);
+      g[l].legs[2] = plain_new(new_id(), l % 4);
+      send_group(g[l], start, l);
+      next[l] = submit(plain_new(new_id(), l % 4), 0, l);
+      outcomes += 4;
+      waits += 8;
+    end
+    for (int l = 0; l < Lanes; l++) begin
+      expect_group(g[l], ReasonLegSequence, $sformatf("lane %0d, broken after 2 legs", l));
+      expect_next(g[l].sent[2], next[l], 3, $sformatf(
+                  "lane %0d, new order behind a broken unit of 3", l));
+    end
+
+    // Timeouts of one and of three held legs, the new order's first beat in the expiry cycle + 1
+    for (int held = 1; held <= 3; held += 2) begin
+      longint expiry;
+      start = cycle + 10;
+      expiry = start + 3 + 4 * (held - 1) + timeout;
+      for (int l = 0; l < Lanes; l++) begin
+        g[l] = group_of(new_id(), 4, l % 4, 0);
+        while (g[l].legs.size() > held) begin
+          void'(g[l].legs.pop_back());
+          void'(g[l].nbeats.pop_back());
+          void'(g[l].bad_keep.pop_back());
+        end
+        send_group(g[l], start, l);
+        next[l] = submit(plain_new(new_id(), l % 4), expiry + 1, l);
+        outcomes += held + 1;
+        waits += 4 * (held - 1);
+      end
+      for (int l = 0; l < Lanes; l++) begin
+        expect_group(g[l], ReasonLegSequence, $sformatf("lane %0d, %0d legs timed out", l, held),
+                     expiry);
+        expect_next(g[l].sent[held-1], next[l], held, $sformatf(
+                    "lane %0d, new order behind a timeout of %0d", l, held));
+      end
+    end
+
+    // Every outcome was measured from the port, and the lanes waited at the fourth beats
+    wait_cycles(60);
+    $display("cycle %0d: port latency checked on %0d outcomes, %0d lane cycles before a fourth beat",
+             cycle, port_checked - checked_before, ready_low_fourth - fourth_before);
+    if (port_checked - checked_before != outcomes)
+      fail("intent", $sformatf("port latency checked on %0d outcomes, the cases have %0d",
+                               port_checked - checked_before, outcomes));
+    if (ready_low_fourth - fourth_before != waits)
+      fail("intent", $sformatf("%0d lane cycles predicted low before a fourth beat, the cases need %0d",
+                               ready_low_fourth - fourth_before, waits));
   endtask
 
   // Groups of two legs, pushed straight into the lanes' sources
@@ -1478,7 +1589,8 @@
         "legs_reset", "legs_throttle", "legs_random", "legs_leg_checks", "legs_release_limits",
         "legs_group_replace", "legs_report_commit", "legs_sequence_four", "legs_timeout_paused",
         "legs_kill_middle", "legs_rate", "legs_timeout_exact", "legs_group_full",
-        "legs_reset_records", "legs_init", "legs_stray", "legs_report_race"
+        "legs_reset_records", "legs_init", "legs_stray", "legs_report_race",
+        "legs_next_latency"
     };
     string large_only[] = '{"legs_lanes_large", "legs_throughput_large"};
     string base = base_name(name);
@@ -1499,6 +1611,7 @@
       "legs_sequence": test_legs_sequence();
       "legs_timeout_backpressure": test_legs_timeout_backpressure();
       "legs_pacing": test_legs_pacing();
+      "legs_next_latency": test_legs_next_latency();
       "legs_free_list": test_legs_free_list();
       "legs_kill": test_legs_kill();
       "legs_reset": test_legs_reset();
