@@ -95,7 +95,8 @@ int mrg_model_vol_gap(int instrument);
    mode is cleared by mrg_model_init.
 
    mrg_model_order_hold: Ap + 4k for the lane's latest arrival Ap (a message or a timeout expiry), with k as in
-   the held-tlast rule. A tlast transferred on the lane in cycle t arrives in max(t, returned value), and
+   the ingress rule of Streams. The lane takes no fourth beat of a message before that cycle. A tlast transferred
+   on the lane in cycle t, which before it can only be a runt's, arrives in max(t, returned value), and
    mrg_model_order must then be called with that arrival cycle. Call it in cycle t after mrg_model_advance(t - 1)
    and after the mrg_model_order_ready call of t - 1, so that a timeout in t - 1 is known.
 

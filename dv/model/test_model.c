@@ -434,7 +434,7 @@ static void test_groups_small(void)
     check(mrg_model_order_hold(0, 1001) == 1004, "leg that leaves the group open paces by 4");
     next(4);
     g[1] = leg(1, 2, 1, 3, 6, 200, 5, 0x100);
-    check(mrg_model_order_hold(0, 1005) == 1012, "group of two holds the next tlast to A + 8");
+    check(mrg_model_order_hold(0, 1005) == 1012, "group of two paces the next tlast to A + 8");
     now = 1005;
     next(4);
     check(mrg_model_is_open(0x100) && lookup(0x100)->last_applied == 1015, "group opened in C = A + 11");
@@ -846,9 +846,9 @@ static void test_groups_small(void)
     expect_leg(0, &g[0], a0 + 10, 0, 21, "count restarts at each held leg");
     expect_leg(0, &g[1], a0 + 10, 1, 21, "second held leg of the timeout");
 
-    /* A late leg just after the expiry is held until E + 8 */
+    /* A late leg just after the expiry arrives in E + 8 */
     now = a0 + 11;
-    check(mrg_model_order_hold(0, now) == a0 + 18, "tlast after a two-leg timeout held to E + 8");
+    check(mrg_model_order_hold(0, now) == a0 + 18, "tlast after a two-leg timeout paced to E + 8");
     now = a0 + 18;
     g[2] = leg(2, 3, 0, 3, 5, 100, 1, 0x803);
     next(4);
