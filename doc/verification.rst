@@ -17,7 +17,7 @@ Environment
      - The outcome of every order message, bit for bit, on its lane and output, with its arrival cycle. The counters. The share totals of every security and the share snapshot. The band writes, which the tests read back to place prices inside or just outside a band.
    * - Top-level scoreboard and monitors
      - ``dv/tb/tb_mrg.sv``
-     - Output framing, the pass latency of 20 cycles for every outcome, arrival order per output, ``ord_in_tready`` of every lane against its prediction on every cycle (see Ingress readiness), reset and initialization, AXI4-Lite response timing and codes, and concurrent assertions on every handshake (held while not ready, never unknown).
+     - Output framing, the pass latency of 20 cycles for every outcome, measured both from the arrival and from the port transfer of the ``tlast`` that closed its unit (see Ingress readiness), arrival order per output, ``ord_in_tready`` of every lane against its prediction on every cycle (see Ingress readiness), reset and initialization, AXI4-Lite response timing and codes, and concurrent assertions on every handshake (held while not ready, never unknown).
    * - Directed intent checks
      - ``dv/tb/tb_mrg_tests.svh``
      - Each directed case states the outcome the specification gives it. A model that disagrees fails the test with an ``intent`` error, so a directed case does not pass on a fault that the model and the design share.
@@ -203,15 +203,18 @@ The first line of every task named ``test_*`` in these files must be the Verilat
 Ingress readiness
 -----------------
 
-The testbench predicts ``ord_in_tready`` of every lane on every cycle from the rules of the interface specification (Streams) and from what it sees at the ports, and fails with an ``ord_in_tready`` error in the first cycle where the port differs. The prediction is low in three cases:
+The testbench predicts ``ord_in_tready`` of every lane on every cycle from the rules of the interface specification (Streams) and from what it sees at the ports, and fails with an ``ord_in_tready`` error in the first cycle where the port differs. The lane's hold ends in ``Ap + 4k`` after its previous arrival ``Ap`` (a message or a timeout expiry), with ``k`` the outcomes of the unit that ``Ap`` completed, or 1 after a leg that left its group open. The testbench takes ``Ap + 4k`` from ``mrg_model_order_hold``, given the arrivals up to the previous cycle. The prediction is low in four cases:
 
 * While the block is in reset or initializing, up to the cycle in which ``rpt_in_tready`` and ``md_in_tready`` rise.
-* From the cycle after a ``tlast`` beat that was taken before the end of the lane's hold, up to and including its arrival cycle. The hold ends in ``Ap + 4k`` after the lane's previous arrival ``Ap`` (a message or a timeout expiry), with ``k`` the outcomes of the unit that ``Ap`` completed, or 1 after a leg that left its group open. The testbench takes ``Ap + 4k`` from ``mrg_model_order_hold`` in the cycle of the ``tlast``.
+* While three beats of the current message have been taken and the fourth has not, in every cycle before the end of the hold. A four-beat message therefore arrives with its own ``tlast`` transfer, and a longer one waits at its fourth beat.
+* From the cycle after a runt's ``tlast`` that was taken before the end of the hold, up to and including the end of the hold, which is the runt's arrival.
 * At a message boundary, when in the previous cycle the ``ord_out`` or the ``rej_out`` buffer of the lane had fewer than its messages in flight plus three free entries.
 
-For the third case the testbench keeps the state of the egress buffers itself. Every message of the lane is in flight from cycle ``Am + 2``, with ``Am`` its own arrival, up to the cycle in which its outcome is written, ``A + 18 + 4i`` for outcome ``i`` of a unit with arrival ``A``. A leg held for its group therefore stays in flight until its unit has an outcome, and the testbench learns its end from ``mrg_model_expect_info`` when the model gives that outcome. The outcome takes an entry of its buffer (eight entries) from cycle ``A + 19 + 4i`` and frees it in the cycle in which its first beat is first presented, however long ``tready`` held it back. A message counts as at a boundary when no beat of it has been taken.
+For the last case the testbench keeps the state of the egress buffers itself. Every message of the lane is in flight from cycle ``Am + 2``, with ``Am`` its own arrival, up to the cycle in which its outcome is written, ``A + 18 + 4i`` for outcome ``i`` of a unit with arrival ``A``. A leg held for its group therefore stays in flight until its unit has an outcome, and the testbench learns its end from ``mrg_model_expect_info`` when the model gives that outcome. The outcome takes an entry of its buffer (eight entries) from cycle ``A + 19 + 4i`` and frees it in the cycle in which its first beat is first presented, however long ``tready`` held it back. A message counts as at a boundary when no beat of it has been taken.
 
-At the end of a run the testbench prints the cycles it checked and the lane cycles in which it predicted a low ``tready``, split by case, and the lane cycles of hold beyond the four cycles that a single message needs, which only units of several outcomes cause. The tests that hold the output ``tready`` low at random are ``backpressure``, ``random`` and their large-build copies, ``top_random_start_6``, and ``reset`` and ``reset_large`` in some of their rounds. All but the reset tests fail with an ``intent`` error if their backpressure never left the egress buffers short of room.
+At the end of a run the testbench prints the cycles it checked and the lane cycles in which it predicted a low ``tready``, split by case, and the lane cycles of hold beyond the four cycles that a single message needs, which only units of several outcomes cause.
+
+The pass latency is also measured from the port. The testbench records the cycle in which every ``tlast`` was transferred and, for each outcome, takes that of the message that closed its unit, or the expiry for a timeout unit. Outcome ``i`` must present its first beat exactly ``20 + 4i`` cycles after it, and a ``port latency`` error names the outcome otherwise. The check applies to every outcome that the output did not hold back, so in the tests with output backpressure it applies only to outcomes that left at ``A + 20 + 4i``. A unit closed by a held runt is the one exception, because its arrival is the end of the hold. Its outcomes are measured and printed apart, and after a unit of ``k`` outcomes their latency can reach ``20 + 4k - 1`` cycles. The run's summary prints both histograms under ``Pass latency from the closing tlast at the port`` and ``Outcomes of units closed by a held runt``. The tests that hold the output ``tready`` low at random are ``backpressure``, ``random`` and their large-build copies, ``top_random_start_6``, and ``reset`` and ``reset_large`` in some of their rounds. All but the reset tests fail with an ``intent`` error if their backpressure never left the egress buffers short of room.
 
 Coverage runs
 -------------
@@ -470,10 +473,14 @@ Every directed group case states its outcome per the specification. ``expect_gro
      - ``legs_timeout_backpressure``
      - ``legs_timeout_backpressure_large``
      - ``cp_legs_timeout_backpressure``
-   * - Runts and long messages right after groups, broken units and timeouts, held until ``A + 4k``, on every lane at once
+   * - Runts and long messages right after groups, broken units and timeouts, the runts held until ``A + 4k`` and the long messages waiting at their fourth beat, on every lane at once
      - ``legs_pacing``
      - ``legs_pacing_large``
      - ``cp_legs_pacing``
+   * - A four-beat new order sent at once behind groups of two, three and four legs, a broken unit of three and timeouts of one and three legs, on every lane at once, each new order arriving with its own ``tlast`` in ``A + 4k`` and every outcome leaving ``20 + 4i`` cycles after the unit's closing ``tlast`` at the port
+     - ``legs_next_latency``
+     - ``legs_next_latency_large``
+     -
    * - Every leg record taken, ``GROUP_FULL``, a record freed for commits in ``R + 11`` and ``R + 12``, recovery, four lanes completing groups in one cycle with two records left
      - ``legs_free_list``
      - ``legs_free_list_large``
@@ -629,10 +636,10 @@ The table maps each case that multi-leg orders must be tested for to the tests t
      - the same tests with ``_large``
      - ``cp_legs_timeout_backpressure`` (required), not-ready cycles counted during the hold, and each reject's first beat seen on ``rej_out`` at ``E + 20 + 4i``
    * - 12
-     - Runts and short messages right after groups
-     - ``legs_pacing``
-     - ``legs_pacing_large``
-     - ``cp_legs_pacing``, and every held message's arrival at ``A + 4k``
+     - Runts, short messages and well-formed messages right after groups
+     - ``legs_pacing``, ``legs_next_latency``
+     - ``legs_pacing_large``, ``legs_next_latency_large``
+     - ``cp_legs_pacing``, every following message's arrival at ``A + 4k``, the lane cycles waited at the fourth beat, and the port latency checked on every outcome (``legs_next_latency``)
    * - 13
      - Sequence units and timeouts on every lane at once
      - not applicable
