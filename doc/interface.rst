@@ -131,7 +131,7 @@ There is one clock and one reset. All ports are synchronous to ``clk``. Lane por
 Cycle numbering
 ~~~~~~~~~~~~~~~
 
-A cycle is the clock period that ends at a rising edge. A transfer happens in cycle ``n`` when ``tvalid`` and ``tready`` are both high at the edge that ends cycle ``n``. The arrival cycle ``A`` of a message is the cycle of its ``tlast`` transfer, or for a ``tlast`` beat that the lane holds (see Streams) the cycle in which the hold ends. The expiry of a leg timeout (see Multi-leg orders) is also an arrival on its lane. Inputs such as ``time_ns`` and ``kill_i`` are "sampled in cycle ``n``" when their value at the edge that ends cycle ``n`` is used.
+A cycle is the clock period that ends at a rising edge. A transfer happens in cycle ``n`` when ``tvalid`` and ``tready`` are both high at the edge that ends cycle ``n``. The arrival cycle ``A`` of a message is the cycle of its ``tlast`` transfer, or for a runt's ``tlast`` that the lane holds (see Streams) the cycle in which the hold ends. The expiry of a leg timeout (see Multi-leg orders) is also an arrival on its lane. Inputs such as ``time_ns`` and ``kill_i`` are "sampled in cycle ``n``" when their value at the edge that ends cycle ``n`` is used.
 
 Streams
 ~~~~~~~
@@ -140,7 +140,7 @@ Every stream carries 32-byte messages as four 64-bit beats. Byte 0 of a beat is 
 
 ``ord_in_tready`` is low while the block is in reset or initializing (see Reset). Afterwards it is lowered in two cases only:
 
-* After a ``tlast`` beat that is transferred fewer than ``4k`` cycles after the lane's previous arrival ``Ap``. Here ``k`` is 1 when the arrival in ``Ap`` was a leg that left its group open, and otherwise ``k`` is the number of outcomes of the unit that ``Ap`` completed (see Multi-leg orders). The lane holds the beat until cycle ``Ap + 4k``, which becomes the beat's arrival cycle, and ``ord_in_tready`` is low from the cycle after the transfer up to and including that arrival cycle. For single messages ``k = 1``, and four-beat messages never meet the rule. After a group of ``n`` legs, or a unit of ``k`` rejected legs and messages, the next ``tlast`` is held until ``Ap + 4n`` or ``Ap + 4k``.
+* While the lane's hold runs, before a fourth beat or after a runt's ``tlast``. The hold runs after the lane's previous arrival ``Ap`` until cycle ``Ap + 4k``. Here ``k`` is 1 when the arrival in ``Ap`` was a leg that left its group open, and otherwise ``k`` is the number of outcomes of the unit that ``Ap`` completed (see Multi-leg orders). ``ord_in_tready`` is low in a cycle ``c < Ap + 4k`` in which three beats of the current message have been transferred and the fourth has not. A four-beat message's ``tlast`` is therefore transferred in ``Ap + 4k`` at the earliest, and that transfer is its arrival. A message longer than four beats waits at its fourth beat in the same way. For single messages ``k = 1``, and a four-beat message never meets the rule. After a group of ``n`` legs, or a unit of ``k`` rejected legs and messages, the next message's fourth beat waits until ``Ap + 4n`` or ``Ap + 4k``. A message shorter than four beats (a runt, which the framing rules forbid) cannot be known before its ``tlast``. When a runt's ``tlast`` is transferred before ``Ap + 4k``, the lane holds the beat until ``Ap + 4k``, which becomes its arrival cycle, and ``ord_in_tready`` is low from the cycle after the transfer up to and including that arrival cycle. Only runts are held.
 * Before the first beat of a message, while an egress buffer of the lane is short of space. The ``ord_out`` and ``rej_out`` buffers of a lane hold eight messages each, not counting the message being sent. A message leaves its buffer at the end of the cycle before its first beat is presented, so its entry is free in the cycle in which that beat is first presented, however long ``tready`` then holds the beat. Outcome ``i`` of a unit with arrival ``A`` (``i`` from 0, see Pass latency) is written into its buffer at the end of cycle ``A + 18 + 4i``. Each message counts as in flight on its lane from the end of cycle ``Am + 1``, where ``Am`` is its own arrival, to the end of the cycle in which its outcome is written, so a leg held for its group counts from its own arrival. At a message boundary, ``ord_in_tready`` is low in cycle ``c`` when, during cycle ``c - 1``, either buffer had fewer free entries than the lane's messages in flight plus three. At most five messages of a lane are in flight at once, so with ``ord_out_tready`` and ``rej_out_tready`` held high this never happens.
 
 ``rpt_in_tready`` and ``md_in_tready`` are high whenever the block is out of reset and initialized. Report and market-data lanes never apply backpressure. All three rise together, in the cycle after the initialization ends.
@@ -164,7 +164,7 @@ Every output is driven from a register of the block, and no input port reaches a
    * - ``ord_in``
      - ``tready``
      - register
-     - initialization, a ``tlast`` beat held by the lane and, before a first beat, the egress credit, each as it stood in the previous cycle
+     - initialization, a runt's ``tlast`` held by the lane, the hold before a fourth beat and, before a first beat, the egress credit, each as it stood in the previous cycle
    * - ``ord_out``, ``rej_out``
      - ``tvalid``, ``tdata``, ``tkeep``, ``tlast``
      - registers (``tkeep`` is constant, ``tlast`` is decoded from the beat counter)
@@ -536,7 +536,7 @@ The instrument record, the band, the plan entry and the security limits that a n
 Pass latency
 ~~~~~~~~~~~~
 
-The outcomes of a unit with arrival ``A`` are numbered ``i`` from 0 in arrival order of their messages (for a group, in leg order). The first beat of outcome ``i``, accept or reject, is presented on its output in cycle ``A + 20 + 4i``, provided the output's ``tready`` has not held back an earlier message of the lane. Every outcome of a unit goes to the same output. The pass latency from last beat in to first beat out is then exactly 20 cycles for a single message, and a group's ``n`` outcomes leave back to back from ``A + 20``. For a ``tlast`` beat that the lane held, the latency counts from the end of the hold, which is the message's arrival cycle. The outcomes on each output of a lane leave in arrival order of their units. Under backpressure they are delayed, never reordered or lost. The two outputs of a lane are independent, so a reject can leave ahead of an earlier accept that is held back by ``ord_out_tready``.
+The outcomes of a unit with arrival ``A`` are numbered ``i`` from 0 in arrival order of their messages (for a group, in leg order). The first beat of outcome ``i``, accept or reject, is presented on its output in cycle ``A + 20 + 4i``, provided the output's ``tready`` has not held back an earlier message of the lane. Every outcome of a unit goes to the same output. The pass latency from last beat in to first beat out is then exactly 20 cycles for a single four-beat message, and a group's ``n`` outcomes leave back to back from ``A + 20``. For a runt whose ``tlast`` the lane held, the latency counts from the end of the hold, which is its arrival, so it is 21 to ``19 + 4k`` cycles after the beat's transfer (21 to 23 when ``k = 1``). The outcomes on each output of a lane leave in arrival order of their units. Under backpressure they are delayed, never reordered or lost. The two outputs of a lane are independent, so a reject can leave ahead of an earlier accept that is held back by ``ord_out_tready``.
 
 Notional and collar
 ~~~~~~~~~~~~~~~~~~~
@@ -739,12 +739,12 @@ Units
      - held legs
      - Every leg rejected with ``LEG_SEQUENCE``
 
-Every unit takes one place in the serial order, issues and commits by the rules of Serial order and commit, and releases outcome ``i`` from ``A + 20 + 4i`` (see Pass latency). A broken-sequence or timeout unit changes no state. The outcomes of a unit are its held legs in index order followed by its last message. The next ``tlast`` on the lane is held until ``A + 4k`` (see Streams), so every lane still yields at most one unit every four cycles.
+Every unit takes one place in the serial order, issues and commits by the rules of Serial order and commit, and releases outcome ``i`` from ``A + 20 + 4i`` (see Pass latency). A broken-sequence or timeout unit changes no state. The outcomes of a unit are its held legs in index order followed by its last message. The lane's next arrival comes no earlier than ``A + 4k`` (see Streams), so every lane yields at most one unit every four cycles.
 
 Timeout
 ~~~~~~~
 
-While a group is open, the lane counts the cycles after the arrival ``Ah`` of its latest held leg in which ``ord_in_tready`` is high. The group times out in the first cycle ``E`` after ``Ah`` in which ``ord_in_tready`` is high, no ``tlast`` is transferred on the lane and the count, cycle ``E`` included, is at least ``max(LEG_TIMEOUT, 4)`` with ``LEG_TIMEOUT`` as in force in ``E``. ``E`` is the arrival of the timeout unit. A ``tlast`` transferred in the expiry cycle is an arrival of its own and takes precedence, so the group does not time out. Cycles in which the lane holds ``ord_in_tready`` low, for a held ``tlast`` or for egress credit, are not counted, so the gate's own backpressure never breaks a well-formed group. Because the count must reach at least 4, no ``tlast`` beat is ever held on the lane in the expiry cycle.
+While a group is open, the lane counts the cycles after the arrival ``Ah`` of its latest held leg in which ``ord_in_tready`` is high. The group times out in the first cycle ``E`` after ``Ah`` in which ``ord_in_tready`` is high, no ``tlast`` is transferred on the lane and the count, cycle ``E`` included, is at least ``max(LEG_TIMEOUT, 4)`` with ``LEG_TIMEOUT`` as in force in ``E``. ``E`` is the arrival of the timeout unit. A ``tlast`` transferred in the expiry cycle is an arrival of its own and takes precedence, so the group does not time out. Cycles in which the lane holds ``ord_in_tready`` low, for a held runt, before a fourth beat or for egress credit, are not counted, so the gate's own backpressure never breaks a well-formed group. Because the count must reach at least 4, the lane never holds a ``tlast`` or a fourth beat in the expiry cycle.
 
 Timing of a group
 ~~~~~~~~~~~~~~~~~
@@ -769,7 +769,7 @@ Timing of a group
    * - ``A + 4n``
      - Earliest arrival of the lane's next message
 
-For example, a two-leg group whose legs arrive in cycles 100 and 104 on an otherwise idle gate issues in 106 and commits in 115. Its outcomes begin in 124 and 128, and a ``tlast`` that comes on the lane in cycle 108 is held until 112.
+For example, a two-leg group whose legs arrive in cycles 100 and 104 on an otherwise idle gate issues in 106 and commits in 115. Its outcomes begin in 124 and 128. A message whose first three beats come in 105 to 107 finds ``ord_in_tready`` low in 108 to 111 and transfers its ``tlast`` in 112, which is its arrival, so its outcome leaves in 132.
 
 Special cases
 ~~~~~~~~~~~~~
