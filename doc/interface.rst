@@ -1431,7 +1431,7 @@ Counters are 64 bits wide, wrap to zero after 2^64 - 1 and are cleared only by r
      - ``REJECT_c``
      - Rejected messages with reason code ``c`` (1 to 30), each leg counted
 
-An order outcome is counted at its commit, a report or outside fill at its commit or, when malformed, at its ``tlast``, and a market-data message at its merge or, when malformed, at its ``tlast``. The outcomes of a unit and its group counter are counted together at the unit's commit, so ``ORD_ACCEPTED``, ``ORD_REJECTED`` and ``REJECT_c`` can grow by up to four in one cycle. A report is counted once whether it names a single order or a group.
+An order outcome is counted in the cycle after its commit, a report or outside fill two cycles after its commit or, when malformed, two cycles after its ``tlast``, and a market-data message in the cycle after its merge or, when malformed, in the cycle after its ``tlast``. The outcomes of a unit and its group counter are counted together in the cycle after the unit's commit, so ``ORD_ACCEPTED``, ``ORD_REJECTED`` and ``REJECT_c`` can grow by up to four in one cycle. A report is counted once whether it names a single order or a group.
 
 Reset
 -----
