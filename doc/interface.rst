@@ -8,7 +8,7 @@ This document states what you see at the ports and registers. It is written so t
 Builds
 ------
 
-Both builds come from one configuration record in ``mrg_pkg`` (``CFG_SMALL`` and ``CFG_LARGE``). The build tops are ``mrg_small`` and ``mrg_large``.
+The builds come from one configuration record in ``mrg_pkg`` (``CFG_SMALL``, ``CFG_LARGE`` and ``CFG_PNR``). The build tops are ``mrg_small``, ``mrg_large`` and ``mrg_pnr``. The reduced build is used for the layout.
 
 .. list-table::
    :header-rows: 1
@@ -16,44 +16,55 @@ Both builds come from one configuration record in ``mrg_pkg`` (``CFG_SMALL`` and
    * - Parameter
      - Small build
      - Large build
+     - Reduced build
    * - Order lanes (``ord_in``, ``ord_out``, ``rej_out``)
      - 1
      - 4
+     - 1
    * - Execution-report lanes (``rpt_in``)
      - 1
      - 4
+     - 1
    * - Market-data lanes (``md_in``)
      - 1
      - 2
+     - 1
    * - Instruments
      - 2,048
      - 16,384
+     - 64
    * - Accounts
      - 64
      - 1,024
+     - 16
    * - Open orders committed
      - 8,192
      - 65,536
+     - 512
    * - Open-order table sets per bank
      - 1,024
      - 8,192
+     - 64
    * - Sessions
      - 16
      - 64
+     - 4
    * - Instrument classes
+     - 16
      - 16
      - 16
    * - Leg records (open multi-leg orders)
      - 1,024
      - 8,192
+     - 16
    * - Securities
      - 512
      - 4,096
+     - 16
    * - Self-trade groups
      - 16
      - 64
-
-The reduced build used for the layout (``CFG_PNR``) has 16 leg records, 16 securities and 4 self-trade groups.
+     - 4
 
 Ports
 -----
@@ -571,7 +582,7 @@ The open buy and sell that an order or group is checked against include every ea
 Open-order table
 ~~~~~~~~~~~~~~~~
 
-The table holds open orders keyed by the full 64-bit client order ID. It has four banks, each with ``S`` sets (1,024 small, 8,192 large) of four ways, so an ID has sixteen candidate slots. The set of ID ``x`` in bank ``b`` has bit ``j`` equal to the parity of ``x & H[b][j]`` for ``j`` from 0 to ``log2(S) - 1``. The masks ``H`` are listed in the appendix.
+The table holds open orders keyed by the full 64-bit client order ID. It has four banks, each with ``S`` sets (1,024 small, 8,192 large, 64 reduced) of four ways, so an ID has sixteen candidate slots. The set of ID ``x`` in bank ``b`` has bit ``j`` equal to the parity of ``x & H[b][j]`` for ``j`` from 0 to ``log2(S) - 1``. The masks ``H`` are listed in the appendix.
 
 The table is sized for the committed number of open orders, but no reject is tied to that number. A new order is refused only by ``TABLE_FULL``. An accepted new order takes a free slot. The bank is the one whose candidate set has the most free ways, the lowest bank on ties, and the way is the lowest free way of that set. A slot is free when it has never been used since reset or its order has closed. The entry holds the ID, side, account, instrument, the instrument's security and tick size as read at the order's arrival, state (pending new or live), the cancel-pending and replace-pending flags, the live terms (``Ql``, ``ul``) and, while a replace is pending, the pending terms (``Qp``, ``up``). A new order starts pending new with ``Ql`` its quantity and ``ul`` its unit notional.
 
@@ -1445,7 +1456,7 @@ After the initialization, every instrument record is not valid and names securit
 Appendix: open-order hash masks
 -------------------------------
 
-``H[b][j]`` for bank ``b`` and set bit ``j``. The small build uses ``j`` from 0 to 9 and the large build from 0 to 12.
+``H[b][j]`` for bank ``b`` and set bit ``j``. The small build uses ``j`` from 0 to 9, the large build from 0 to 12 and the reduced build from 0 to 5.
 
 .. list-table::
    :header-rows: 1

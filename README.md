@@ -91,7 +91,7 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band, and no new order, replace or leg passing its lane check beyond the plan edges in force at its arrival or in `HALTED` (or `UNKNOWN` with `PLAN_REQUIRED`), proved by k-induction at depth 14 with 38 covers reached, reserved exposure equal to the sum over open orders to a bound of 24 cycles from reset in CI and 26 at sign-off, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 18 cycles from reset in CI and 24 at sign-off (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled. Per security and side, reserved less released shares equal to the share reservations of the open entries in every cycle to 18 cycles from reset in CI and 19 at sign-off, with its cover reaching a share reject and a fill and a cancel that release shares. `make formal` passed with 22 of 22 runs in the CI runs of `368bd42`, `98340d1` and `5b69a4d`, and `make formal-signoff` with 3 of 3 on `9326df4`, which changes no formal file | `make formal`, `make formal-signoff` |
 | Mutants | every row killed or proved equivalent, at most two waived | of the 114 rows, in the CI run of `5b69a4d`: 98 killed by their tests and 16 proved equivalent (13 by eqy, m49, m75 and m110 by SymbiYosys on a miter of both designs), none waived and none open. Draw 6 put 20 rows on the lines of the plan bands, ten of them in `mrg_luld` | `make mutants` |
 | Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on the self-trade RTL (commit `8bf841d`), 1,279,239 cells (130,278 registers) and 28,952 register-file macros, +49.0 ps by the synthesis estimate of the layout, worst path in `mrg_pos` from `security_q` to `forward_sum_q`. No `mrg_stp` endpoint is among the 1,000 worst endpoints with ideal clocks and unbuffered nets, the last of which is at +95.9 ps. On the plan-band RTL 1,049,431 cells and +50 ps, on the positions RTL 1,009,847 cells and +23 ps | `make synth` |
-| Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | not met on the self-trade RTL after two attempts. With the release 1.3 settings, 658,295 cells after synthesis and 476 register-file macros, detailed routing left 175 violations (shorts on M4 and M6) after 2,454 s, and no timing after routing was reported. With the core at 35% instead of 40% and every register kept, global routing failed on congestion. On the plan-band RTL (`597c6fb`) 472,312 cells, every net routed, 0 violations, setup slack +79.2 ps (slow) and +1,016.5 ps (fast), hold slack +27.9 ps and +14.7 ps | `make pnr-layout` |
+| Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets per bank, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | not met on the self-trade RTL after two attempts. With the release 1.3 settings, 658,295 cells after synthesis and 476 register-file macros, detailed routing left 175 violations (shorts on M4 and M6) after 2,454 s, and no timing after routing was reported. With the core at 35% instead of 40% and every register kept, global routing failed on congestion. On the plan-band RTL (`597c6fb`) 472,312 cells, every net routed, 0 violations, setup slack +79.2 ps (slow) and +1,016.5 ps (fast), hold slack +27.9 ps and +14.7 ps | `make pnr-layout` |
 | Equivalence of the routed reduced build with its RTL | every proof passes | not met on the self-trade RTL. Of the nineteen unit modules of the synthesized netlist, eighteen were proved against the RTL at `CFG_PNR` in each of two syntheses (`mrg_vol_var` in 134 s, the longest `mrg_pos` in 221 s), and the top level in 4 s, but the proof of `mrg_stp` gave no answer in 3,222 s, because no relation was found between its registers, many of which synthesis had merged with equal copies. With the registers kept it was stopped after 1,920 s with no answer. No routed netlist of this RTL exists to prove, see the layout row | `make pnr` |
 | CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within 100 minutes on 2 cores | 94.7 minutes on 2 cores (`taskset -c 0,1`) with nothing else on the machine, on commit `a364afa` with self-trade prevention and the cuts to coverage, simulator threads and proved mutant rows (187 CPU-minutes), passing with `219 passed, 0 failed`, `formal: 30 passed, 0 failed`, 138 mutant rows (116 killed, 20 proved, 2 waived), 99.8% line and 99.9% branch points and 149 of 149 cover points; 45.8 minutes on 8 cores with nothing else on the machine, on commit `163ae71` with self-trade prevention (354 CPU-minutes), passing with `214 passed, 0 failed`; 36.9 minutes on 8 cores with nothing else on the machine, on commit `5b69a4d` (284 CPU-minutes), passing with `184 passed, 0 failed`, and 41.8 minutes on `98340d1`. On 2 cores (`taskset -c 0,1`) with nothing else on the machine, 95.7 minutes on commit `96c35e3`, which marks release 1.3 (190 CPU-minutes), passing with the same counts (see [tools/README.rst](tools/README.rst)) | `.ci/run` |
 | Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on the self-trade RTL (`8bf841d`). On the netlist of an earlier multi-leg commit, the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
