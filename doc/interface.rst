@@ -1419,7 +1419,7 @@ Counters are 64 bits wide, wrap to zero after 2^64 - 1 and are cleared only by r
      - Groups accepted
    * - 9
      - ``GRP_REJECTED``
-     - Groups rejected, counted once per group
+     - Group units rejected, counted once per group. Broken-sequence and timeout units count only in ``GRP_BROKEN``.
    * - 10
      - ``GRP_BROKEN``
      - Broken-sequence units (stray legs included) and timeout units

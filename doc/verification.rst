@@ -131,7 +131,7 @@ Two lane inputs come from the testbench. The leg timeout counts only cycles in w
 
 The top-level testbench passes every order message to the model, legs included, calls ``mrg_model_order_ready`` in every cycle with the lanes' ``ord_in_tready``, and takes the arrival of a held ``tlast`` from ``mrg_model_order_hold``. Before it pops an outcome it reads ``mrg_model_expect_info``, which gives the unit's arrival, the message's own arrival and the outcome index, and it checks that the popped arrival is ``A + 4i``. The random generators no longer draw type ``0x04`` as a bad type, because it is the leg type.
 
-The model and the tests take six readings of the specification as given: a stray leg is a broken unit of its own and counts in ``GRP_BROKEN``, ``GRP_REJECTED`` counts only complete groups, a side of a group that has a leg is checked even when its total is zero, a replace of a group is checked against the throttles with one token and takes none, a timeout can expire while a message is part way in, and a lone leg 0 with a count outside 2 to 4 is a ``FIELD`` reject with type byte ``0x84``.
+The model and the tests take three readings of the specification as given: a side of a group that has a leg is checked even when its total is zero, a replace of a group is checked against the throttles with one token and takes none, and a timeout can expire while a message is part way in.
 
 Positions in the model
 ~~~~~~~~~~~~~~~~~~~~~~
