@@ -1449,7 +1449,7 @@ Reset
 
 ``rst_n`` resets the whole block. Its deassertion is synchronized, and the block leaves reset at the second rising edge at which ``rst_n`` is seen high. A reset in mid-traffic discards partial messages, the legs held for open groups, which get no outcome, and all work in flight, drops every output ``tvalid`` at once, clears the registers and counters and starts the initialization.
 
-The AXI4-Lite readies are low in reset and in the first cycle after the block leaves reset, and rise at the end of that cycle, so an access presented in the first cycle is taken in the second. A reset drops any AXI4-Lite access in progress, including an address or data taken without its partner and a commit waiting for the initialization, so the AXI4-Lite master must be reset with the block. The tables held in memory are then cleared by an initialization that takes at most ``instruments + 64`` cycles. Until it ends, ``STATUS.INIT_DONE`` is clear and ``ord_in_tready``, ``rpt_in_tready`` and ``md_in_tready`` are low. ``STATUS.INIT_DONE`` is set, and ``LEG_FREE`` reads the build's count, from the cycle before the stream readies rise. A commit written during the initialization waits for its end: its ``bvalid`` is held until the record has been written, and no further write is accepted before that.
+The AXI4-Lite readies are low in reset and in the first cycle after the block leaves reset, and rise at the end of that cycle, so an access presented in the first cycle is taken in the second. A reset drops any AXI4-Lite access in progress, including an address or data taken without its partner and a commit waiting for the initialization, so the AXI4-Lite master must be reset with the block. The tables held in memory are then cleared by an initialization that takes at most ``instruments + 64`` cycles. Until it ends, ``STATUS.INIT_DONE`` is clear and ``ord_in_tready``, ``rpt_in_tready`` and ``md_in_tready`` are low. ``STATUS.INIT_DONE`` is set, and ``LEG_FREE`` reads the build's count, from the cycle before the stream readies rise. A commit written during the initialization waits for its end: its ``bvalid`` is held until the record has been written, and no further write is accepted before that. Its ``W`` is the cycle before the stream readies rise, and a ``SEC_READ`` or ``STP_READ`` that waited takes that cycle as its ``T``.
 
 After the initialization, every instrument record is not valid and names security 0, every band is not valid, every account limit and throttle parameter is zero, every security limits record is zero with ``ENABLE`` clear, every open buy, open sell and position of a security is zero, every share snapshot is zero, every account's self-trade groups are zero, every level slot is free with a zero tag, every level snapshot is zero, the open-order table is empty, every leg record is free, no group is open, every volatility state is zero, and every plan state is ``UNKNOWN`` with both edges zero. A new order is then rejected until its instrument, its account and a band are set up.
 
