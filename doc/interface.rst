@@ -133,7 +133,7 @@ There is one clock and one reset. All ports are synchronous to ``clk``. Lane por
    * - ``time_ns``
      - in
      - 64
-     - Nanosecond time for the throttles, must not decrease
+     - Nanosecond time for the throttles, must not decrease and must stay below 2^64 - 2^35
    * - ``kill_i``
      - in
      - 1
