@@ -151,7 +151,7 @@ Every stream carries 32-byte messages as four 64-bit beats. Byte 0 of a beat is 
 
 ``ord_in_tready`` is low while the block is in reset or initializing (see Reset). Afterwards it is lowered in two cases only:
 
-* While the lane's hold runs, before a fourth beat or after a runt's ``tlast``. The hold runs after the lane's previous arrival ``Ap`` until cycle ``Ap + 4k``. Here ``k`` is 1 when the arrival in ``Ap`` was a leg that left its group open, and otherwise ``k`` is the number of outcomes of the unit that ``Ap`` completed (see Multi-leg orders). ``ord_in_tready`` is low in a cycle ``c < Ap + 4k`` in which three beats of the current message have been transferred and the fourth has not. A four-beat message's ``tlast`` is therefore transferred in ``Ap + 4k`` at the earliest, and that transfer is its arrival. A message longer than four beats waits at its fourth beat in the same way. For single messages ``k = 1``, and a four-beat message never meets the rule. After a group of ``n`` legs, or a unit of ``k`` rejected legs and messages, the next message's fourth beat waits until ``Ap + 4n`` or ``Ap + 4k``. A message shorter than four beats (a runt, which the framing rules forbid) cannot be known before its ``tlast``. When a runt's ``tlast`` is transferred before ``Ap + 4k``, the lane holds the beat until ``Ap + 4k``, which becomes its arrival cycle, and ``ord_in_tready`` is low from the cycle after the transfer up to and including that arrival cycle. Only runts are held.
+* While the lane's hold runs, before a fourth beat or after a runt's ``tlast``. The hold runs after the lane's previous arrival ``Ap`` until cycle ``Ap + 4k``. Here ``k`` is 1 when the arrival in ``Ap`` was a leg that left its group open, and otherwise ``k`` is the number of outcomes of the unit that ``Ap`` completed (see Multi-leg orders). ``ord_in_tready`` is low in a cycle ``c < Ap + 4k`` in which three beats of the current message have been transferred and the fourth has not. A four-beat message's ``tlast`` is therefore transferred in ``Ap + 4k`` at the earliest, and that transfer is its arrival. A message longer than four beats waits at its fourth beat in the same way. For single messages ``k = 1``, and a four-beat message never meets the rule. After a group of ``n`` legs, or a unit of ``k`` rejected legs and messages, the next message's fourth beat waits until ``Ap + 4n`` or ``Ap + 4k``. A message shorter than four beats (a runt, which the framing rules forbid) cannot be known before its ``tlast``. When a runt's ``tlast`` is transferred before ``Ap + 4k``, the lane holds the beat until ``Ap + 4k``, which becomes its arrival cycle, and ``ord_in_tready`` is low from the cycle after the transfer up to and including that arrival cycle. The same holds for the ``tlast`` of a message longer than four beats that was part way in when a leg timeout expired. No other ``tlast`` is held.
 * Before the first beat of a message, while an egress buffer of the lane is short of space. The ``ord_out`` and ``rej_out`` buffers of a lane hold eight messages each, not counting the message being sent. A message leaves its buffer at the end of the cycle before its first beat is presented, so its entry is free in the cycle in which that beat is first presented, however long ``tready`` then holds the beat. Outcome ``i`` of a unit with arrival ``A`` (``i`` from 0, see Pass latency) is written into its buffer at the end of cycle ``A + 18 + 4i``. Each message counts as in flight on its lane from the end of cycle ``Am + 1``, where ``Am`` is its own arrival, to the end of the cycle in which its outcome is written, so a leg held for its group counts from its own arrival. At a message boundary, ``ord_in_tready`` is low in cycle ``c`` when, during cycle ``c - 1``, either buffer had fewer free entries than the lane's messages in flight plus three. At most five messages of a lane are in flight at once, so with ``ord_out_tready`` and ``rej_out_tready`` held high this never happens.
 
 ``rpt_in_tready`` and ``md_in_tready`` are high whenever the block is out of reset and initialized. Report and market-data lanes never apply backpressure. All three rise together, in the cycle after the initialization ends.
