@@ -142,7 +142,7 @@ There is one clock and one reset. All ports are synchronous to ``clk``. Lane por
 Cycle numbering
 ~~~~~~~~~~~~~~~
 
-A cycle is the clock period that ends at a rising edge. A transfer happens in cycle ``n`` when ``tvalid`` and ``tready`` are both high at the edge that ends cycle ``n``. The arrival cycle ``A`` of a message is the cycle of its ``tlast`` transfer, or for a runt's ``tlast`` that the lane holds (see Streams) the cycle in which the hold ends. The expiry of a leg timeout (see Multi-leg orders) is also an arrival on its lane. Inputs such as ``time_ns`` and ``kill_i`` are "sampled in cycle ``n``" when their value at the edge that ends cycle ``n`` is used.
+A cycle is the clock period that ends at a rising edge. A transfer happens in cycle ``n`` when ``tvalid`` and ``tready`` are both high at the edge that ends cycle ``n``. The arrival cycle ``A`` of a message is the cycle of its ``tlast`` transfer, or for a ``tlast`` that the lane holds (see Streams) the cycle in which the hold ends. The expiry of a leg timeout (see Multi-leg orders) is also an arrival on its lane. Inputs such as ``time_ns`` and ``kill_i`` are "sampled in cycle ``n``" when their value at the edge that ends cycle ``n`` is used.
 
 Streams
 ~~~~~~~
@@ -175,7 +175,7 @@ Every output is driven from a register of the block, and no input port reaches a
    * - ``ord_in``
      - ``tready``
      - register
-     - initialization, a runt's ``tlast`` held by the lane, the hold before a fourth beat and, before a first beat, the egress credit, each as it stood in the previous cycle
+     - initialization, a ``tlast`` held by the lane, the hold before a fourth beat and, before a first beat, the egress credit, each as it stood in the previous cycle
    * - ``ord_out``, ``rej_out``
      - ``tvalid``, ``tdata``, ``tkeep``, ``tlast``
      - registers (``tkeep`` is constant, ``tlast`` is decoded from the beat counter)
