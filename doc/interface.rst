@@ -8,7 +8,7 @@ This document states what you see at the ports and registers. It is written so t
 Builds
 ------
 
-Both builds come from one configuration record in ``mrg_pkg`` (``CFG_SMALL`` and ``CFG_LARGE``). The build tops are ``mrg_small`` and ``mrg_large``.
+The builds come from one configuration record in ``mrg_pkg`` (``CFG_SMALL``, ``CFG_LARGE`` and ``CFG_PNR``). The build tops are ``mrg_small``, ``mrg_large`` and ``mrg_pnr``. The reduced build is used for the layout.
 
 .. list-table::
    :header-rows: 1
@@ -16,44 +16,55 @@ Both builds come from one configuration record in ``mrg_pkg`` (``CFG_SMALL`` and
    * - Parameter
      - Small build
      - Large build
+     - Reduced build
    * - Order lanes (``ord_in``, ``ord_out``, ``rej_out``)
      - 1
      - 4
+     - 1
    * - Execution-report lanes (``rpt_in``)
      - 1
      - 4
+     - 1
    * - Market-data lanes (``md_in``)
      - 1
      - 2
+     - 1
    * - Instruments
      - 2,048
      - 16,384
+     - 64
    * - Accounts
      - 64
      - 1,024
+     - 16
    * - Open orders committed
      - 8,192
      - 65,536
+     - 512
    * - Open-order table sets per bank
      - 1,024
      - 8,192
+     - 64
    * - Sessions
      - 16
      - 64
+     - 4
    * - Instrument classes
+     - 16
      - 16
      - 16
    * - Leg records (open multi-leg orders)
      - 1,024
      - 8,192
+     - 16
    * - Securities
      - 512
      - 4,096
+     - 16
    * - Self-trade groups
      - 16
      - 64
-
-The reduced build used for the layout (``CFG_PNR``) has 16 leg records, 16 securities and 4 self-trade groups.
+     - 4
 
 Ports
 -----
@@ -122,7 +133,7 @@ There is one clock and one reset. All ports are synchronous to ``clk``. Lane por
    * - ``time_ns``
      - in
      - 64
-     - Nanosecond time for the throttles, must not decrease
+     - Nanosecond time for the throttles, must not decrease and must stay below 2^64 - 2^35
    * - ``kill_i``
      - in
      - 1
@@ -131,7 +142,7 @@ There is one clock and one reset. All ports are synchronous to ``clk``. Lane por
 Cycle numbering
 ~~~~~~~~~~~~~~~
 
-A cycle is the clock period that ends at a rising edge. A transfer happens in cycle ``n`` when ``tvalid`` and ``tready`` are both high at the edge that ends cycle ``n``. The arrival cycle ``A`` of a message is the cycle of its ``tlast`` transfer, or for a ``tlast`` beat that the lane holds (see Streams) the cycle in which the hold ends. The expiry of a leg timeout (see Multi-leg orders) is also an arrival on its lane. Inputs such as ``time_ns`` and ``kill_i`` are "sampled in cycle ``n``" when their value at the edge that ends cycle ``n`` is used.
+A cycle is the clock period that ends at a rising edge. A transfer happens in cycle ``n`` when ``tvalid`` and ``tready`` are both high at the edge that ends cycle ``n``. The arrival cycle ``A`` of a message is the cycle of its ``tlast`` transfer, or for a ``tlast`` that the lane holds (see Streams) the cycle in which the hold ends. The expiry of a leg timeout (see Multi-leg orders) is also an arrival on its lane. Inputs such as ``time_ns`` and ``kill_i`` are "sampled in cycle ``n``" when their value at the edge that ends cycle ``n`` is used.
 
 Streams
 ~~~~~~~
@@ -140,7 +151,7 @@ Every stream carries 32-byte messages as four 64-bit beats. Byte 0 of a beat is 
 
 ``ord_in_tready`` is low while the block is in reset or initializing (see Reset). Afterwards it is lowered in two cases only:
 
-* After a ``tlast`` beat that is transferred fewer than ``4k`` cycles after the lane's previous arrival ``Ap``. Here ``k`` is 1 when the arrival in ``Ap`` was a leg that left its group open, and otherwise ``k`` is the number of outcomes of the unit that ``Ap`` completed (see Multi-leg orders). The lane holds the beat until cycle ``Ap + 4k``, which becomes the beat's arrival cycle, and ``ord_in_tready`` is low from the cycle after the transfer up to and including that arrival cycle. For single messages ``k = 1``, and four-beat messages never meet the rule. After a group of ``n`` legs, or a unit of ``k`` rejected legs and messages, the next ``tlast`` is held until ``Ap + 4n`` or ``Ap + 4k``.
+* While the lane's hold runs, before a fourth beat or after a runt's ``tlast``. The hold runs after the lane's previous arrival ``Ap`` until cycle ``Ap + 4k``. Here ``k`` is 1 when the arrival in ``Ap`` was a leg that left its group open, and otherwise ``k`` is the number of outcomes of the unit that ``Ap`` completed (see Multi-leg orders). ``ord_in_tready`` is low in a cycle ``c < Ap + 4k`` in which three beats of the current message have been transferred and the fourth has not. A four-beat message's ``tlast`` is therefore transferred in ``Ap + 4k`` at the earliest, and that transfer is its arrival. A message longer than four beats waits at its fourth beat in the same way. For single messages ``k = 1``, and a four-beat message never meets the rule. After a group of ``n`` legs, or a unit of ``k`` rejected legs and messages, the next message's fourth beat waits until ``Ap + 4n`` or ``Ap + 4k``. A message shorter than four beats (a runt, which the framing rules forbid) cannot be known before its ``tlast``. When a runt's ``tlast`` is transferred before ``Ap + 4k``, the lane holds the beat until ``Ap + 4k``, which becomes its arrival cycle, and ``ord_in_tready`` is low from the cycle after the transfer up to and including that arrival cycle. The same holds for the ``tlast`` of a message longer than four beats that was part way in when a leg timeout expired. No other ``tlast`` is held.
 * Before the first beat of a message, while an egress buffer of the lane is short of space. The ``ord_out`` and ``rej_out`` buffers of a lane hold eight messages each, not counting the message being sent. A message leaves its buffer at the end of the cycle before its first beat is presented, so its entry is free in the cycle in which that beat is first presented, however long ``tready`` then holds the beat. Outcome ``i`` of a unit with arrival ``A`` (``i`` from 0, see Pass latency) is written into its buffer at the end of cycle ``A + 18 + 4i``. Each message counts as in flight on its lane from the end of cycle ``Am + 1``, where ``Am`` is its own arrival, to the end of the cycle in which its outcome is written, so a leg held for its group counts from its own arrival. At a message boundary, ``ord_in_tready`` is low in cycle ``c`` when, during cycle ``c - 1``, either buffer had fewer free entries than the lane's messages in flight plus three. At most five messages of a lane are in flight at once, so with ``ord_out_tready`` and ``rej_out_tready`` held high this never happens.
 
 ``rpt_in_tready`` and ``md_in_tready`` are high whenever the block is out of reset and initialized. Report and market-data lanes never apply backpressure. All three rise together, in the cycle after the initialization ends.
@@ -164,7 +175,7 @@ Every output is driven from a register of the block, and no input port reaches a
    * - ``ord_in``
      - ``tready``
      - register
-     - initialization, a ``tlast`` beat held by the lane and, before a first beat, the egress credit, each as it stood in the previous cycle
+     - initialization, a ``tlast`` held by the lane, the hold before a fourth beat and, before a first beat, the egress credit, each as it stood in the previous cycle
    * - ``ord_out``, ``rej_out``
      - ``tvalid``, ``tdata``, ``tkeep``, ``tlast``
      - registers (``tkeep`` is constant, ``tlast`` is decoded from the beat counter)
@@ -536,7 +547,7 @@ The instrument record, the band, the plan entry and the security limits that a n
 Pass latency
 ~~~~~~~~~~~~
 
-The outcomes of a unit with arrival ``A`` are numbered ``i`` from 0 in arrival order of their messages (for a group, in leg order). The first beat of outcome ``i``, accept or reject, is presented on its output in cycle ``A + 20 + 4i``, provided the output's ``tready`` has not held back an earlier message of the lane. Every outcome of a unit goes to the same output. The pass latency from last beat in to first beat out is then exactly 20 cycles for a single message, and a group's ``n`` outcomes leave back to back from ``A + 20``. For a ``tlast`` beat that the lane held, the latency counts from the end of the hold, which is the message's arrival cycle. The outcomes on each output of a lane leave in arrival order of their units. Under backpressure they are delayed, never reordered or lost. The two outputs of a lane are independent, so a reject can leave ahead of an earlier accept that is held back by ``ord_out_tready``.
+The outcomes of a unit with arrival ``A`` are numbered ``i`` from 0 in arrival order of their messages (for a group, in leg order). The first beat of outcome ``i``, accept or reject, is presented on its output in cycle ``A + 20 + 4i``, provided the output's ``tready`` has not held back an earlier message of the lane. When it has, the first beat is presented in the cycle after the previous message's last beat is transferred on that output, or in ``A + 20 + 4i`` if that is later. Every outcome of a unit goes to the same output. Without backpressure, the pass latency from last beat in to first beat out is exactly 20 cycles for a single four-beat message, and a group's ``n`` outcomes leave back to back from ``A + 20``. For a runt whose ``tlast`` the lane held, the latency counts from the end of the hold, which is its arrival, so it is 21 to ``19 + 4k`` cycles after the beat's transfer (21 to 23 when ``k = 1``). The outcomes on each output of a lane leave in arrival order of their units. Under backpressure they are delayed, never reordered or lost. The two outputs of a lane are independent, so a reject can leave ahead of an earlier accept that is held back by ``ord_out_tready``.
 
 Notional and collar
 ~~~~~~~~~~~~~~~~~~~
@@ -571,7 +582,7 @@ The open buy and sell that an order or group is checked against include every ea
 Open-order table
 ~~~~~~~~~~~~~~~~
 
-The table holds open orders keyed by the full 64-bit client order ID. It has four banks, each with ``S`` sets (1,024 small, 8,192 large) of four ways, so an ID has sixteen candidate slots. The set of ID ``x`` in bank ``b`` has bit ``j`` equal to the parity of ``x & H[b][j]`` for ``j`` from 0 to ``log2(S) - 1``. The masks ``H`` are listed in the appendix.
+The table holds open orders keyed by the full 64-bit client order ID. It has four banks, each with ``S`` sets (1,024 small, 8,192 large, 64 reduced) of four ways, so an ID has sixteen candidate slots. The set of ID ``x`` in bank ``b`` has bit ``j`` equal to the parity of ``x & H[b][j]`` for ``j`` from 0 to ``log2(S) - 1``. The masks ``H`` are listed in the appendix.
 
 The table is sized for the committed number of open orders, but no reject is tied to that number. A new order is refused only by ``TABLE_FULL``. An accepted new order takes a free slot. The bank is the one whose candidate set has the most free ways, the lowest bank on ties, and the way is the lowest free way of that set. A slot is free when it has never been used since reset or its order has closed. The entry holds the ID, side, account, instrument, the instrument's security and tick size as read at the order's arrival, state (pending new or live), the cancel-pending and replace-pending flags, the live terms (``Ql``, ``ul``) and, while a replace is pending, the pending terms (``Qp``, ``up``). A new order starts pending new with ``Ql`` its quantity and ``ul`` its unit notional.
 
@@ -739,12 +750,12 @@ Units
      - held legs
      - Every leg rejected with ``LEG_SEQUENCE``
 
-Every unit takes one place in the serial order, issues and commits by the rules of Serial order and commit, and releases outcome ``i`` from ``A + 20 + 4i`` (see Pass latency). A broken-sequence or timeout unit changes no state. The outcomes of a unit are its held legs in index order followed by its last message. The next ``tlast`` on the lane is held until ``A + 4k`` (see Streams), so every lane still yields at most one unit every four cycles.
+Every unit takes one place in the serial order, issues and commits by the rules of Serial order and commit, and releases outcome ``i`` from ``A + 20 + 4i`` (see Pass latency). A broken-sequence or timeout unit changes no state. The outcomes of a unit are its held legs in index order followed by its last message. The lane's next arrival comes no earlier than ``A + 4k`` (see Streams), so every lane yields at most one unit every four cycles.
 
 Timeout
 ~~~~~~~
 
-While a group is open, the lane counts the cycles after the arrival ``Ah`` of its latest held leg in which ``ord_in_tready`` is high. The group times out in the first cycle ``E`` after ``Ah`` in which ``ord_in_tready`` is high, no ``tlast`` is transferred on the lane and the count, cycle ``E`` included, is at least ``max(LEG_TIMEOUT, 4)`` with ``LEG_TIMEOUT`` as in force in ``E``. ``E`` is the arrival of the timeout unit. A ``tlast`` transferred in the expiry cycle is an arrival of its own and takes precedence, so the group does not time out. Cycles in which the lane holds ``ord_in_tready`` low, for a held ``tlast`` or for egress credit, are not counted, so the gate's own backpressure never breaks a well-formed group. Because the count must reach at least 4, no ``tlast`` beat is ever held on the lane in the expiry cycle.
+While a group is open, the lane counts the cycles after the arrival ``Ah`` of its latest held leg in which ``ord_in_tready`` is high. The group times out in the first cycle ``E`` after ``Ah`` in which ``ord_in_tready`` is high, no ``tlast`` is transferred on the lane and the count, cycle ``E`` included, is at least ``max(LEG_TIMEOUT, 4)`` with ``LEG_TIMEOUT`` as in force in ``E``. ``E`` is the arrival of the timeout unit. A ``tlast`` transferred in the expiry cycle is an arrival of its own and takes precedence, so the group does not time out. Cycles in which the lane holds ``ord_in_tready`` low, for a held runt, before a fourth beat or for egress credit, are not counted, so the gate's own backpressure never breaks a well-formed group. Because the count must reach at least 4, the lane never holds a ``tlast`` or a fourth beat in the expiry cycle.
 
 Timing of a group
 ~~~~~~~~~~~~~~~~~
@@ -769,7 +780,7 @@ Timing of a group
    * - ``A + 4n``
      - Earliest arrival of the lane's next message
 
-For example, a two-leg group whose legs arrive in cycles 100 and 104 on an otherwise idle gate issues in 106 and commits in 115. Its outcomes begin in 124 and 128, and a ``tlast`` that comes on the lane in cycle 108 is held until 112.
+For example, a two-leg group whose legs arrive in cycles 100 and 104 on an otherwise idle gate issues in 106 and commits in 115. Its outcomes begin in 124 and 128. A message whose first three beats come in 105 to 107 finds ``ord_in_tready`` low in 108 to 111 and transfers its ``tlast`` in 112, which is its arrival, so its outcome leaves in 132.
 
 Special cases
 ~~~~~~~~~~~~~
@@ -1408,7 +1419,7 @@ Counters are 64 bits wide, wrap to zero after 2^64 - 1 and are cleared only by r
      - Groups accepted
    * - 9
      - ``GRP_REJECTED``
-     - Groups rejected, counted once per group
+     - Group units rejected, counted once per group. Broken-sequence and timeout units count only in ``GRP_BROKEN``.
    * - 10
      - ``GRP_BROKEN``
      - Broken-sequence units (stray legs included) and timeout units
@@ -1431,21 +1442,21 @@ Counters are 64 bits wide, wrap to zero after 2^64 - 1 and are cleared only by r
      - ``REJECT_c``
      - Rejected messages with reason code ``c`` (1 to 30), each leg counted
 
-An order outcome is counted at its commit, a report or outside fill at its commit or, when malformed, at its ``tlast``, and a market-data message at its merge or, when malformed, at its ``tlast``. The outcomes of a unit and its group counter are counted together at the unit's commit, so ``ORD_ACCEPTED``, ``ORD_REJECTED`` and ``REJECT_c`` can grow by up to four in one cycle. A report is counted once whether it names a single order or a group.
+An order outcome is counted in the cycle after its commit, a report or outside fill two cycles after its commit or, when malformed, two cycles after its ``tlast``, and a market-data message in the cycle after its merge or, when malformed, in the cycle after its ``tlast``. The outcomes of a unit and its group counter are counted together in the cycle after the unit's commit, so ``ORD_ACCEPTED``, ``ORD_REJECTED`` and ``REJECT_c`` can grow by up to four in one cycle. A report is counted once whether it names a single order or a group.
 
 Reset
 -----
 
 ``rst_n`` resets the whole block. Its deassertion is synchronized, and the block leaves reset at the second rising edge at which ``rst_n`` is seen high. A reset in mid-traffic discards partial messages, the legs held for open groups, which get no outcome, and all work in flight, drops every output ``tvalid`` at once, clears the registers and counters and starts the initialization.
 
-The AXI4-Lite readies are low in reset and in the first cycle after the block leaves reset, and rise at the end of that cycle, so an access presented in the first cycle is taken in the second. A reset drops any AXI4-Lite access in progress, including an address or data taken without its partner and a commit waiting for the initialization, so the AXI4-Lite master must be reset with the block. The tables held in memory are then cleared by an initialization that takes at most ``instruments + 64`` cycles. Until it ends, ``STATUS.INIT_DONE`` is clear and ``ord_in_tready``, ``rpt_in_tready`` and ``md_in_tready`` are low. A commit written during the initialization waits for its end: its ``bvalid`` is held until the record has been written, and no further write is accepted before that.
+The AXI4-Lite readies are low in reset and in the first cycle after the block leaves reset, and rise at the end of that cycle, so an access presented in the first cycle is taken in the second. A reset drops any AXI4-Lite access in progress, including an address or data taken without its partner and a commit waiting for the initialization, so the AXI4-Lite master must be reset with the block. The tables held in memory are then cleared by an initialization that takes at most ``instruments + 64`` cycles. Until it ends, ``STATUS.INIT_DONE`` is clear and ``ord_in_tready``, ``rpt_in_tready`` and ``md_in_tready`` are low. ``STATUS.INIT_DONE`` is set, and ``LEG_FREE`` reads the build's count, from the cycle before the stream readies rise. A commit written during the initialization waits for its end: its ``bvalid`` is held until the record has been written, and no further write is accepted before that. Its ``W`` is the cycle before the stream readies rise, and a ``SEC_READ`` or ``STP_READ`` that waited takes that cycle as its ``T``.
 
 After the initialization, every instrument record is not valid and names security 0, every band is not valid, every account limit and throttle parameter is zero, every security limits record is zero with ``ENABLE`` clear, every open buy, open sell and position of a security is zero, every share snapshot is zero, every account's self-trade groups are zero, every level slot is free with a zero tag, every level snapshot is zero, the open-order table is empty, every leg record is free, no group is open, every volatility state is zero, and every plan state is ``UNKNOWN`` with both edges zero. A new order is then rejected until its instrument, its account and a band are set up.
 
 Appendix: open-order hash masks
 -------------------------------
 
-``H[b][j]`` for bank ``b`` and set bit ``j``. The small build uses ``j`` from 0 to 9 and the large build from 0 to 12.
+``H[b][j]`` for bank ``b`` and set bit ``j``. The small build uses ``j`` from 0 to 9, the large build from 0 to 12 and the reduced build from 0 to 5.
 
 .. list-table::
    :header-rows: 1
