@@ -225,7 +225,7 @@ Interfaces
    * - ``pace``
      - ``mrg_leg`` lane part to ``mrg_ord_rx``
      - ``A + 2``
-     - ``leg_pace_t``: group open, and ``k`` of the held-tlast rule
+     - ``leg_pace_t``: group open, and ``k`` of the lane's hold
    * - ``unit``
      - ``mrg_leg`` lane part to ``mrg_dec``
      - ``A + 1``, combinational

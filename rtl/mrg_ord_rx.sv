@@ -42,7 +42,7 @@ module mrg_ord_rx
 
   localparam int unsigned BeatCountWidth = $clog2(MsgBeats + 1);
   localparam int unsigned TlastSpacing = MsgBeats;
-  // A tlast is held until A + 4k, k up to LegMax
+  // The hold runs until A + 4k, k up to LegMax
   localparam int unsigned HoldMax = TlastSpacing * LegMax - 1;
   localparam int unsigned HoldWidth = $clog2(HoldMax + 1);
 
@@ -197,7 +197,7 @@ module mrg_ord_rx
       (leg_count < LegCountWidth'(LegMin) || leg_count > LegCountWidth'(LegMax));
   assign field_bad = !type_ok || range_bad || count_bad || (priced && (price == '0 || qty == '0));
 
-  // Hold extension of the held-tlast rule, 4(k - 1)
+  // Hold extension, 4(k - 1)
   logic [HoldWidth-1:0] hold_extend;
 
   always_comb begin

@@ -509,7 +509,7 @@ package mrg_pkg;
   } ord_leg_t;
 
   // Lane pacing from the lane part of mrg_leg, valid from A + 2 for the arrival in A.
-  // outcomes is the k of the held-tlast rule, 1 while a group stays open.
+  // outcomes is the k of the lane's hold, 1 while a group stays open.
   typedef struct packed {
     logic                     open;
     logic [LegCountWidth-1:0] outcomes;
