@@ -26,7 +26,7 @@ Environment
      - The model's own directed cases, compiled with warnings as errors.
    * - Unit testbenches
      - ``dv/unit``
-     - ``tb_mrg_expo``: the exposure unit against a bench reference, with totals carried past 2^64, multi-leg groups checked on both sides beside single orders, and the report amounts with one multiplier per leg. ``tb_mrg_thr``: the throttle unit with one to four tokens per unit against a bench reference. ``tb_mrg_oid``: the open-order table against ``tb_mrg_oid_ref``, lifecycle, forwarding, ``BUSY``, collisions and a fill to the committed count. ``tb_mrg_vol_band``: the volatility and band units of both builds against the C model and against a state, result and band that the bench keeps for every operation from the rules of the specification. Its last phase sends status messages: auctions with late prints and a reopening print, a status and a trade on one instrument from two lanes at every skew, back-to-back traffic on one and two instruments, and every malformed-status rule. ``tb_mrg_luld``: the plan unit, with the operation in U and the class record in U + 1, every plan write and its cycle against a 64-bit reference of the collar, every extension count, rounding at exactly one half and one below, saturation of the fraction and of both edges, the minimum width, the published edges, ``NONE`` and ``HALTED``, statuses and re-band operations of one instrument back to back, class changes and a reset in mid-traffic, then 60,000 random cycles on few instruments (``tb_mrg_luld_large`` on the large build). ``tb_mrg_ref``: the reference tables, with bands and plan entries written beside the commits, a write seen by a read in the next cycle and not in its own, an instrument commit that leaves the plan entry, and a reset in mid-run after which every table reads cleared. ``tb_mrg_band_sqrt``: the square root against an independent check of every root. ``tb_mrg_leg_lane``: the lane part of ``mrg_leg`` against a bench model of the lane sequence, with random collar results that include ``HALTED``, ``LIMIT_UP`` and ``LIMIT_DOWN``, with groups, broken sequences of every kind, stray legs and timeouts, checking unit strobes and ``k``, pacing, the unit's lane reason, the exact held totals past 2^63 and the bank read requested in the cycle before the commit. ``tb_mrg_leg_top``: a directed multi-leg smoke of the small build with a bench of its own and the ``dv/formal`` checkers bound, covering an accepted two- and four-leg group, a message held behind a group, a broken sequence, a group rejected for one leg's reason, a stray leg, a leg 0 with a bad count and a timeout, each outcome at ``A + 20 + 4i``. The benches of share limits per security are listed in Positions tests.
+     - ``tb_mrg_expo``: the exposure unit against a bench reference, with totals carried past 2^64, multi-leg groups checked on both sides beside single orders, and the report amounts with one multiplier per leg. ``tb_mrg_thr``: the throttle unit with one to four tokens per unit against a bench reference. ``tb_mrg_oid``: the open-order table against ``tb_mrg_oid_ref``, lifecycle, forwarding, ``BUSY``, collisions and a fill to the committed count. ``tb_mrg_vol_band``: the volatility and band units of both builds against the C model and against a state, result and band that the bench keeps for every operation from the rules of the specification. Its last phase sends status messages: auctions with late prints and a reopening print, a status and a trade on one instrument from two lanes at every skew, back-to-back traffic on one and two instruments, and every malformed-status rule. ``tb_mrg_luld``: the plan unit, with the operation in U and the class record in U + 1, every plan write and its cycle against a 64-bit reference of the collar, every extension count, rounding at exactly one half and one below, saturation of the fraction and of both edges, the minimum width, the published edges, ``NONE`` and ``HALTED``, statuses and re-band operations of one instrument back to back, class changes and a reset in mid-traffic, then 60,000 random cycles on few instruments (``tb_mrg_luld_large`` on the large build). ``tb_mrg_ref``: the reference tables, with bands and plan entries written beside the commits, a write seen by a read in the next cycle and not in its own, an instrument commit that leaves the plan entry, and a reset in mid-run after which every table reads cleared. ``tb_mrg_band_sqrt``: the square root against an independent check of every root. ``tb_mrg_leg_lane``: the lane part of ``mrg_leg`` against a bench model of the lane sequence, with random collar results that include ``HALTED``, ``LIMIT_UP`` and ``LIMIT_DOWN``, with groups, broken sequences of every kind, stray legs and timeouts, checking unit strobes and ``k``, pacing, the unit's lane reason, the exact held totals past 2^63 and the bank read requested in the cycle before the commit. ``tb_mrg_leg_top``: a directed multi-leg smoke of the small build with a bench of its own and the ``dv/formal`` checkers bound, covering an accepted two- and four-leg group, a message that waits at its fourth beat behind a group, a broken sequence, a group rejected for one leg's reason, a stray leg, a leg 0 with a bad count and a timeout, each outcome at ``A + 20 + 4i``. The benches of share limits per security are listed in Positions tests.
    * - Library tests
      - ``dv/lib``
      - ``lib``, ``lib_behavioural`` and ``lib_random_start``: every mapping of the RAM wrapper, the FIFO, the reciprocal ROM and the reset synchronizer.
@@ -127,9 +127,9 @@ Multi-leg orders in the model
 
 The model follows the leg sequence of every order lane itself. It classifies each arrival, checks a leg in the lane at its own arrival, and forms the group, broken-sequence and timeout units, each of which takes one place in the serial order. From there it predicts every outcome of a unit on its output, the group checks at the commit, the leg records with their free-record visibility, the reports on each leg and the group counters. ``mrg_model_expect`` returns ``A + 4i`` as the arrival of outcome ``i``, so the existing pass-latency check of 20 cycles applies to every leg unchanged.
 
-Two lane inputs come from the testbench. The leg timeout counts only cycles in which the lane holds ``ord_in_tready`` high, so the testbench must pass the order-lane readies of every cycle with ``mrg_model_order_ready``. Without that call every cycle is counted, which is exact only while both outputs of every lane are ready. The arrival of a held ``tlast`` depends on the outcomes of the previous unit, so the testbench must take it from ``mrg_model_order_hold`` rather than adding four cycles to the previous arrival. The call rules are in ``dv/model/mrg_model.h``.
+Two lane inputs come from the testbench. The leg timeout counts only cycles in which the lane holds ``ord_in_tready`` high, so the testbench must pass the order-lane readies of every cycle with ``mrg_model_order_ready``. Without that call every cycle is counted, which is exact only while both outputs of every lane are ready. The end of the lane's hold depends on the outcomes of the previous unit, so the testbench must take it from ``mrg_model_order_hold`` rather than adding four cycles to the previous arrival. The call rules are in ``dv/model/mrg_model.h``.
 
-The top-level testbench passes every order message to the model, legs included, calls ``mrg_model_order_ready`` in every cycle with the lanes' ``ord_in_tready``, and takes the arrival of a held ``tlast`` from ``mrg_model_order_hold``. Before it pops an outcome it reads ``mrg_model_expect_info``, which gives the unit's arrival, the message's own arrival and the outcome index, and it checks that the popped arrival is ``A + 4i``. The random generators no longer draw type ``0x04`` as a bad type, because it is the leg type.
+The top-level testbench passes every order message to the model, legs included, calls ``mrg_model_order_ready`` in every cycle with the lanes' ``ord_in_tready``, and takes the end of the lane's hold from ``mrg_model_order_hold``, both for the arrival of a held runt and for the cycles in which ``ord_in_tready`` waits before a fourth beat. Before it pops an outcome it reads ``mrg_model_expect_info``, which gives the unit's arrival, the message's own arrival and the outcome index, and it checks that the popped arrival is ``A + 4i``. The random generators no longer draw type ``0x04`` as a bad type, because it is the leg type.
 
 The model and the tests take three readings of the specification as given: a side of a group that has a leg is checked even when its total is zero, a replace of a group is checked against the throttles with one token and takes none, and a timeout can expire while a message is part way in.
 
@@ -255,11 +255,11 @@ The table maps the features and rules of the specification to the tests that exe
      - ``make elab`` (both builds)
      -
      -
-   * - A ``tlast`` beat that comes too early, held until the fourth cycle after the previous arrival
+   * - A runt's ``tlast`` that comes too early, held until the fourth cycle after the previous arrival
      - ``malformed``, ``backpressure``, ``random``
      - ``malformed_large``
      - ``cp_tlast_paced``, ``cp_order_runt``
-   * - ``ord_in_tready`` lowered only for egress room and a held ``tlast``, report and market-data lanes never held
+   * - ``ord_in_tready`` lowered only for egress room, a held runt and the hold before a fourth beat, report and market-data lanes never held
      - every top-level test (predicted on every cycle), ``backpressure``, ``random``, ``reset``
      - ``backpressure_large``, ``random_large``, ``throughput_large``
      - ``cp_ingress_backpressure``
@@ -562,7 +562,7 @@ Every directed group case states its outcome per the specification. ``expect_gro
      - ``legs_stray_large``
      - ``cp_reject_leg_sequence``
 
-The five findings on multi-leg orders in the design review each have a test of the same name and a cover point. ``cp_legs_pacing`` needs ``ord_in_tready`` low for four cycles after a ``tlast`` with both outputs ready, which only a unit of several outcomes causes. ``cp_legs_release`` needs a partial fill above a leg's remainder or a full fill below it. ``cp_legs_timeout_backpressure`` needs ``ord_in_tready`` low at a boundary between two legs of an open group while an output holds a message. ``cp_legs_throttle`` needs a leg rejected with ``THR_SESSION`` or ``THR_ACCOUNT``. ``cp_legs_free_list`` needs the last legs of groups on all four lanes in one cycle. ``cp_legs_lanes_account`` needs the last beats of a new order, replace or leg on every lane in one cycle, all on one account and at least one of them a leg, and an exposure reject among their outcomes. ``cp_lanes_exhaust_account`` counts new orders and replaces only, so a group does not reach it.
+The five findings on multi-leg orders in the design review each have a test of the same name and a cover point. ``cp_legs_pacing`` needs ``ord_in_tready`` low for four cycles with both outputs ready, after a runt's ``tlast`` or before a fourth beat, which only a unit of several outcomes causes. ``cp_legs_release`` needs a partial fill above a leg's remainder or a full fill below it. ``cp_legs_timeout_backpressure`` needs ``ord_in_tready`` low at a boundary between two legs of an open group while an output holds a message. ``cp_legs_throttle`` needs a leg rejected with ``THR_SESSION`` or ``THR_ACCOUNT``. ``cp_legs_free_list`` needs the last legs of groups on all four lanes in one cycle. ``cp_legs_lanes_account`` needs the last beats of a new order, replace or leg on every lane in one cycle, all on one account and at least one of them a leg, and an exposure reject among their outcomes. ``cp_lanes_exhaust_account`` counts new orders and replaces only, so a group does not reach it.
 
 Several of the newer tests check that their case happened beyond the model's outcome. ``cover_expect`` fails a test whose cover point was not hit during it, ``counter_read_expect`` reads a counter from the design and compares it with the model in the cycle of the read, and ``reject_cycle`` finds the first cycle in which ``rej_out`` presents a given reject. Every run that scores a group prints the latency of each outcome from its unit's arrival, by outcome index, under ``Latency from the unit's arrival``.
 

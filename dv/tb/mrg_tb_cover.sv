@@ -416,7 +416,7 @@ module mrg_tb_cover
   // that ord_in_tready has stayed low since the last tlast
   int group_count[Lanes];
   int group_taken[Lanes];
-  int held_after_tlast[Lanes];
+  int ingress_hold[Lanes];
 
   // Remaining quantity and done flag of each accepted leg, by group ID
   int unsigned leg_remaining[bit [63:0]][4];
@@ -553,7 +553,7 @@ module mrg_tb_cover
     foreach (ord_beat[l]) begin
       group_count[l] = 0;
       group_taken[l] = 0;
-      held_after_tlast[l] = -1;
+      ingress_hold[l] = -1;
       ord_beat[l] = 0;
       ord_keep_ok[l] = 1;
       ord_id[l] = '0;
@@ -931,15 +931,16 @@ module mrg_tb_cover
         if (Lanes == 4 && completed == 4) hit[CpLegsFreeList] = 1;
       end
 
-      // A tlast held past four cycles with both outputs ready follows a unit of several outcomes,
-      // and a lane short of egress room between two legs must not time its group out
+      // A runt's tlast or a fourth beat held four cycles with both outputs ready follows a unit
+      // of several outcomes, and a lane short of egress room between two legs must not time its
+      // group out
       for (int l = 0; l < Lanes; l++) begin
-        if (ord_in_tvalid[l] && ord_in_tready[l] && ord_in_tlast[l]) held_after_tlast[l] = 0;
+        if (ord_in_tvalid[l] && ord_in_tready[l] && ord_in_tlast[l]) ingress_hold[l] = 0;
         else if (!ord_in_tready[l] && ord_out_tready[l] && rej_out_tready[l] &&
-                 held_after_tlast[l] >= 0)
-          held_after_tlast[l]++;
-        else held_after_tlast[l] = -1;
-        if (held_after_tlast[l] == 4) hit[CpLegsPacing] = 1;
+                 (ingress_hold[l] >= 0 || ord_beat[l] == 3))
+          ingress_hold[l] = (ingress_hold[l] < 0 ? 0 : ingress_hold[l]) + 1;
+        else ingress_hold[l] = -1;
+        if (ingress_hold[l] == 4) hit[CpLegsPacing] = 1;
         if (group_count[l] != 0 && ord_beat[l] == 0 && !ord_in_tready[l] &&
             ((ord_out_tvalid[l] && !ord_out_tready[l]) || (rej_out_tvalid[l] && !rej_out_tready[l])))
           hit[CpLegsTimeoutBackpressure] = 1;
