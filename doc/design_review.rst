@@ -143,8 +143,8 @@ The design of multi-leg orders was reviewed in the same way, against the require
    * - 20
      - Holding ``tready`` low for ``4(n - 1)`` cycles after a group's last leg does not keep the next arrival at ``A + 4n``. A two-leg group at 0 and 4 is rejected, and a one-beat runt with ``tlast`` in cycle 9 is due out in 29 while leg 1's reject takes 28 to 31. A late leg just after a timeout gets no hold at all, and two lanes timing out at once push the serializer wait to 4.
      - high
-     - The held-tlast rule is widened: a lane holds a ``tlast`` until ``Ap + 4k``, with ``k`` the outcomes of its previous unit. A timeout expiry is an arrival, and a ``tlast`` in the expiry cycle takes precedence.
-     - ``legs_pacing`` (runts and short messages right after groups, broken sequences and timeouts on every lane at once, pass latency checked on every outcome), cover point ``cp_legs_pacing``
+     - The lane's hold is widened to ``Ap + 4k``, with ``k`` the outcomes of its previous unit. The lane keeps ``ord_in_tready`` low before a fourth beat until the hold ends, so a four-beat message's ``tlast`` is taken in its arrival cycle, and only a runt's ``tlast`` is taken early and held. A timeout expiry is an arrival, and a ``tlast`` in the expiry cycle takes precedence.
+     - ``legs_pacing`` (runts and short messages right after groups, broken sequences and timeouts on every lane at once, pass latency checked on every outcome), ``legs_next_latency`` (a four-beat order right after groups of two to four legs, a broken sequence and timeouts, each leaving 20 cycles after its ``tlast`` transfer at the port), cover point ``cp_legs_pacing``
    * - 21
      - A fill released its quantity times the unit notional. Partial fills of 80 and 30 on a buy leg of 100 released 110u, and a full fill of 30 after 60 left 10u reserved after the group closed.
      - medium
