@@ -68,15 +68,15 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Pass latency, last beat in to first beat out, accepts and rejects | one fixed value, at most 24 cycles | 20 cycles for every message of every top-level test on both builds without output backpressure (200,004 of 200,004 in the throughput run), counted for a held runt from the end of its hold | `make test` |
+| Pass latency, last beat in to first beat out, accepts and rejects | one fixed value, at most 24 cycles | 20 cycles from the `tlast` transfer at the port for every message that is not a runt, in every top-level test on both builds without output backpressure: 1,354,930 outcomes over 195 runs, with outcome `i` of a unit at 20 cycles plus `4i` from its closing `tlast`, and 200,004 of 200,004 in the throughput run. A held runt leaves 21 to 23 cycles after its `tlast` transfer behind a single message (`malformed`) and 23 to 35 behind a group (`legs_pacing`), see the known issues | `make test` (`legs_next_latency` and the port check of every test) |
 | Large-build throughput | four lanes each sending one order every four cycles, with full-rate reports and market data, no ingress backpressure | 200,000 orders in 200,036 cycles, no ingress backpressure | `make test` (`top_throughput_large_1`) |
 | Large-build throughput with share checks | as above, with share limits enabled on every security, outside fills and busy report lanes | 200,000 orders in 200,002 cycles, no ingress backpressure, 200,004 of 200,004 messages at a latency of 20 cycles, on commit `368bd42` | `make test` (`top_pos_throughput_large_1`) |
 | Large-build throughput with statuses | as above, with one market-data message in ten a status, and statuses seen within 40 cycles | 200,000 orders in 200,065 cycles, no ingress backpressure, every latency 20 cycles, every status's plan entry in force for orders 36 or 37 cycles after its last beat | `make test` (`top_luld_throughput_large_1`) |
 | Large-build throughput with self-trade groups | as above, with self-trade groups on the accounts | 200,000 orders in 200,001 cycles, no ingress backpressure, every one of 200,000 outcomes at a latency of 20 cycles, with 25,633 `SELF_TRADE` and 45,171 `STP_LEVELS` rejects | `make test` (`top_stp_throughput_large_1`) |
 | Level visibility | a report's removal of a level reference seen by orders with `I >= R + 16`, and not before; every earlier commit seen exactly | orders at `I = R + 15` rejected by the level that the report removes and at `R + 16` accepted, for six kinds of report on every lane of the large build, and two commits on one instrument at every distance from 0 to 12 cycles | `make test` (`top_stp_race_1`, `top_stp_race_large_1`, `top_stp_distance_large_1`) |
 | Level read | the write response of `STP_READ` at `T + 5 <= W <= T + 10`, the snapshot counting the commits with `C <= W - 4` and the reports with `R <= W - 21` | every read of every self-trade test within the bound and equal to the model's snapshot, the four edges of the counting hit in `stp_read` on both builds | `make test` (`top_stp_read_1`, `top_stp_read_large_1`) |
-| Multi-leg release | outcome `i` of a group or sequence unit leaves from `A_last + 20 + 4i`, back to back on one output | 40,000 of 40,000 outcomes at that cycle with groups on all four lanes (30,849 at index 0, 4,588 at 1, 3,045 at 2 and 1,518 at 3), 9,152 of them legs held for their group, and 36,600 lane cycles (18.6%) of ingress hold past the single-message four cycles, which the held-`tlast` rule gives after a unit of several outcomes. On one lane of the small build, 20,000 messages with every outcome at that cycle and 25.2% of lane cycles held | `make test` (`top_legs_throughput_large_1`, `top_legs_rate_1`) |
-| Ingress readiness | `ord_in_tready` low only for initialization, a held `tlast` and egress room, in the cycles the specification gives | predicted from the rule and matched on every cycle of every top-level test of both builds, with random output backpressure in `backpressure`, `random` and their large copies (20,205 lane cycles predicted low for egress room in `backpressure.1`) | `make test` |
+| Multi-leg release | outcome `i` of a group or sequence unit leaves from `A_last + 20 + 4i`, back to back on one output | 40,000 of 40,000 outcomes at that cycle with groups on all four lanes (30,542 at index 0, 4,711 at 1, 3,186 at 2 and 1,561 at 3), 9,458 of them legs held for their group, and 37,824 lane cycles (19.1%) in which the lane waited before a fourth beat, which the lane's hold gives after a unit of several outcomes. On one lane of the small build, 20,000 messages with every outcome at that cycle and 25.0% of lane cycles held | `make test` (`top_legs_throughput_large_1`, `top_legs_rate_1`) |
+| Ingress readiness | `ord_in_tready` low only for initialization, a held runt, the hold before a fourth beat and egress room, in the cycles the specification gives | predicted from the rule and matched on every cycle of every top-level test of both builds, with random output backpressure in `backpressure`, `random` and their large copies (20,205 lane cycles predicted low for egress room in `backpressure.1`) | `make test` |
 | Combinational paths from an input port to an output port | none | none in either build (29 input and 19 output ports) | `make elab` |
 | Market-data visibility | every order arriving more than 40 cycles after the update | every order with an arrival cycle at least 34 cycles after the update's merge, which is at most 37 cycles after its last beat | `make test` (`top_band_live_1`) |
 | Plan-entry visibility | a status or a re-band of an instrument in auction seen by orders with `A >= U + 34`, and not before | orders at `A = U + 33` checked against the old entry and at `U + 34` against the new one after statuses of every state, and a status and an order on one instrument in the same cycle, on every lane of the large build | `make test` (`top_luld_race_1`, `top_luld_race_large_1`) |
@@ -103,13 +103,13 @@ The layout, its timing and the equivalence proofs run on the reduced build `mrg_
 
 Release 1.0 is tagged `v1.0`. Every feature of the first, second and third releases is built and tested on both builds, the sign-off runs above passed, and the whole CI run (`.ci/run`) passed in a fresh clone on the release commit. The third release asks for a proof that reserved exposure always equals the sum over open orders. That property is proved only to a bound of 26 cycles from reset, and an induction did not close in two attempts (see the known issues). The release went ahead with that bound stated.
 
-Release 1.1 adds multi-leg orders to release 1.0: two to four legs on one lane, each checked against its own instrument's band and fat-finger limits, one commit for the group with both exposure sides and `n` throttle tokens, per-leg releases by execution reports, a leg timeout and the outcomes of all legs released back to back. Release 1.1 is marked on the commit that brought the CI run's time down (`v1.1` where tags are kept). Two timing runs of `.ci/run` were started on that commit and neither result was kept, so no full CI pass of the release 1.1 commit is on record. The multi-leg RTL and tests passed it before (`7c5d4a2`), and release 1.2, which contains them, passed it on `368bd42`. The multi-leg figures of synthesis, layout, equivalence, gate level, coverage, formal and mutants were measured on the multi-leg RTL, which that commit does not change. The table above now gives them for release 1.2, with the multi-leg cell count and slack of `make synth` and the thirteen multi-leg tests at gate level kept from release 1.1. The ordering and exposure jobs check groups only as bounded checks, and mutant m49 was open at that release. It has since been proved equivalent.
+Release 1.1 adds multi-leg orders to release 1.0: two to four legs on one lane, each checked against its own instrument's band and fat-finger limits, one commit for the group with both exposure sides and `n` throttle tokens, per-leg releases by execution reports, a leg timeout and the outcomes of all legs released back to back. Release 1.1 is marked on the commit that brought the CI run's time down (`v1.1` where tags are kept). Two timing runs of `.ci/run` were started on that commit and neither result was kept, so no full CI pass of the release 1.1 commit is on record. The multi-leg RTL and tests passed it before (`7c5d4a2`), and release 1.2, which contains them, passed it on `368bd42`. The multi-leg figures of synthesis, layout, equivalence, gate level, coverage, formal and mutants were measured on the multi-leg RTL, which that commit does not change. The table above now gives them for release 1.2, with the multi-leg cell count and slack of `make synth` and the thirteen multi-leg tests at gate level kept from release 1.1. The ordering and exposure jobs check groups only as bounded checks, and mutant m49 was open at that release. It has since been proved equivalent. In releases 1.1 to 1.4 the order lane took the `tlast` of a four-beat message sent right behind a unit of `k` outcomes and held it, so such a message left `20 + 4(k - 1)` cycles after its `tlast` transfer at the port, up to 32 behind a four-leg group, while every other well-formed message left after 20. The lane now holds back the fourth beat instead, and every message that is not a runt leaves 20 cycles after its `tlast` transfer (see the pass latency row above).
 
-Release 1.2 adds positions across venues to release 1.1: the security of every instrument, a maximum long and a maximum short per security checked for every order, replace and leg in the one commit against the open buy, open sell and position summed over every venue and account, the reasons `POSITION_LONG` and `POSITION_SHORT`, outside fills, the staged share read, and the unit `mrg_pos`. The pass latency stays 20 cycles. The whole CI run passed on commit `368bd42`, and the release is marked on the commit that records its results, which changes documents only (`v1.2` where tags are kept). The synthesis, layout, equivalence and gate-level figures were measured on commit `816fdd1`, which has the release's RTL, with `make pnr` run as one command. Three items of its closure were not met at the release: the CI run misses its time on 8 cores after two attempts and passes the two-hour limit on 2 cores, mutant m75 was open, and the share property is checked formally only to 18 cycles in CI and 19 at sign-off, short of the first released share write. The CI time and the share property are still among the known issues, and m75 has since been proved equivalent.
+Release 1.2 adds positions across venues to release 1.1: the security of every instrument, a maximum long and a maximum short per security checked for every order, replace and leg in the one commit against the open buy, open sell and position summed over every venue and account, the reasons `POSITION_LONG` and `POSITION_SHORT`, outside fills, the staged share read, and the unit `mrg_pos`. The pass latency is that of release 1.1. The whole CI run passed on commit `368bd42`, and the release is marked on the commit that records its results, which changes documents only (`v1.2` where tags are kept). The synthesis, layout, equivalence and gate-level figures were measured on commit `816fdd1`, which has the release's RTL, with `make pnr` run as one command. Three items of its closure were not met at the release: the CI run misses its time on 8 cores after two attempts and passes the two-hour limit on 2 cores, mutant m75 was open, and the share property is checked formally only to 18 cycles in CI and 19 at sign-off, short of the first released share write. The CI time and the share property are still among the known issues, and m75 has since been proved equivalent.
 
-Release 1.3 adds limit-up and limit-down bands tied to auction state to release 1.2: the status message on the market-data lanes with every malformed case dropped and counted, the states `NONE`, `CONTINUOUS`, `AUCTION` and `HALTED` and `UNKNOWN` after initialization, the published edges taken as they are, the auction collar computed bit for bit from per-class fractions and re-collared by the sweep after a class commit, the instrument's `PLAN_REQUIRED` flag, the reasons `HALTED`, `LIMIT_UP` and `LIMIT_DOWN` for every new order, replace and leg with `PRICE_BAND` still checked in every state, the auction gap in the volatility state, the new registers and counters, and the unit `mrg_luld`. The pass latency stays 20 cycles. The review of the feature is rows 30 to 34 of [doc/design_review.rst](doc/design_review.rst). The whole CI run passed in a fresh clone on commit `5b69a4d`. The later commits change documents, and declare the plan cover points as cover properties, after which `make coverage` passed again on `23fe02a`. The release is marked on the commit that records these results (`v1.3` where tags are kept). Two items of its closure are not met, and both are in the known issues: the proof of `mrg_vol_var` in `make pnr` gave no answer within its limit, and the whole CI run was timed on 8 cores only, not pinned to two cores.
+Release 1.3 adds limit-up and limit-down bands tied to auction state to release 1.2: the status message on the market-data lanes with every malformed case dropped and counted, the states `NONE`, `CONTINUOUS`, `AUCTION` and `HALTED` and `UNKNOWN` after initialization, the published edges taken as they are, the auction collar computed bit for bit from per-class fractions and re-collared by the sweep after a class commit, the instrument's `PLAN_REQUIRED` flag, the reasons `HALTED`, `LIMIT_UP` and `LIMIT_DOWN` for every new order, replace and leg with `PRICE_BAND` still checked in every state, the auction gap in the volatility state, the new registers and counters, and the unit `mrg_luld`. The pass latency is that of release 1.1. The review of the feature is rows 30 to 34 of [doc/design_review.rst](doc/design_review.rst). The whole CI run passed in a fresh clone on commit `5b69a4d`. The later commits change documents, and declare the plan cover points as cover properties, after which `make coverage` passed again on `23fe02a`. The release is marked on the commit that records these results (`v1.3` where tags are kept). Two items of its closure are not met, and both are in the known issues: the proof of `mrg_vol_var` in `make pnr` gave no answer within its limit, and the whole CI run was timed on 8 cores only, not pinned to two cores.
 
-Release 1.4 adds self-trade prevention across accounts to release 1.3: a group and a previous group per account, the level table of eight slots per instrument in four banks of two with its join and claim rules, references held by every open order, pending replace and leg and removed by the execution reports, the reasons `SELF_TRADE` and `STP_LEVELS` for every new order, replace and leg, legs of one group crossing each other, the staged level read, the new registers and counters, and the unit `mrg_stp`. The pass latency stays 20 cycles. The review of the feature is rows 35 to 38 of [doc/design_review.rst](doc/design_review.rst). The whole CI run passed in a fresh clone on commit `a364afa`, pinned to two cores, in 94.7 minutes. `make synth`, `make gl-test` and `make gl-xstart` passed on its RTL. The release is marked on the commit that records these results (`v1.4` where tags are kept), with two items of its closure not met, both in the known issues: the layout of the reduced build missed its target in two attempts, and the proof of `mrg_stp` against its netlist gave no answer.
+Release 1.4 adds self-trade prevention across accounts to release 1.3: a group and a previous group per account, the level table of eight slots per instrument in four banks of two with its join and claim rules, references held by every open order, pending replace and leg and removed by the execution reports, the reasons `SELF_TRADE` and `STP_LEVELS` for every new order, replace and leg, legs of one group crossing each other, the staged level read, the new registers and counters, and the unit `mrg_stp`. The pass latency is that of release 1.1. The review of the feature is rows 35 to 38 of [doc/design_review.rst](doc/design_review.rst). The whole CI run passed in a fresh clone on commit `a364afa`, pinned to two cores, in 94.7 minutes. `make synth`, `make gl-test` and `make gl-xstart` passed on its RTL. The release is marked on the commit that records these results (`v1.4` where tags are kept), with two items of its closure not met, both in the known issues: the layout of the reduced build missed its target in two attempts, and the proof of `mrg_stp` against its netlist gave no answer.
 
 ## Known issues
 
@@ -141,6 +141,6 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 - The proof of `mrg_stp` against its synthesized netlist gave no answer in 3,222 s of its hour: no relation was found between its registers, and the checker named registers that synthesis had merged with equal ones. Which registers of the unit these are was not traced. A second synthesis that keeps every register paired by name with the RTL did not help within 1,920 s, when the proof was stopped to free the machine for the two-core CI run. The unit is checked against its specification in simulation and by the bounded formal tasks only.
 - At gate level only the small build's netlist is simulated, with `smoke` in `make gl-test` and the multi-leg tests run by hand with `GL_TEST`. The share tests have not been run at gate level, and the large build's netlist is not simulated.
 - The random multi-leg tests never put a runt or a wrong `tkeep` inside a group. Runts and short messages are sent right after groups (`legs_pacing`) and in broken sequences, but not as a middle leg.
-- A runt's `tlast` beat that the lane holds counts its pass latency of 20 cycles from the end of the hold, which the specification defines as its arrival cycle. Counted from the beat's transfer at the port, such a reject leaves 21 to 23 cycles later. Well-formed messages never meet this.
+- A runt's `tlast` that the lane holds counts its pass latency of 20 cycles from the end of the hold, which the specification defines as its arrival cycle, because a runt cannot be known before its `tlast` is taken. Counted from the beat's transfer at the port, such a reject leaves 21 to `19 + 4k` cycles later, where `k` is the outcomes of the lane's previous unit: 21 to 23 after a single message (`malformed`) and up to 35 after a four-leg group (`legs_pacing`). The same holds for the `tlast` of a message longer than four beats that was part way in when a leg timeout expired. Four-beat messages are never held.
 - The open-order table needs 379 to 386 bits per slot, about 117 Mbit of register-file macros in the large build against the architecture's estimate of about 80 Mbit.
 - With every register started from random values, outputs can be high at the first clock edge while `rst_n` is low, because no reset edge reaches a register whose reset net starts low. The testbench skips its reset check on that first edge only.
