@@ -562,7 +562,7 @@ module tb_mrg;
                                         longint transfer);
     mrg_model_order(l, cycle, beats, nbeats, keep_ok, time_ns, kill_i);
     port_tlast[l][cycle] = transfer;
-    port_runt[l][cycle] = transfer != cycle && nbeats < 4;
+    port_runt[l][cycle] = transfer != cycle && nbeats != 4;
     if (trace)
       $display(
           "trace %0d: ord_in %0d [%s] %0d beats keep %b time %0d kill %b",
