@@ -90,12 +90,12 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Line and branch coverage of `rtl/`, and the testbench's cover points, over every unit and top-level run under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.8% of line points (838 of 840) and 99.9% of branch points (919 of 920) in total in the CI run of `5b69a4d`, every unit at least 98.6% (`luld` 100% of 25 line and 42 branch points), 120 of 120 cover points hit. On `23fe02a`, which declares the fifteen plan cover points as cover properties, `make -j7 coverage` gave the same line and branch figures and 135 of 135 cover points hit | `make coverage` |
 | Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band, and no new order, replace or leg passing its lane check beyond the plan edges in force at its arrival or in `HALTED` (or `UNKNOWN` with `PLAN_REQUIRED`), proved by k-induction at depth 14 with 38 covers reached, reserved exposure equal to the sum over open orders to a bound of 24 cycles from reset in CI and 26 at sign-off, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 18 cycles from reset in CI and 24 at sign-off (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled. Per security and side, reserved less released shares equal to the share reservations of the open entries in every cycle to 18 cycles from reset in CI and 19 at sign-off, with its cover reaching a share reject and a fill and a cancel that release shares. `make formal` passed with 22 of 22 runs in the CI runs of `368bd42`, `98340d1` and `5b69a4d`, and `make formal-signoff` with 3 of 3 on `9326df4`, which changes no formal file | `make formal`, `make formal-signoff` |
 | Mutants | every row killed or proved equivalent, at most two waived | of the 114 rows, in the CI run of `5b69a4d`: 98 killed by their tests and 16 proved equivalent (13 by eqy, m49, m75 and m110 by SymbiYosys on a miter of both designs), none waived and none open. Draw 6 put 20 rows on the lines of the plan bands, ten of them in `mrg_luld` | `make mutants` |
-| Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on the self-trade RTL (commit `8bf841d`), 1,279,239 cells (130,278 registers) and 28,952 register-file macros, +49.0 ps by the synthesis estimate of the layout, worst path in `mrg_pos` from `security_q` to `forward_sum_q`. No `mrg_stp` endpoint is among the 1,000 worst endpoints with ideal clocks and unbuffered nets, the last of which is at +95.9 ps. On the plan-band RTL 1,049,431 cells and +50 ps, on the positions RTL 1,009,847 cells and +23 ps | `make synth` |
-| Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets per bank, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | not met on the self-trade RTL after two attempts. With the release 1.3 settings, 658,295 cells after synthesis and 476 register-file macros, detailed routing left 175 violations (shorts on M4 and M6) after 2,454 s, and no timing after routing was reported. With the core at 35% instead of 40% and every register kept, global routing failed on congestion. On the plan-band RTL (`597c6fb`) 472,312 cells, every net routed, 0 violations, setup slack +79.2 ps (slow) and +1,016.5 ps (fast), hold slack +27.9 ps and +14.7 ps | `make pnr-layout` |
-| Equivalence of the routed reduced build with its RTL | every proof passes | not met on the self-trade RTL. Of the nineteen unit modules of the synthesized netlist, eighteen were proved against the RTL at `CFG_PNR` in each of two syntheses (`mrg_vol_var` in 134 s, the longest `mrg_pos` in 221 s), and the top level in 4 s, but the proof of `mrg_stp` gave no answer in 3,222 s, because no relation was found between its registers, many of which synthesis had merged with equal copies. With the registers kept it was stopped after 1,920 s with no answer. No routed netlist of this RTL exists to prove, see the layout row | `make pnr` |
+| Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on the RTL with the fourth-beat hold (commit `2695bac`), 1,280,495 cells (130,278 registers) and 28,952 register-file macros, +45.0 ps by the synthesis estimate of the layout, worst path in `mrg_pos` from `u_rpt.snap_o` to `u_ord.head_q`. No `mrg_stp` endpoint is among the 1,000 worst endpoints with ideal clocks and unbuffered nets, the last of which is at +82.8 ps. On the self-trade RTL (`8bf841d`) 1,279,239 cells and +49.0 ps. On the plan-band RTL 1,049,431 cells and +50 ps, on the positions RTL 1,009,847 cells and +23 ps | `make synth` |
+| Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets per bank, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | not met. On the RTL with the fourth-beat hold (`2695bac`), one run with the release 1.3 settings: 658,984 cells after synthesis and 476 register-file macros, global routing failed on congestion (10,283 tracks of overflow on 6,424 gcell edges, nearly all on nets of `mrg_oid`) after 1,065 s, so no timing after routing was reported. On the self-trade RTL, two attempts: with the release 1.3 settings, 658,295 cells after synthesis and 476 register-file macros, detailed routing left 175 violations (shorts on M4 and M6) after 2,454 s, and no timing after routing was reported. With the core at 35% instead of 40% and every register kept, global routing failed on congestion. On the plan-band RTL (`597c6fb`) 472,312 cells, every net routed, 0 violations, setup slack +79.2 ps (slow) and +1,016.5 ps (fast), hold slack +27.9 ps and +14.7 ps | `make pnr-layout` |
+| Equivalence of the routed reduced build with its RTL | every proof passes | not met. On the RTL with the fourth-beat hold (`2695bac`), eighteen of the nineteen unit modules (`mrg_ord_rx` in 1 s, the longest `mrg_cfg` in 205 s) and the top level were proved against the RTL at `CFG_PNR`, and the proof of `mrg_stp` again gave no answer, in 3,136 s. On the self-trade RTL, eighteen were proved in each of two syntheses (`mrg_vol_var` in 134 s, the longest `mrg_pos` in 221 s), and the top level in 4 s, but the proof of `mrg_stp` gave no answer in 3,222 s, because no relation was found between its registers, many of which synthesis had merged with equal copies. With the registers kept it was stopped after 1,920 s with no answer. No routed netlist of this RTL exists to prove, see the layout row | `make pnr` |
 | CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within 100 minutes on 2 cores | 94.7 minutes on 2 cores (`taskset -c 0,1`) with nothing else on the machine, on commit `a364afa` with self-trade prevention and the cuts to coverage, simulator threads and proved mutant rows (187 CPU-minutes), passing with `219 passed, 0 failed`, `formal: 30 passed, 0 failed`, 138 mutant rows (116 killed, 20 proved, 2 waived), 99.8% line and 99.9% branch points and 149 of 149 cover points; 45.8 minutes on 8 cores with nothing else on the machine, on commit `163ae71` with self-trade prevention (354 CPU-minutes), passing with `214 passed, 0 failed`; 36.9 minutes on 8 cores with nothing else on the machine, on commit `5b69a4d` (284 CPU-minutes), passing with `184 passed, 0 failed`, and 41.8 minutes on `98340d1`. On 2 cores (`taskset -c 0,1`) with nothing else on the machine, 95.7 minutes on commit `96c35e3`, which marks release 1.3 (190 CPU-minutes), passing with the same counts (see [tools/README.rst](tools/README.rst)) | `.ci/run` |
-| Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on the self-trade RTL (`8bf841d`). On the netlist of an earlier multi-leg commit, the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
-| Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on the self-trade RTL (`8bf841d`), the small build's netlist: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles, `STATUS` reads initialization done. The reduced build's synthesized netlist was ready after 67 cycles. No routed netlist of this RTL was made | `make gl-xstart` |
+| Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on the RTL with the fourth-beat hold (`2695bac`) and on the self-trade RTL (`8bf841d`). On the netlist of an earlier multi-leg commit, the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
+| Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on the RTL with the fourth-beat hold (`2695bac`) and on the self-trade RTL (`8bf841d`), the small build's netlist: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles, `STATUS` reads initialization done. The reduced build's synthesized netlist was ready after 67 cycles on both. No routed netlist of either RTL was made | `make gl-xstart` |
 
 The layout, its timing and the equivalence proofs run on the reduced build `mrg_pnr` (configuration `CFG_PNR`), because the small and large builds exceed the size the layout flow handles, and the 128x64 register file, which only they use, left M4 end-to-end spacing violations at the router. The reduced build keeps every unit and every pipeline of the design at one lane each, and the sign-off rules allow reduced sizes past 40,000 cells. The routed netlist is proved equal to the RTL unit by unit: each unit of `mrg_top` (the volatility unit as its four parts) is kept as its own module in synthesis and proved against its RTL at `CFG_PNR`, the top level is proved with the units as boxes, and the routed netlist is proved against the synthesized one register by register. The commands and settings of each step are in [tools/README.rst](tools/README.rst).
 
@@ -115,7 +115,7 @@ Release 1.4 adds self-trade prevention across accounts to release 1.3: a group a
 
 Each line is a failing check, a missed target, a step not yet run or a weakness found by a test, a review or by reading, with its reason. None of them fails CI.
 
-- The layout of the reduced build with self-trade prevention misses its target after two attempts. With the release 1.3 settings, detailed routing left 175 violations, shorts on M4 and M6 in and beside `mrg_oid`, so the final report stopped and no timing after routing exists. With the core utilization lowered from 40% to 35% and every register kept for the equivalence check, global routing failed on congestion. The best figure is the first attempt's 175 violations (see [tools/README.rst](tools/README.rst)). The reduced build has 658,295 cells after synthesis, against 472,312 on the plan-band RTL (`597c6fb`). No routed netlist of this RTL exists, so neither its proof against the synthesized netlist nor `make gl-xstart` on it was run.
+- The layout of the reduced build with self-trade prevention misses its target. On the RTL with the fourth-beat hold (`2695bac`), one run with the release 1.3 settings failed at global routing on congestion, 10,283 tracks of overflow on 6,424 gcell edges, the congested gcells nearly all on nets of `mrg_oid` (`make pnr-layout`), so no routed netlist, no timing after routing, no proof of the layout and no start from x on a routed netlist exist for this RTL. The self-trade RTL missed in two attempts. With the release 1.3 settings, detailed routing left 175 violations, shorts on M4 and M6 in and beside `mrg_oid`, so the final report stopped and no timing after routing exists. With the core utilization lowered from 40% to 35% and every register kept for the equivalence check, global routing failed on congestion. The best figure is the first attempt's 175 violations (see [tools/README.rst](tools/README.rst)). The reduced build has 658,295 cells after synthesis, against 472,312 on the plan-band RTL (`597c6fb`). No routed netlist of this RTL exists, so neither its proof against the synthesized netlist nor `make gl-xstart` on it was run.
 - The self-trade properties (no two live levels of one group on one instrument cross, and every slot's live count equals the references held by the open entries) are checked formally only as bounded checks at small sizes: `mrg_stp` alone to 20 cycles from reset (`stp.level_bmc`), and `mrg_oid`, the leg table and `mrg_stp` together to 22 cycles with single orders (`stp.bmc`) and with two-leg groups (`stp.groups`). Neither depth reaches a removal written to the level table, which lands at the end of step 24. The warm tasks (`stp.level_warm`, 15 cycles) start `mrg_stp` alone from any level table that equals the wrapper's pool of references and meets the properties, with empty pipelines, and so reach landed removals, removals one and two cycles apart on one slot and a commit meeting a removal. They caught a planted fault that drops the forwarding of removals. That start state rests on assumptions (no tag live twice in one bank, a nonzero group in every live slot) that are argued from the join and claim rules and not proved, and it says nothing about states with work in flight. With groups, CI checks to 20 cycles (`stp.groups_ci`) and `make formal-signoff` to 22. The induction of the level job (`stp.level_prove`, outside `make formal`) ended with a counterexample after 24 minutes, and the lemmas that it needs are not written (see [dv/formal/README.rst](dv/formal/README.rst)).
 - Mutants m123 (the write decode of the level snapshot registers in `mrg_cfg`) and m133 (the default bank and slot of a leg that holds no reference in `mrg_stp_ord`) survive their tests and rest on written reasons in `dv/mutants/waivers.tsv`, the two waivers that the rules allow. Their eqy jobs did not finish (m123 proved 3,125 of 6,235 parts before it was stopped, m133 gave no answer in 16 minutes), see [dv/mutants/README.rst](dv/mutants/README.rst).
 - The leg record's order word grows by the level of each leg (to 480, 504 and 440 bits in the small, large and reduced builds), one more column of register-file macros in every build (64, 512 and 10 macros for the order half).
@@ -136,9 +136,9 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 - The proof of mutant m13 rests on the merge's own outputs. That `mrg_oid` takes a merged report only together with its valid flag is read from the RTL, not proved. The proofs of m08, m23, m38, m46 and m49 likewise assume what their neighbours do, read from the RTL and not proved: for m08 and m38 that the leg, open-order, throttle and exposure units and the counters act on an issue record only with its valid flag, for m23 that `mrg_vol` takes the class only in the cycle after a class read, for m46 that `mrg_oid` reads the free-list head only at a group commit, and for m49 that no new order or replace reaches `mrg_oid` with a zero quantity, which `mrg_ord_rx` does not assert (see [dv/mutants/README.rst](dv/mutants/README.rst)).
 - The proof of mutant m75 holds the small build's report path with one lane, so the large build's four-lane receiver and merge are not part of it. The proof of m49 took 489 s of its 1,500 s limit on one quiet core, so on a busy machine it may run out of time, which fails `make mutants`.
 - The first draw's rows m17 to m20 left the table before any run, and the files that draw read were never committed, so the lines of m18 and m19 were taken from their line numbers when they came back as m99 and m100. The other line that m19 may have meant, the default arm of the report-type case in `mrg_oid_pkg.sv`, survives `tb_mrg_oid` when mutated the same way. It looks unreachable at the top level, because the report receiver refuses unknown report types, but it is not in the mutant table and has no proof.
-- `make synth` on the full large build meets the clock by the synthesis estimate (+49.0 ps on the self-trade RTL), not after layout. The small and large builds cannot be laid out with this router, because the 128x64 register file leaves M4 end-to-end spacing violations, so the layout runs on the reduced build.
+- `make synth` on the full large build meets the clock by the synthesis estimate (+45.0 ps on the RTL with the fourth-beat hold), not after layout. The small and large builds cannot be laid out with this router, because the 128x64 register file leaves M4 end-to-end spacing violations, so the layout runs on the reduced build.
 - A proof of the whole reduced build against its RTL did not finish within its one-hour limit, so the routed netlist is proved unit by unit, with `mrg_vol` as its four parts. On the multi-leg RTL the proof of `mrg_exec` took 1,276 to 2,473 s of its one-hour limit (1 to 27 s on release 1.0), and on the positions RTL the proof of `mrg_pos` took 1,786 s under a load average of 13 to 70, so on a busier machine either may time out, which fails `make pnr`. The proof of `mrg_pos` took 320 s in a run of `make pnr` on a machine with little other load. The proof of the top level turns off the check for glitches on the internal reset, which comes straight from the last flop of the reset synchronizer.
-- The proof of `mrg_stp` against its synthesized netlist gave no answer in 3,222 s of its hour: no relation was found between its registers, and the checker named registers that synthesis had merged with equal ones. Which registers of the unit these are was not traced. A second synthesis that keeps every register paired by name with the RTL did not help within 1,920 s, when the proof was stopped to free the machine for the two-core CI run. The unit is checked against its specification in simulation and by the bounded formal tasks only.
+- The proof of `mrg_stp` against its synthesized netlist gave no answer in 3,222 s of its hour: no relation was found between its registers, and the checker named registers that synthesis had merged with equal ones. Which registers of the unit these are was not traced. A second synthesis that keeps every register paired by name with the RTL did not help within 1,920 s, when the proof was stopped to free the machine for the two-core CI run. On the RTL with the fourth-beat hold, whose `mrg_stp` is unchanged, the proof again gave no answer within its hour (3,136 s, 96,988 registers without a partner). The unit is checked against its specification in simulation and by the bounded formal tasks only.
 - At gate level only the small build's netlist is simulated, with `smoke` in `make gl-test` and the multi-leg tests run by hand with `GL_TEST`. The share tests have not been run at gate level, and the large build's netlist is not simulated.
 - The random multi-leg tests never put a runt or a wrong `tkeep` inside a group. Runts and short messages are sent right after groups (`legs_pacing`) and in broken sequences, but not as a middle leg.
 - A runt's `tlast` that the lane holds counts its pass latency of 20 cycles from the end of the hold, which the specification defines as its arrival cycle, because a runt cannot be known before its `tlast` is taken. Counted from the beat's transfer at the port, such a reject leaves 21 to `19 + 4k` cycles later, where `k` is the outcomes of the lane's previous unit: 21 to 23 after a single message (`malformed`) and up to 35 after a four-leg group (`legs_pacing`). The same holds for the `tlast` of a message longer than four beats that was part way in when a leg timeout expired. Four-beat messages are never held.
