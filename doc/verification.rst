@@ -214,7 +214,7 @@ For the last case the testbench keeps the state of the egress buffers itself. Ev
 
 At the end of a run the testbench prints the cycles it checked and the lane cycles in which it predicted a low ``tready``, split by case, and the lane cycles of hold beyond the four cycles that a single message needs, which only units of several outcomes cause.
 
-The pass latency is also measured from the port. The testbench records the cycle in which every ``tlast`` was transferred and, for each outcome, takes that of the message that closed its unit, or the expiry for a timeout unit. Outcome ``i`` must present its first beat exactly ``20 + 4i`` cycles after it, and a ``port latency`` error names the outcome otherwise. The check applies to every outcome that the output did not hold back, so in the tests with output backpressure it applies only to outcomes that left at ``A + 20 + 4i``. A unit closed by a held runt is the one exception, because its arrival is the end of the hold. Its outcomes are measured and printed apart, and after a unit of ``k`` outcomes their latency can reach ``20 + 4k - 1`` cycles. The run's summary prints both histograms under ``Pass latency from the closing tlast at the port`` and ``Outcomes of units closed by a held runt``. The tests that hold the output ``tready`` low at random are ``backpressure``, ``random`` and their large-build copies, ``top_random_start_6``, and ``reset`` and ``reset_large`` in some of their rounds. All but the reset tests fail with an ``intent`` error if their backpressure never left the egress buffers short of room.
+The pass latency is also measured from the port. The testbench records the cycle in which every ``tlast`` was transferred and, for each outcome, takes that of the message that closed its unit, or the expiry for a timeout unit. Outcome ``i`` must present its first beat exactly ``20 + 4i`` cycles after it, and a ``port latency`` error names the outcome otherwise. The check applies to every outcome that the output did not hold back, so in the tests with output backpressure it applies only to outcomes that left at ``A + 20 + 4i``. A unit closed by a held ``tlast`` that is not a fourth beat (a runt, or a long message part way in at a timeout expiry) is the one exception, because its arrival is the end of the hold. Its outcomes are measured and printed apart, and after a unit of ``k`` outcomes their latency can reach ``20 + 4k - 1`` cycles. The run's summary prints both histograms under ``Pass latency from the closing tlast at the port`` and ``Outcomes of units closed by a held runt``. The tests that hold the output ``tready`` low at random are ``backpressure``, ``random`` and their large-build copies, ``top_random_start_6``, and ``reset`` and ``reset_large`` in some of their rounds. All but the reset tests fail with an ``intent`` error if their backpressure never left the egress buffers short of room.
 
 Coverage runs
 -------------
