@@ -13,6 +13,21 @@
   endtask
 
   // Time
+  // Lane cycles with ord_in_tready low for the lane's hold, after a runt or before a fourth beat
+  function automatic longint ready_low_hold();
+    return ready_low_pacing + ready_low_fourth;
+  endfunction
+
+  // Fail if a lane lowered ord_in_tready for egress room or its hold since the counts were taken
+  function automatic void require_no_ingress_lows(longint credit_before, longint hold_before);
+    if (ready_low_credit != credit_before || ready_low_hold() != hold_before)
+      fail("intent", $sformatf(
+           "ord_in_tready low in %0d lane cycles for egress room and %0d for the lane's hold",
+           ready_low_credit - credit_before,
+           ready_low_hold() - hold_before
+           ));
+  endfunction
+
   task automatic wait_cycles(int n);
     repeat (n) @(negedge clk);
   endtask

@@ -1181,7 +1181,7 @@
     first_cycle = cycle;
     arrivals_before = orders_in;
     credit_before = ready_low_credit;
-    pacing_before = ready_low_pacing + ready_low_fourth;
+    pacing_before = ready_low_hold();
     start_traffic(orders, 100, 64'd1 << 40, 100);
     while (orders_left > 0) @(negedge clk);
     md_left = 0;
@@ -1190,9 +1190,7 @@
     $display("cycle %0d: %0d orders in %0d cycles, %0.3f orders per cycle", cycle,
              orders_in - arrivals_before, cycle - first_cycle,
              real'(orders_in - arrivals_before) / real'(cycle - first_cycle));
-    if (ready_low_credit != credit_before || ready_low_pacing + ready_low_fourth != pacing_before)
-      fail("intent", $sformatf("ord_in_tready low in %0d lane cycles for egress room and %0d for the lane's hold",
-                               ready_low_credit - credit_before, ready_low_pacing + ready_low_fourth - pacing_before));
+    require_no_ingress_lows(credit_before, pacing_before);
     if (latency_hist.size() != 1 || !latency_hist.exists(PassLatency))
       fail("intent", "pass latency other than 20 cycles");
     if (mrg_model_counter(CntRejectBase + ReasonHalted) == 0 ||
