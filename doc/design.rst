@@ -174,7 +174,7 @@ The staging registers, the commit strobes, the class table and the ``LEG_TIMEOUT
 Order lane
 ----------
 
-``mrg_ord_rx`` assembles the four beats of a message, checks framing and fields at ``tlast`` and registers the decoded message into cycle ``A + 1``. Its ``tready`` is a register. A hold counter runs from every arrival up to the fourth cycle after it. While the hold runs, ``tready`` is low before the fourth beat of a message, so a four-beat message transfers its ``tlast`` in its arrival cycle. After a single message the fourth beat cannot come earlier anyway, and the rule only acts after a unit of several outcomes (see Order lane). A ``tlast`` on another beat cannot be known before it is taken. If it comes while the hold runs, which only a runt or an over-long message can do, it is taken into a one-beat input register and released in the cycle in which the hold ends, which is its arrival cycle, and ``tready`` stays low while the register is full. Before a first beat, ``tready`` also follows ``credit_ok`` from ``mrg_dec`` as it was one cycle earlier, and the credit slack of three messages covers that delay. Every other beat goes straight to the receiver, so neither the hold nor the input register adds a cycle to the pass latency.
+``mrg_ord_rx`` assembles the four beats of a message, checks framing and fields at ``tlast`` and registers the decoded message into cycle ``A + 1``. Its ``tready`` is a register. A hold counter runs from every arrival up to the fourth cycle after it. While the hold runs, ``tready`` is low before the fourth beat of a message, so a four-beat message transfers its ``tlast`` in its arrival cycle. After a single message the fourth beat cannot come earlier anyway, and the rule only acts after a unit of several outcomes or a leg timeout expiry (see Order lane). A ``tlast`` on another beat cannot be known before it is taken. If it comes while the hold runs, which only a runt or an over-long message can do, it is taken into a one-beat input register and released in the cycle in which the hold ends, which is its arrival cycle, and ``tready`` stays low while the register is full. Before a first beat, ``tready`` also follows ``credit_ok`` from ``mrg_dec`` as it was one cycle earlier, and the credit slack of three messages covers that delay. Every other beat goes straight to the receiver, so neither the hold nor the input register adds a cycle to the pass latency.
 
 ``mrg_collar`` starts price times quantity as two 32x16 partial products in the cycle after the beat-1 transfer and holds the 64-bit product until the message arrives. The instrument record read in ``A + 1`` is registered in ``A + 3``, the three 32x16 products with the tick size are formed in ``A + 4``, the 80-bit notional is summed in ``A + 5``, and the 63-bit rule, the maximum notional and the lane reason are registered into ``A + 6``.
 
@@ -284,7 +284,7 @@ Order lane
 
 ``mrg_ord_rx`` decodes the leg index and count with the other fields at ``tlast`` and registers them into ``A + 1``. A leg with index 0 and a count outside 2 to 4 is a ``FIELD`` reject in the lane.
 
-The hold counter still loads three at every arrival. In ``A + 2`` the lane part returns ``k`` for that arrival, and the counter is extended by ``4(k - 1)``, so the hold ends in ``A + 4k``. The registered ``tready`` is computed from the next beat count and the next value of the hold counter, and is low when three beats of the current message have been taken and the hold still runs. ``tready`` for ``A + 4`` is computed in ``A + 3``, when the extension is already in the counter, so the fourth beat of the next message transfers no earlier than ``A + 4k`` for every ``k``. A four-beat message sent right behind the unit therefore sees ``4(k - 1)`` cycles of backpressure before its fourth beat and arrives with its ``tlast`` transfer. A runt's ``tlast`` is still held in the input register until ``A + 4k``, and the ``tlast`` of a longer message comes after the hold.
+The hold counter still loads three at every arrival. In ``A + 2`` the lane part returns ``k`` for that arrival, and the counter is extended by ``4(k - 1)``, so the hold ends in ``A + 4k``. The registered ``tready`` is computed from the next beat count and the next value of the hold counter, and is low when three beats of the current message have been taken and the hold still runs. ``tready`` for ``A + 4`` is computed in ``A + 3``, when the extension is already in the counter, so the fourth beat of the next message transfers no earlier than ``A + 4k`` for every ``k``. A four-beat message sent right behind the unit therefore sees ``4(k - 1)`` cycles of backpressure before its fourth beat and arrives with its ``tlast`` transfer. A runt's ``tlast`` is still held in the input register until ``A + 4k``, and the ``tlast`` of a longer message comes after the hold, unless the message was part way in when a leg timeout expired.
 
 The timeout counter also lives in ``mrg_ord_rx``, because only the receiver sees its own ``tready`` and the ``tlast`` transfers of the port in the same cycle. It clears at every arrival and counts cycles with the ``tready`` register high. It expires in a cycle with ``tready`` high and no ``tlast`` transfer, when the lane part reports the group open and the count with this cycle reaches ``max(LEG_TIMEOUT, 4)``. The register comes from ``mrg_cfg`` delayed to ``W + 3``. An expiry is treated as an arrival: the hold counter loads, the counter clears and a ``timeout`` strobe goes to the lane part in ``E + 1``. Beats of the next message taken before the expiry count, so its fourth beat also waits for the end of the hold in ``E + 4k``. The group-open flag is only known from ``A + 2``, but the minimum of four keeps an expiry out of ``A + 1`` to ``A + 3``.
 

@@ -547,7 +547,7 @@ The instrument record, the band, the plan entry and the security limits that a n
 Pass latency
 ~~~~~~~~~~~~
 
-The outcomes of a unit with arrival ``A`` are numbered ``i`` from 0 in arrival order of their messages (for a group, in leg order). The first beat of outcome ``i``, accept or reject, is presented on its output in cycle ``A + 20 + 4i``, provided the output's ``tready`` has not held back an earlier message of the lane. When it has, the first beat is presented in the cycle after the previous message's last beat is transferred on that output, or in ``A + 20 + 4i`` if that is later. Every outcome of a unit goes to the same output. Without backpressure, the pass latency from last beat in to first beat out is exactly 20 cycles for a single four-beat message, and a group's ``n`` outcomes leave back to back from ``A + 20``. For a runt whose ``tlast`` the lane held, the latency counts from the end of the hold, which is its arrival, so it is 21 to ``19 + 4k`` cycles after the beat's transfer (21 to 23 when ``k = 1``). The outcomes on each output of a lane leave in arrival order of their units. Under backpressure they are delayed, never reordered or lost. The two outputs of a lane are independent, so a reject can leave ahead of an earlier accept that is held back by ``ord_out_tready``.
+The outcomes of a unit with arrival ``A`` are numbered ``i`` from 0 in arrival order of their messages (for a group, in leg order). The first beat of outcome ``i``, accept or reject, is presented on its output in cycle ``A + 20 + 4i``, provided the output's ``tready`` has not held back an earlier message of the lane. When it has, the first beat is presented in the cycle after the previous message's last beat is transferred on that output, or in ``A + 20 + 4i`` if that is later. Every outcome of a unit goes to the same output. Without backpressure, the pass latency from last beat in to first beat out is exactly 20 cycles for a single four-beat message, and a group's ``n`` outcomes leave back to back from ``A + 20``. For a runt, or a longer message, whose ``tlast`` the lane held, the latency counts from the end of the hold, which is its arrival, so it is 21 to ``19 + 4k`` cycles after the beat's transfer (21 to 23 when ``k = 1``). The outcomes on each output of a lane leave in arrival order of their units. Under backpressure they are delayed, never reordered or lost. The two outputs of a lane are independent, so a reject can leave ahead of an earlier accept that is held back by ``ord_out_tready``.
 
 Notional and collar
 ~~~~~~~~~~~~~~~~~~~

@@ -68,7 +68,7 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Pass latency, last beat in to first beat out, accepts and rejects | one fixed value, at most 24 cycles | 20 cycles from the `tlast` transfer at the port for every message that is not a runt, in every top-level test on both builds without output backpressure: 1,354,930 outcomes over 195 runs, with outcome `i` of a unit at 20 cycles plus `4i` from its closing `tlast`, and 200,004 of 200,004 in the throughput run. A held runt leaves 21 to 23 cycles after its `tlast` transfer behind a single message (`malformed`) and 23 to 35 behind a group (`legs_pacing`), see the known issues | `make test` (`legs_next_latency` and the port check of every test) |
+| Pass latency, last beat in to first beat out, accepts and rejects | one fixed value, at most 24 cycles | 20 cycles from the `tlast` transfer at the port for every four-beat message, in every top-level test on both builds without output backpressure: 1,354,930 outcomes over 195 runs, with outcome `i` of a unit at 20 cycles plus `4i` from its closing `tlast`, and 200,004 of 200,004 in the throughput run. A held runt, or a longer message that was part way in at a leg timeout, leaves 21 to 23 cycles after its `tlast` transfer behind a single message (`malformed`) and 23 to 35 behind a group (`legs_pacing`), see the known issues | `make test` (`legs_next_latency` and the port check of every test) |
 | Large-build throughput | four lanes each sending one order every four cycles, with full-rate reports and market data, no ingress backpressure | 200,000 orders in 200,036 cycles, no ingress backpressure | `make test` (`top_throughput_large_1`) |
 | Large-build throughput with share checks | as above, with share limits enabled on every security, outside fills and busy report lanes | 200,000 orders in 200,002 cycles, no ingress backpressure, 200,004 of 200,004 messages at a latency of 20 cycles, on commit `368bd42` | `make test` (`top_pos_throughput_large_1`) |
 | Large-build throughput with statuses | as above, with one market-data message in ten a status, and statuses seen within 40 cycles | 200,000 orders in 200,065 cycles, no ingress backpressure, every latency 20 cycles, every status's plan entry in force for orders 36 or 37 cycles after its last beat | `make test` (`top_luld_throughput_large_1`) |
@@ -103,7 +103,7 @@ The layout, its timing and the equivalence proofs run on the reduced build `mrg_
 
 Release 1.0 is tagged `v1.0`. Every feature of the first, second and third releases is built and tested on both builds, the sign-off runs above passed, and the whole CI run (`.ci/run`) passed in a fresh clone on the release commit. The third release asks for a proof that reserved exposure always equals the sum over open orders. That property is proved only to a bound of 26 cycles from reset, and an induction did not close in two attempts (see the known issues). The release went ahead with that bound stated.
 
-Release 1.1 adds multi-leg orders to release 1.0: two to four legs on one lane, each checked against its own instrument's band and fat-finger limits, one commit for the group with both exposure sides and `n` throttle tokens, per-leg releases by execution reports, a leg timeout and the outcomes of all legs released back to back. Release 1.1 is marked on the commit that brought the CI run's time down (`v1.1` where tags are kept). Two timing runs of `.ci/run` were started on that commit and neither result was kept, so no full CI pass of the release 1.1 commit is on record. The multi-leg RTL and tests passed it before (`7c5d4a2`), and release 1.2, which contains them, passed it on `368bd42`. The multi-leg figures of synthesis, layout, equivalence, gate level, coverage, formal and mutants were measured on the multi-leg RTL, which that commit does not change. The table above now gives them for release 1.2, with the multi-leg cell count and slack of `make synth` and the thirteen multi-leg tests at gate level kept from release 1.1. The ordering and exposure jobs check groups only as bounded checks, and mutant m49 was open at that release. It has since been proved equivalent. In releases 1.1 to 1.4 the order lane took the `tlast` of a four-beat message sent right behind a unit of `k` outcomes and held it, so such a message left `20 + 4(k - 1)` cycles after its `tlast` transfer at the port, up to 32 behind a four-leg group, while every other well-formed message left after 20. The lane now holds back the fourth beat instead, and every message that is not a runt leaves 20 cycles after its `tlast` transfer (see the pass latency row above).
+Release 1.1 adds multi-leg orders to release 1.0: two to four legs on one lane, each checked against its own instrument's band and fat-finger limits, one commit for the group with both exposure sides and `n` throttle tokens, per-leg releases by execution reports, a leg timeout and the outcomes of all legs released back to back. Release 1.1 is marked on the commit that brought the CI run's time down (`v1.1` where tags are kept). Two timing runs of `.ci/run` were started on that commit and neither result was kept, so no full CI pass of the release 1.1 commit is on record. The multi-leg RTL and tests passed it before (`7c5d4a2`), and release 1.2, which contains them, passed it on `368bd42`. The multi-leg figures of synthesis, layout, equivalence, gate level, coverage, formal and mutants were measured on the multi-leg RTL, which that commit does not change. The table above now gives them for release 1.2, with the multi-leg cell count and slack of `make synth` and the thirteen multi-leg tests at gate level kept from release 1.1. The ordering and exposure jobs check groups only as bounded checks, and mutant m49 was open at that release. It has since been proved equivalent. In releases 1.1 to 1.4 the order lane took the `tlast` of a four-beat message sent right behind a unit of `k` outcomes and held it, so such a message left `20 + 4(k - 1)` cycles after its `tlast` transfer at the port, up to 32 behind a four-leg group, while every other well-formed message left after 20. The lane now holds back the fourth beat instead, and every four-beat message leaves 20 cycles after its `tlast` transfer (see the pass latency row above).
 
 Release 1.2 adds positions across venues to release 1.1: the security of every instrument, a maximum long and a maximum short per security checked for every order, replace and leg in the one commit against the open buy, open sell and position summed over every venue and account, the reasons `POSITION_LONG` and `POSITION_SHORT`, outside fills, the staged share read, and the unit `mrg_pos`. The pass latency is that of release 1.1. The whole CI run passed on commit `368bd42`, and the release is marked on the commit that records its results, which changes documents only (`v1.2` where tags are kept). The synthesis, layout, equivalence and gate-level figures were measured on commit `816fdd1`, which has the release's RTL, with `make pnr` run as one command. Three items of its closure were not met at the release: the CI run misses its time on 8 cores after two attempts and passes the two-hour limit on 2 cores, mutant m75 was open, and the share property is checked formally only to 18 cycles in CI and 19 at sign-off, short of the first released share write. The CI time and the share property are still among the known issues, and m75 has since been proved equivalent.
 
