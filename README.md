@@ -68,7 +68,7 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Pass latency, last beat in to first beat out, accepts and rejects | one fixed value, at most 24 cycles | 20 cycles from the `tlast` transfer at the port for every four-beat message, in every top-level test on both builds without output backpressure: 1,354,930 outcomes over 195 runs, with outcome `i` of a unit at 20 cycles plus `4i` from its closing `tlast`, and 200,004 of 200,004 in the throughput run. A held runt, or a longer message that was part way in at a leg timeout, leaves 21 to 23 cycles after its `tlast` transfer behind a single message (`malformed`) and 23 to 35 behind a group (`legs_pacing`), see the known issues | `make test` (`legs_next_latency` and the port check of every test) |
+| Pass latency, last beat in to first beat out, accepts and rejects | one fixed value, at most 24 cycles | 20 cycles from the `tlast` transfer at the port for every four-beat message, in every top-level test on both builds without output backpressure: 1,354,930 outcomes over 195 runs, with outcome `i` of a unit at 20 cycles plus `4i` from its closing `tlast`, and 200,004 of 200,004 in the throughput run. A held runt, or a longer message that was part way in at a leg timeout, leaves 21 to 23 cycles after its `tlast` transfer behind a single message (`malformed`) and 23 to 35 behind a group (`legs_pacing`), measured on runts only, see the known issues | `make test` (`legs_next_latency` and the port check of every test) |
 | Large-build throughput | four lanes each sending one order every four cycles, with full-rate reports and market data, no ingress backpressure | 200,000 orders in 200,036 cycles, no ingress backpressure | `make test` (`top_throughput_large_1`) |
 | Large-build throughput with share checks | as above, with share limits enabled on every security, outside fills and busy report lanes | 200,000 orders in 200,002 cycles, no ingress backpressure, 200,004 of 200,004 messages at a latency of 20 cycles, on commit `368bd42` | `make test` (`top_pos_throughput_large_1`) |
 | Large-build throughput with statuses | as above, with one market-data message in ten a status, and statuses seen within 40 cycles | 200,000 orders in 200,065 cycles, no ingress backpressure, every latency 20 cycles, every status's plan entry in force for orders 36 or 37 cycles after its last beat | `make test` (`top_luld_throughput_large_1`) |
@@ -142,5 +142,6 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 - At gate level only the small build's netlist is simulated, with `smoke` in `make gl-test` and the multi-leg tests run by hand with `GL_TEST`. The share tests have not been run at gate level, and the large build's netlist is not simulated.
 - The random multi-leg tests never put a runt or a wrong `tkeep` inside a group. Runts and short messages are sent right after groups (`legs_pacing`) and in broken sequences, but not as a middle leg.
 - A runt's `tlast` that the lane holds counts its pass latency of 20 cycles from the end of the hold, which the specification defines as its arrival cycle, because a runt cannot be known before its `tlast` is taken. Counted from the beat's transfer at the port, such a reject leaves 21 to `19 + 4k` cycles later, where `k` is the outcomes of the lane's previous unit: 21 to 23 after a single message (`malformed`) and up to 35 after a four-leg group (`legs_pacing`). The same holds for the `tlast` of a message longer than four beats that was part way in when a leg timeout expired. Four-beat messages are never held.
+- No top-level test sends a message longer than four beats that is part way in when a leg timeout expires, so the hold of its `tlast` that the specification states is followed by the testbench's prediction of `ord_in_tready` but never exercised, and its latency of 21 to `19 + 4k` cycles from the transfer is not measured. The directed timeout tests send the next message's first beat after the expiry. A count of such held beats, added to a copy of the testbench, found none in the tests `random` (seeds 1 to 5 and the large build), `legs_random` (seeds 1 and 2 and the large build), `luld_random`, `pos_random` and `stp_random` (seed 1 each), `malformed`, `legs_pacing` and `backpressure`. A four-beat message part way in at an expiry, which waits before its fourth beat, is reached by `legs_random` and `legs_timeout_backpressure`.
 - The open-order table needs 379 to 386 bits per slot, about 117 Mbit of register-file macros in the large build against the architecture's estimate of about 80 Mbit.
 - With every register started from random values, outputs can be high at the first clock edge while `rst_n` is low, because no reset edge reaches a register whose reset net starts low. The testbench skips its reset check on that first edge only.
