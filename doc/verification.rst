@@ -212,7 +212,7 @@ The testbench predicts ``ord_in_tready`` of every lane on every cycle from the r
 
 For the last case the testbench keeps the state of the egress buffers itself. Every message of the lane is in flight from cycle ``Am + 2``, with ``Am`` its own arrival, up to the cycle in which its outcome is written, ``A + 18 + 4i`` for outcome ``i`` of a unit with arrival ``A``. A leg held for its group therefore stays in flight until its unit has an outcome, and the testbench learns its end from ``mrg_model_expect_info`` when the model gives that outcome. The outcome takes an entry of its buffer (eight entries) from cycle ``A + 19 + 4i`` and frees it in the cycle in which its first beat is first presented, however long ``tready`` held it back. A message counts as at a boundary when no beat of it has been taken.
 
-At the end of a run the testbench prints the cycles it checked and the lane cycles in which it predicted a low ``tready``, split by case, and the lane cycles of hold beyond the four cycles that a single message needs, which only units of several outcomes cause.
+At the end of a run the testbench prints the cycles it checked and the lane cycles in which it predicted a low ``tready``, split by case, and the lane cycles of hold beyond the four cycles that a single message needs, which units of several outcomes and leg timeout expiries cause.
 
 The pass latency is also measured from the port. The testbench records the cycle in which every ``tlast`` was transferred and, for each outcome, takes that of the message that closed its unit, or the expiry for a timeout unit. Outcome ``i`` must present its first beat exactly ``20 + 4i`` cycles after it, and a ``port latency`` error names the outcome otherwise. The check applies to every outcome that the output did not hold back, so in the tests with output backpressure it applies only to outcomes that left at ``A + 20 + 4i``. A unit closed by a held ``tlast`` that is not a fourth beat (a runt, or a long message part way in at a timeout expiry) is the one exception, because its arrival is the end of the hold. Its outcomes are measured and printed apart, and after a unit of ``k`` outcomes their latency can reach ``20 + 4k - 1`` cycles. The run's summary prints both histograms under ``Pass latency from the closing tlast at the port`` and ``Outcomes of units closed by a held runt``. The tests that hold the output ``tready`` low at random are ``backpressure``, ``random`` and their large-build copies, ``top_random_start_6``, and ``reset`` and ``reset_large`` in some of their rounds. All but the reset tests fail with an ``intent`` error if their backpressure never left the egress buffers short of room.
 
