@@ -12,7 +12,7 @@
     while (!command.done) @(negedge clk);
   endtask
 
-  // Time
+  // Ingress readiness
   // Lane cycles with ord_in_tready low for the lane's hold, after a runt or before a fourth beat
   function automatic longint ready_low_hold();
     return ready_low_pacing + ready_low_fourth;
@@ -28,6 +28,7 @@
            ));
   endfunction
 
+  // Time
   task automatic wait_cycles(int n);
     repeat (n) @(negedge clk);
   endtask
