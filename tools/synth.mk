@@ -210,7 +210,9 @@ pnr-eqcheck-layout: pnr-layout
 
 pnr-eqcheck: pnr-eqcheck-layout pnr-eqcheck-rtl
 
-pnr: pnr-eqcheck
+# The sign-off run: layout and proofs of the reduced build, then the
+# gate-level test and the start from x on the small build's netlist
+pnr: pnr-eqcheck gl-test gl-xstart
 
 # Gate-level simulation of a synthesized netlist with the kit's cell models
 #   $(call GATE_SIM,netlist,file lists,sources and C files,top,seed,defines,extra options)
