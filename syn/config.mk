@@ -31,7 +31,10 @@ export CORE_MARGIN = 2
 # Global routing overflowed on a few edges at a density of 0.55 once the
 # volatility unit was kept as four modules, so cells are spread more.
 export PLACE_DENSITY ?= 0.50
-export MACRO_PLACE_HALO = 2 2
+# Halos of 5 um leave channels of 10 um between register files. With 2 um,
+# global routing overflowed on the nets of the open-order table, whose
+# macros were packed in tight columns.
+export MACRO_PLACE_HALO = 5 5
 
 # Hooks
 export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl
