@@ -704,7 +704,7 @@ The status table is a RAM of ``instruments`` words of 38 bits, built from 16 reg
 
 ``mrg_ref`` keeps the plan entry (state, low and high, 67 bits) in one more table per order lane. It is written from ``plan_wr`` in the band write's cycle and cleared by the same initialization sweep, so the initialization takes no longer, and it is read with the band in ``A + 1``. ``mrg_collar`` registers the plan entry and the ``PLAN_REQUIRED`` flag with the instrument record in ``A + 3``, registers the two compares of the price with the plan edges in ``A + 4`` beside the tick products with nothing in series, ranks the plan reason into ``A + 5``, and gives it to the lane reason in ``A + 6`` when no lower code fails. ``HALTED``, ``LIMIT_UP`` and ``LIMIT_DOWN`` therefore rank after ``MAX_NOTIONAL``, and the lowest code still wins. The lane part of ``mrg_leg``, the serializer and the counters take the three codes as they take every other reason.
 
-The lane receiver of ``mrg_vol`` checks the status fields of beat 0 with the header and the published edges with the price beat, and delivers them with the message. A status operation goes through the read-modify-write pipeline of ``mrg_vol`` to set or clear the gap flag, and leaves no result for ``mrg_band``. The state word carries the gap flag (165 bits). A trade takes ``last_valid`` from the gap before it: the scan in ``U + 1`` forwards the gap of the youngest status in flight, and when no status in flight precedes the youngest trade, that trade's ``last_valid`` is taken in ``U + 2`` as the inverse of the stored gap. The variance stage ``mrg_vol_var`` takes only the state fields that it reads and returns its result as separate fields, and ``mrg_vol`` carries the class record beside it in seven registers, so the class fields never pass through the variance stage.
+The lane receiver of ``mrg_vol`` checks the status fields of beat 0 with the header, checks the published edges and every other price of the price beat from its captured fields in a later cycle, before the last beat, and delivers them with the message. The price compare reads no port, because the hold buffers that layout puts on the ports leave too little of the cycle for it. A status operation goes through the read-modify-write pipeline of ``mrg_vol`` to set or clear the gap flag, and leaves no result for ``mrg_band``. The state word carries the gap flag (165 bits). A trade takes ``last_valid`` from the gap before it: the scan in ``U + 1`` forwards the gap of the youngest status in flight, and when no status in flight precedes the youngest trade, that trade's ``last_valid`` is taken in ``U + 2`` as the inverse of the stored gap. The variance stage ``mrg_vol_var`` takes only the state fields that it reads and returns its result as separate fields, and ``mrg_vol`` carries the class record beside it in seven registers, so the class fields never pass through the variance stage.
 
 ``mrg_cfg`` stages ``PLAN_REQUIRED`` (``INS_FLAGS`` bit 2) with the instrument record and the three ``CLS_AUC_`` registers with the class record, so they reach ``class_tab`` with the rest of the class. Counters 14 and 15 count the status strobes of ``mrg_vol``, and ``REJECT_c`` runs to ``c = 28``. ``mrg_luld`` clears its status table in ``instruments`` cycles beside the other tables, and its ``init_done_o`` joins the block's initialization, so the initialization bound is unchanged. The class record is 128 bits wide with the auction fields, which puts 2,048 flops in the class table of ``mrg_cfg_stage`` and 4,096 in the two copies inside ``mrg_vol``.
 

@@ -102,22 +102,31 @@ module mrg_vol_rx
 
   assign header_bad = type_bad || status_bad || (32'(beat_instrument) >= CFG.instruments);
 
-  // Check the price beat against the type
+  // Check the captured price beat against the type
+  // The compare reads the captured fields rather than the port, because the
+  // hold buffers that layout puts on the ports leave too little of the cycle
+  // for it. The price beat is two beats ahead of the last, so the registered
+  // result is ready in time.
   logic [PriceWidth-1:0] beat_bid;
   logic [PriceWidth-1:0] beat_ask;
   logic                  price_bad;
+  logic                  price_bad_q;
 
   assign beat_bid = s_tdata_i[PriceWidth-1:0];
   assign beat_ask = s_tdata_i[AskLow+:PriceWidth];
 
   always_comb begin
     if (type_q == MD_TRADE) begin
-      price_bad = beat_bid == '0;
+      price_bad = bid_q == '0;
     end else if (type_q == MD_STATUS) begin
-      price_bad = (state_q == PLAN_CONTINUOUS) && ((beat_ask == '0) || (beat_bid > beat_ask));
+      price_bad = (state_q == PLAN_CONTINUOUS) && ((ask_q == '0) || (bid_q > ask_q));
     end else begin
-      price_bad = (beat_bid == '0) || (beat_ask == '0) || (beat_bid > beat_ask);
+      price_bad = (bid_q == '0) || (ask_q == '0) || (bid_q > ask_q);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    price_bad_q <= price_bad;
   end
 
   // Track beats and sticky errors
@@ -136,7 +145,7 @@ module mrg_vol_rx
         if (final_beat) begin
           long_q <= 1'b1;
         end
-        bad_q <= bad_q || keep_bad || (first_beat && header_bad) || (price_beat && price_bad);
+        bad_q <= bad_q || keep_bad || (first_beat && header_bad);
       end
     end
   end
@@ -158,7 +167,7 @@ module mrg_vol_rx
   // Judge the message on its last beat
   logic well_formed;
 
-  assign well_formed = final_beat && !bad_q && !keep_bad;
+  assign well_formed = final_beat && !bad_q && !keep_bad && !price_bad_q;
   assign malformed_o = fire && s_tlast_i && !well_formed;
 
   // A message that ends on its first beat has not captured its type yet
