@@ -36,6 +36,10 @@ export PLACE_DENSITY ?= 0.50
 # macros were packed in tight columns.
 export MACRO_PLACE_HALO = 5 5
 
+# Hold is repaired to 10 ps, so that the changes after the last repair leave
+# no register pair short of hold at the fast corner
+export HOLD_SLACK_MARGIN = 10
+
 # Hooks
 export PRE_CTS_TCL = $(DESIGN_DIR)/reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(DESIGN_DIR)/signoff.tcl
