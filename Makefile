@@ -43,7 +43,8 @@ LIB_LINT := \
 	mrg_ram_1r1w/DEPTH=64/WIDTH=128 \
 	mrg_ram_1r1w/DEPTH=16/WIDTH=300 \
 	mrg_ram_1r1w/DEPTH=300/WIDTH=64 \
-	mrg_ram_2r1w/DEPTH=512/WIDTH=64
+	mrg_ram_nr1w/READ_PORTS=5/DEPTH=64/WIDTH=48 \
+	mrg_ram_nr1w/DEPTH=512/WIDTH=64
 
 # Tests
 # Each NAME in TESTS runs NAME_TOP from the file lists NAME_LISTS and the

@@ -174,9 +174,10 @@ module mrg_oid_table
     assign rd_addr[OrderPort] = ord_rd_sets_i[Bank][SetWidth-1:0];
     assign rd_addr[ReportPort] = rpt_rd_sets_i[Bank][SetWidth-1:0];
 
-    mrg_ram_2r1w #(
-        .DEPTH(CFG.oid_sets),
-        .WIDTH(OrderBits)
+    mrg_ram_nr1w #(
+        .READ_PORTS(ReadPorts),
+        .DEPTH     (CFG.oid_sets),
+        .WIDTH     (OrderBits)
     ) u_order (
         .clk    (clk),
         .rst_n  (rst_n),
@@ -188,9 +189,10 @@ module mrg_oid_table
         .wr_data(order_wr_data)
     );
 
-    mrg_ram_2r1w #(
-        .DEPTH(CFG.oid_sets),
-        .WIDTH(RequestBits)
+    mrg_ram_nr1w #(
+        .READ_PORTS(ReadPorts),
+        .DEPTH     (CFG.oid_sets),
+        .WIDTH     (RequestBits)
     ) u_request (
         .clk    (clk),
         .rst_n  (rst_n),
@@ -202,9 +204,10 @@ module mrg_oid_table
         .wr_data(request_wr_data)
     );
 
-    mrg_ram_2r1w #(
-        .DEPTH(CFG.oid_sets),
-        .WIDTH(ReportBits)
+    mrg_ram_nr1w #(
+        .READ_PORTS(ReadPorts),
+        .DEPTH     (CFG.oid_sets),
+        .WIDTH     (ReportBits)
     ) u_report (
         .clk    (clk),
         .rst_n  (rst_n),

@@ -46,15 +46,15 @@ module mrg_pos
   localparam logic [AddrWidth-1:0] LastSecurity = AddrWidth'(CFG.securities - 1);
   localparam int unsigned Sides = 2;
 
-  // Order copies 0 to 3 and the report copy
-  localparam int unsigned Copies = LegMax + 1;
-  localparam int unsigned ReportCopy = LegMax;
-  localparam int unsigned SnapCopy = LegMax - 1;
+  // Order ports 0 to 3 and the report port
+  localparam int unsigned Ports = LegMax + 1;
+  localparam int unsigned ReportPort = LegMax;
+  localparam int unsigned SnapPort = LegMax - 1;
 
   logic init_busy_q;
   logic [AddrWidth-1:0] init_addr_q;
 
-  // Order copies, with the share read on copy 3
+  // Order ports, with the share read on port 3
   logic [LegMax-1:0] order_rd_en;
   logic [LegMax-1:0][Sides-1:0] order_reserved_rd_en;
   logic [LegMax-1:0][AddrWidth-1:0] order_rd_addr;
@@ -70,7 +70,7 @@ module mrg_pos
   logic [LegMax-1:0][AddrWidth-1:0] reserved_wr_addr;
   logic [LegMax-1:0][ShareWidth-1:0] reserved_wr_data;
 
-  // Report copy and the report writes
+  // Report port and the report writes
   logic [LegMax-1:0] report_released_rd_en;
   logic [LegMax-1:0][AddrWidth-1:0] report_released_rd_addr;
   logic [LegMax-1:0][Sides-1:0][ShareWidth-1:0] report_released_rd;
@@ -163,107 +163,118 @@ module mrg_pos
       .position_wr_data_o(position_wr_data),
       .snap_valid_i      (snap_valid_i),
       .snap_i            (snap_i),
-      .snap_busy_i       (order_rd_en[SnapCopy]),
+      .snap_busy_i       (order_rd_en[SnapPort]),
       .snap_rd_o         (snap_rd),
       .snap_rd_addr_o    (snap_rd_addr),
-      .snap_reserved_rd_i(reserved_rd[SnapCopy]),
-      .snap_released_rd_i(released_rd[SnapCopy]),
-      .snap_position_rd_i(position_rd[SnapCopy]),
+      .snap_reserved_rd_i(reserved_rd[SnapPort]),
+      .snap_released_rd_i(released_rd[SnapPort]),
+      .snap_position_rd_i(position_rd[SnapPort]),
       .snap_valid_o      (snap_valid_o),
       .snap_o            (snap_o)
   );
 
-  // Give copy 3 to the share read in a cycle in which leg 3 does not read it
-  for (genvar copy = 0; copy < LegMax; copy++) begin : g_copy
-    if (copy == SnapCopy) begin : g_snap
-      assign rd_en[copy] = order_rd_en[copy] || snap_rd;
-      assign reserved_rd_en[copy] = order_reserved_rd_en[copy] | {Sides{snap_rd}};
-      assign rd_addr[copy] = snap_rd ? snap_rd_addr : order_rd_addr[copy];
+  // Give port 3 to the share read in a cycle in which leg 3 does not read it
+  for (genvar port = 0; port < LegMax; port++) begin : g_port_select
+    if (port == SnapPort) begin : g_snap
+      assign rd_en[port] = order_rd_en[port] || snap_rd;
+      assign reserved_rd_en[port] = order_reserved_rd_en[port] | {Sides{snap_rd}};
+      assign rd_addr[port] = snap_rd ? snap_rd_addr : order_rd_addr[port];
     end else begin : g_leg
-      assign rd_en[copy] = order_rd_en[copy];
-      assign reserved_rd_en[copy] = order_reserved_rd_en[copy];
-      assign rd_addr[copy] = order_rd_addr[copy];
+      assign rd_en[port] = order_rd_en[port];
+      assign reserved_rd_en[port] = order_reserved_rd_en[port];
+      assign rd_addr[port] = order_rd_addr[port];
     end
   end
 
   // Reserved totals per side and leg table, written only by that leg of an
-  // order commit, with copy k read at the security of leg k
+  // order commit, with port k read at the security of leg k
   for (genvar side = 0; side < Sides; side++) begin : g_reserved_side
     for (genvar leg_table = 0; leg_table < LegMax; leg_table++) begin : g_reserved_table
-      for (genvar copy = 0; copy < LegMax; copy++) begin : g_reserved_copy
-        mrg_ram_1r1w #(
-            .DEPTH(CFG.securities),
-            .WIDTH(ShareWidth)
-        ) u_ram (
-            .clk    (clk),
-            .rst_n  (rst_n),
-            .rd_en  (reserved_rd_en[copy][side]),
-            .rd_addr(rd_addr[copy]),
-            .rd_data(reserved_rd[copy][leg_table][side]),
-            .wr_en  (init_busy_q || reserved_wr_en[leg_table][side]),
-            .wr_addr(init_busy_q ? init_addr_q : reserved_wr_addr[leg_table]),
-            .wr_data(init_busy_q ? '0 : reserved_wr_data[leg_table])
-        );
+      logic [LegMax-1:0] port_rd_en;
+      logic [LegMax-1:0][ShareWidth-1:0] port_rd;
+
+      for (genvar port = 0; port < LegMax; port++) begin : g_port
+        assign port_rd_en[port] = reserved_rd_en[port][side];
+        assign reserved_rd[port][leg_table][side] = port_rd[port];
       end
+
+      mrg_ram_nr1w #(
+          .READ_PORTS(LegMax),
+          .DEPTH     (CFG.securities),
+          .WIDTH     (ShareWidth)
+      ) u_ram (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .rd_en  (port_rd_en),
+          .rd_addr(rd_addr),
+          .rd_data(port_rd),
+          .wr_en  (init_busy_q || reserved_wr_en[leg_table][side]),
+          .wr_addr(init_busy_q ? init_addr_q : reserved_wr_addr[leg_table]),
+          .wr_data(init_busy_q ? '0 : reserved_wr_data[leg_table])
+      );
     end
   end
 
   // Released totals of both sides per leg table, written only by that leg of
-  // a report, and the position, with four order copies and the report copy
-  for (genvar copy = 0; copy < Copies; copy++) begin : g_report_copy
-    logic [LegMax-1:0] released_copy_rd_en;
-    logic [LegMax-1:0][AddrWidth-1:0] released_copy_rd_addr;
-    logic [LegMax-1:0][Sides-1:0][ShareWidth-1:0] released_copy_rd;
-    logic position_copy_rd_en;
-    logic [AddrWidth-1:0] position_copy_rd_addr;
-    logic [ShareWidth-1:0] position_copy_rd;
+  // a report, with four order ports and the report port
+  for (genvar leg_table = 0; leg_table < LegMax; leg_table++) begin : g_released_table
+    logic [Ports-1:0] port_rd_en;
+    logic [Ports-1:0][AddrWidth-1:0] port_rd_addr;
+    logic [Ports-1:0][Sides-1:0][ShareWidth-1:0] port_rd;
 
-    if (copy == ReportCopy) begin : g_report
-      assign released_copy_rd_en = report_released_rd_en;
-      assign released_copy_rd_addr = report_released_rd_addr;
-      assign report_released_rd = released_copy_rd;
-      assign position_copy_rd_en = report_position_rd_en;
-      assign position_copy_rd_addr = report_position_rd_addr;
-      assign report_position_rd = position_copy_rd;
-    end else begin : g_order
-      assign released_copy_rd_en = {LegMax{rd_en[copy]}};
-      assign released_copy_rd_addr = {LegMax{rd_addr[copy]}};
-      assign released_rd[copy] = released_copy_rd;
-      assign position_copy_rd_en = rd_en[copy];
-      assign position_copy_rd_addr = rd_addr[copy];
-      assign position_rd[copy] = position_copy_rd;
+    for (genvar port = 0; port < Ports; port++) begin : g_port
+      if (port == ReportPort) begin : g_report
+        assign port_rd_en[port] = report_released_rd_en[leg_table];
+        assign port_rd_addr[port] = report_released_rd_addr[leg_table];
+        assign report_released_rd[leg_table] = port_rd[port];
+      end else begin : g_order
+        assign port_rd_en[port] = rd_en[port];
+        assign port_rd_addr[port] = rd_addr[port];
+        assign released_rd[port][leg_table] = port_rd[port];
+      end
     end
 
-    for (genvar leg_table = 0; leg_table < LegMax; leg_table++) begin : g_released_table
-      mrg_ram_1r1w #(
-          .DEPTH(CFG.securities),
-          .WIDTH(Sides * ShareWidth)
-      ) u_ram (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .rd_en  (released_copy_rd_en[leg_table]),
-          .rd_addr(released_copy_rd_addr[leg_table]),
-          .rd_data(released_copy_rd[leg_table]),
-          .wr_en  (init_busy_q || released_wr_en[leg_table]),
-          .wr_addr(init_busy_q ? init_addr_q : released_wr_addr[leg_table]),
-          .wr_data(init_busy_q ? '0 : released_wr_data[leg_table])
-      );
-    end
-
-    mrg_ram_1r1w #(
-        .DEPTH(CFG.securities),
-        .WIDTH(ShareWidth)
-    ) u_position (
+    mrg_ram_nr1w #(
+        .READ_PORTS(Ports),
+        .DEPTH     (CFG.securities),
+        .WIDTH     (Sides * ShareWidth)
+    ) u_ram (
         .clk    (clk),
         .rst_n  (rst_n),
-        .rd_en  (position_copy_rd_en),
-        .rd_addr(position_copy_rd_addr),
-        .rd_data(position_copy_rd),
-        .wr_en  (init_busy_q || position_wr_en),
-        .wr_addr(init_busy_q ? init_addr_q : position_wr_addr),
-        .wr_data(init_busy_q ? '0 : position_wr_data)
+        .rd_en  (port_rd_en),
+        .rd_addr(port_rd_addr),
+        .rd_data(port_rd),
+        .wr_en  (init_busy_q || released_wr_en[leg_table]),
+        .wr_addr(init_busy_q ? init_addr_q : released_wr_addr[leg_table]),
+        .wr_data(init_busy_q ? '0 : released_wr_data[leg_table])
     );
   end
+
+  // Position, written only by a report, with four order ports and the report
+  // port
+  logic [Ports-1:0] position_port_rd_en;
+  logic [Ports-1:0][AddrWidth-1:0] position_port_rd_addr;
+  logic [Ports-1:0][ShareWidth-1:0] position_port_rd;
+
+  assign position_port_rd_en = {report_position_rd_en, rd_en};
+  assign position_port_rd_addr = {report_position_rd_addr, rd_addr};
+  assign position_rd = position_port_rd[LegMax-1:0];
+  assign report_position_rd = position_port_rd[ReportPort];
+
+  mrg_ram_nr1w #(
+      .READ_PORTS(Ports),
+      .DEPTH     (CFG.securities),
+      .WIDTH     (ShareWidth)
+  ) u_position (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_en  (position_port_rd_en),
+      .rd_addr(position_port_rd_addr),
+      .rd_data(position_port_rd),
+      .wr_en  (init_busy_q || position_wr_en),
+      .wr_addr(init_busy_q ? init_addr_q : position_wr_addr),
+      .wr_data(init_busy_q ? '0 : position_wr_data)
+  );
 
   // The clear must end within the bound of the instrument sweep
   if (CFG.securities > CFG.instruments || CFG.securities < 2) begin : g_cfg_check
@@ -285,8 +296,8 @@ module mrg_pos
 
   // The share read never meets a leg-3 read, and every table write is the
   // clear, an accepted commit or a report
-  assert property (@(posedge clk) disable iff (!rst_n) !(snap_rd && order_rd_en[SnapCopy]))
-  else $error("mrg_pos: share read on the copy that leg 3 reads");
+  assert property (@(posedge clk) disable iff (!rst_n) !(snap_rd && order_rd_en[SnapPort]))
+  else $error("mrg_pos: share read on the port that leg 3 reads");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       reserved_wr_en != '0 |-> !init_busy_q && commit_valid_i && commit_accept_i)

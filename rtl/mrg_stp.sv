@@ -57,10 +57,10 @@ module mrg_stp
   localparam int unsigned AcctWidthStp = 2 * GroupWidth;
   localparam logic [AddrWidth-1:0] LastInstrument = AddrWidth'(CFG.instruments - 1);
 
-  // Order copies 0 to 3 and the report copy
-  localparam int unsigned Copies = LegMax + 1;
-  localparam int unsigned ReportCopy = LegMax;
-  localparam int unsigned SnapCopy = LegMax - 1;
+  // Order ports 0 to 3 and the report port
+  localparam int unsigned Ports = LegMax + 1;
+  localparam int unsigned ReportPort = LegMax;
+  localparam int unsigned SnapPort = LegMax - 1;
 
   typedef logic [LiveWidth-1:0] count_t;
 
@@ -76,7 +76,7 @@ module mrg_stp
   logic [AcctWidthStp-1:0] acct_rd;
   logic acct_init;
 
-  // Order copies, with the staged read on copy 3
+  // Order ports, with the staged read on port 3
   logic [LegMax-1:0] order_rd_en;
   logic [LegMax-1:0][AddrWidth-1:0] order_rd_addr;
   logic [LegMax-1:0] rd_en;
@@ -90,7 +90,7 @@ module mrg_stp
   logic [StpBanks-1:0][StpSlotWidth-1:0] order_wr_slot;
   logic [StpBanks-1:0][SlotWidth-1:0] order_wr_data;
 
-  // Report copy and the report writes
+  // Report port and the report writes
   logic [StpBanks-1:0] report_rd_en;
   logic [StpBanks-1:0][AddrWidth-1:0] report_rd_addr;
   logic [StpBanks-1:0][StpBankSlots-1:0][LiveWidth-1:0] report_rd;
@@ -203,84 +203,89 @@ module mrg_stp
       .removed_wr_data_o(removed_wr_data),
       .snap_valid_i     (snap_valid_i),
       .snap_i           (snap_i),
-      .snap_busy_i      (order_rd_en[SnapCopy]),
+      .snap_busy_i      (order_rd_en[SnapPort]),
       .snap_rd_o        (snap_rd),
       .snap_rd_addr_o   (snap_rd_addr),
-      .snap_order_rd_i  (order_rd[SnapCopy]),
-      .snap_removed_rd_i(removed_rd[SnapCopy]),
+      .snap_order_rd_i  (order_rd[SnapPort]),
+      .snap_removed_rd_i(removed_rd[SnapPort]),
       .snap_valid_o     (snap_valid_o),
       .snap_o           (snap_o)
   );
 
-  // Give copy 3 to the staged read in a cycle in which leg 3 does not read it
-  for (genvar copy = 0; copy < LegMax; copy++) begin : g_copy
-    if (copy == SnapCopy) begin : g_snap
-      assign rd_en[copy]   = order_rd_en[copy] || snap_rd;
-      assign rd_addr[copy] = snap_rd ? snap_rd_addr : order_rd_addr[copy];
+  // Give port 3 to the staged read in a cycle in which leg 3 does not read it
+  for (genvar port = 0; port < LegMax; port++) begin : g_port_select
+    if (port == SnapPort) begin : g_snap
+      assign rd_en[port]   = order_rd_en[port] || snap_rd;
+      assign rd_addr[port] = snap_rd ? snap_rd_addr : order_rd_addr[port];
     end else begin : g_leg
-      assign rd_en[copy]   = order_rd_en[copy];
-      assign rd_addr[copy] = order_rd_addr[copy];
+      assign rd_en[port]   = order_rd_en[port];
+      assign rd_addr[port] = order_rd_addr[port];
     end
   end
 
-  // Order half of every slot, written only by the order commit, with copy k
+  // Order half of every slot, written only by the order commit, with port k
   // read at the instrument of leg k
   for (genvar bank = 0; bank < StpBanks; bank++) begin : g_order_bank
     for (genvar slot = 0; slot < StpBankSlots; slot++) begin : g_order_slot
       logic wr_en;
+      logic [LegMax-1:0][SlotWidth-1:0] slot_rd;
 
       assign wr_en = order_wr_en[bank] && order_wr_slot[bank] == StpSlotWidth'(slot);
 
-      for (genvar copy = 0; copy < LegMax; copy++) begin : g_order_copy
-        mrg_ram_1r1w #(
-            .DEPTH(CFG.instruments),
-            .WIDTH(SlotWidth)
-        ) u_ram (
-            .clk    (clk),
-            .rst_n  (rst_n),
-            .rd_en  (rd_en[copy]),
-            .rd_addr(rd_addr[copy]),
-            .rd_data(order_rd[copy][bank][slot]),
-            .wr_en  (init_busy_q || wr_en),
-            .wr_addr(init_busy_q ? init_addr_q : order_wr_addr[bank]),
-            .wr_data(init_busy_q ? '0 : order_wr_data[bank])
-        );
+      mrg_ram_nr1w #(
+          .READ_PORTS(LegMax),
+          .DEPTH     (CFG.instruments),
+          .WIDTH     (SlotWidth)
+      ) u_ram (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .rd_en  (rd_en),
+          .rd_addr(rd_addr),
+          .rd_data(slot_rd),
+          .wr_en  (init_busy_q || wr_en),
+          .wr_addr(init_busy_q ? init_addr_q : order_wr_addr[bank]),
+          .wr_data(init_busy_q ? '0 : order_wr_data[bank])
+      );
+
+      for (genvar port = 0; port < LegMax; port++) begin : g_port
+        assign order_rd[port][bank][slot] = slot_rd[port];
       end
     end
   end
 
   // Removed counts of both slots of a bank, written only by the report
-  // stream, with four order copies and the report copy
-  for (genvar copy = 0; copy < Copies; copy++) begin : g_report_copy
-    for (genvar bank = 0; bank < StpBanks; bank++) begin : g_report_bank
-      logic copy_rd_en;
-      logic [AddrWidth-1:0] copy_rd_addr;
-      logic [StpBankSlots-1:0][LiveWidth-1:0] copy_rd;
+  // stream, with four order ports and the report port
+  for (genvar bank = 0; bank < StpBanks; bank++) begin : g_report_bank
+    logic [Ports-1:0] port_rd_en;
+    logic [Ports-1:0][AddrWidth-1:0] port_rd_addr;
+    logic [Ports-1:0][StpBankSlots-1:0][LiveWidth-1:0] port_rd;
 
-      if (copy == ReportCopy) begin : g_report
-        assign copy_rd_en = report_rd_en[bank];
-        assign copy_rd_addr = report_rd_addr[bank];
-        assign report_rd[bank] = copy_rd;
+    for (genvar port = 0; port < Ports; port++) begin : g_port
+      if (port == ReportPort) begin : g_report
+        assign port_rd_en[port] = report_rd_en[bank];
+        assign port_rd_addr[port] = report_rd_addr[bank];
+        assign report_rd[bank] = port_rd[port];
       end else begin : g_order
-        assign copy_rd_en = rd_en[copy];
-        assign copy_rd_addr = rd_addr[copy];
-        assign removed_rd[copy][bank] = copy_rd;
+        assign port_rd_en[port] = rd_en[port];
+        assign port_rd_addr[port] = rd_addr[port];
+        assign removed_rd[port][bank] = port_rd[port];
       end
-
-      mrg_ram_1r1w #(
-          .DEPTH(CFG.instruments),
-          .WIDTH(StpBankSlots * LiveWidth)
-      ) u_ram (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .rd_en  (copy_rd_en),
-          .rd_addr(copy_rd_addr),
-          .rd_data(copy_rd),
-          .wr_en  (init_busy_q || removed_wr_en[bank]),
-          .wr_addr(init_busy_q ? init_addr_q : removed_wr_addr[bank]),
-          .wr_data(init_busy_q ? '0 : removed_wr_data[bank])
-      );
     end
+
+    mrg_ram_nr1w #(
+        .READ_PORTS(Ports),
+        .DEPTH     (CFG.instruments),
+        .WIDTH     (StpBankSlots * LiveWidth)
+    ) u_ram (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .rd_en  (port_rd_en),
+        .rd_addr(port_rd_addr),
+        .rd_data(port_rd),
+        .wr_en  (init_busy_q || removed_wr_en[bank]),
+        .wr_addr(init_busy_q ? init_addr_q : removed_wr_addr[bank]),
+        .wr_data(init_busy_q ? '0 : removed_wr_data[bank])
+    );
   end
 
   // The clear covers the account table within the instrument sweep
@@ -362,8 +367,8 @@ module mrg_stp
 
   // The staged read never meets a leg-3 read, and every order write is an
   // accepted commit
-  assert property (@(posedge clk) disable iff (!rst_n) !(snap_rd && order_rd_en[SnapCopy]))
-  else $error("mrg_stp: staged read on the copy that leg 3 reads");
+  assert property (@(posedge clk) disable iff (!rst_n) !(snap_rd && order_rd_en[SnapPort]))
+  else $error("mrg_stp: staged read on the port that leg 3 reads");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       order_wr_en != '0 |-> !init_busy_q && commit_valid_i && commit_accept_i)

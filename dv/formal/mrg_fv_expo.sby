@@ -75,8 +75,8 @@ lifecycle: smtbmc --nopresat bitwuzla
 # cycles without a read) are taken as zero and registers whose input is constant hold that
 # constant from the start. This removes the constant upper bits of IDs, accounts and terms.
 [script]
-~grouped: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_exec_amt.sv mrg_expo_mul.sv mrg_expo_ord.sv mrg_expo_rpt.sv mrg_expo.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo_dut.sv --top mrg_fv_expo_dut
-grouped: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL -D MRG_FV_EXPO_GROUPS mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_leg.sv mrg_exec_amt.sv mrg_expo_mul.sv mrg_expo_ord.sv mrg_expo_rpt.sv mrg_expo.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo_dut.sv --top mrg_fv_expo_dut
+~grouped: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_nr1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_exec_amt.sv mrg_expo_mul.sv mrg_expo_ord.sv mrg_expo_rpt.sv mrg_expo.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo_dut.sv --top mrg_fv_expo_dut
+grouped: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL -D MRG_FV_EXPO_GROUPS mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_nr1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_leg.sv mrg_exec_amt.sv mrg_expo_mul.sv mrg_expo_ord.sv mrg_expo_rpt.sv mrg_expo.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo_dut.sv --top mrg_fv_expo_dut
 quiescent: read_slang mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
 cover: read_slang mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
 invariants: read_slang -D MRG_FV_EXPO_INVARIANTS mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo.sv --top mrg_fv_expo
@@ -95,7 +95,7 @@ opt -fast
 rtl/mrg_pkg.sv
 rtl/mrg_oid_pkg.sv
 rtl/lib/mrg_ram_1r1w.sv
-rtl/lib/mrg_ram_2r1w.sv
+rtl/lib/mrg_ram_nr1w.sv
 rtl/mrg_oid_table.sv
 rtl/mrg_oid_pipe.sv
 rtl/mrg_oid_commit.sv

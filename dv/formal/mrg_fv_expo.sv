@@ -121,9 +121,6 @@ module mrg_fv_expo
   oid_order_t [Sets-1:0][OidSlots-1:0] order;
   oid_request_t [Sets-1:0][OidSlots-1:0] request;
   oid_report_t [Sets-1:0][OidSlots-1:0] report;
-  oid_order_t [Sets-1:0][OidSlots-1:0] order_copy;
-  oid_request_t [Sets-1:0][OidSlots-1:0] request_copy;
-  oid_report_t [Sets-1:0][OidSlots-1:0] report_copy;
   leg_order_t [Records-1:0] leg_order;
   leg_report_t [Records-1:0] leg_report;
   logic oid_init_set;
@@ -195,9 +192,6 @@ module mrg_fv_expo
       .order_o         (order),
       .request_o       (request),
       .report_o        (report),
-      .order_copy_o    (order_copy),
-      .request_copy_o  (request_copy),
-      .report_copy_o   (report_copy),
       .leg_order_o     (leg_order),
       .leg_report_o    (leg_report),
       .oid_init_set_o  (oid_init_set),
@@ -668,11 +662,6 @@ module mrg_fv_expo
       terms_narrow(rpt_res.pend_before) && terms_narrow(rpt_res.live_after) &&
       terms_narrow(rpt_res.pend_after) && (!release_group || release_legs_narrow)));
 
-  // Both read copies of the table agree
-  a_table_copies :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      order == order_copy && request == request_copy && report == report_copy);
-
   // An open entry has an ID the environment uses, sits in a candidate set of it, and is
   // the only open entry with that ID
   logic [Slots-1:0] slot_placed;
@@ -739,9 +728,6 @@ module mrg_fv_expo
       .order_i       (order),
       .request_i     (request),
       .report_i      (report),
-      .order_copy_i  (order_copy),
-      .request_copy_i(request_copy),
-      .report_copy_i (report_copy),
       .state_i       (oid_state)
   );
 

@@ -51,13 +51,10 @@ module mrg_fv_expo_dut
     output logic [Accounts-1:0][3*TotalWidth-1:0] released_o,
     output logic [Accounts-1:0][3*TotalWidth-1:0] released_own_o,
 
-    // Open-order table, both read copies
+    // Open-order table
     output oid_order_t   [Sets-1:0][OidSlots-1:0] order_o,
     output oid_request_t [Sets-1:0][OidSlots-1:0] request_o,
     output oid_report_t  [Sets-1:0][OidSlots-1:0] report_o,
-    output oid_order_t   [Sets-1:0][OidSlots-1:0] order_copy_o,
-    output oid_request_t [Sets-1:0][OidSlots-1:0] request_copy_o,
-    output oid_report_t  [Sets-1:0][OidSlots-1:0] report_copy_o,
 
     // Leg records
     output leg_order_t  [Records-1:0] leg_order_o,
@@ -293,15 +290,15 @@ module mrg_fv_expo_dut
       .snap_o         (snap)
   );
 
-  // Bring out copy 0 of each reserved table and the report copy of each released table
+  // Bring out each reserved and released table
   for (genvar table_j = 0; table_j < LegMax; table_j++) begin : g_share_table
     for (genvar security = 0; security < Securities; security++) begin : g_security
       for (genvar side = 0; side < 2; side++) begin : g_side
         assign share_reserved_o[table_j][side][security] =
-            u_pos.g_reserved_side[side].g_reserved_table[table_j].g_reserved_copy[0].u_ram.g_flops.words[security];
+            u_pos.g_reserved_side[side].g_reserved_table[table_j].u_ram.g_flops.words[security];
       end
       assign share_released_o[table_j][security] =
-          u_pos.g_report_copy[LegMax].g_released_table[table_j].u_ram.g_flops.words[security];
+          u_pos.g_released_table[table_j].u_ram.g_flops.words[security];
     end
   end
 
@@ -388,21 +385,12 @@ module mrg_fv_expo_dut
   for (genvar slot = 0; slot < OidSlots; slot++) begin : g_slot
     for (genvar set = 0; set < Sets; set++) begin : g_set
       assign order_o[set][slot] = u_oid.u_table.order_unpack(
-          u_oid.u_table.g_slot[slot].u_order.g_copy[0].u_ram.g_flops.words[set]
+          u_oid.u_table.g_slot[slot].u_order.g_flops.words[set]
       );
       assign request_o[set][slot] = u_oid.u_table.request_unpack(
-          u_oid.u_table.g_slot[slot].u_request.g_copy[0].u_ram.g_flops.words[set]
+          u_oid.u_table.g_slot[slot].u_request.g_flops.words[set]
       );
-      assign report_o[set][slot] =
-          u_oid.u_table.g_slot[slot].u_report.g_copy[0].u_ram.g_flops.words[set];
-      assign order_copy_o[set][slot] = u_oid.u_table.order_unpack(
-          u_oid.u_table.g_slot[slot].u_order.g_copy[1].u_ram.g_flops.words[set]
-      );
-      assign request_copy_o[set][slot] = u_oid.u_table.request_unpack(
-          u_oid.u_table.g_slot[slot].u_request.g_copy[1].u_ram.g_flops.words[set]
-      );
-      assign report_copy_o[set][slot] =
-          u_oid.u_table.g_slot[slot].u_report.g_copy[1].u_ram.g_flops.words[set];
+      assign report_o[set][slot] = u_oid.u_table.g_slot[slot].u_report.g_flops.words[set];
     end
   end
 

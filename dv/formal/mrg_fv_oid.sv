@@ -54,9 +54,6 @@ module mrg_fv_oid
   oid_order_t [Sets-1:0][OidSlots-1:0] order;
   oid_request_t [Sets-1:0][OidSlots-1:0] request;
   oid_report_t [Sets-1:0][OidSlots-1:0] report;
-  oid_order_t [Sets-1:0][OidSlots-1:0] order_copy;
-  oid_request_t [Sets-1:0][OidSlots-1:0] request_copy;
-  oid_report_t [Sets-1:0][OidSlots-1:0] report_copy;
   fv_oid_state_t state;
 
   always_comb begin
@@ -100,9 +97,6 @@ module mrg_fv_oid
       .order_o         (order),
       .request_o       (request),
       .report_o        (report),
-      .order_copy_o    (order_copy),
-      .request_copy_o  (request_copy),
-      .report_copy_o   (report_copy),
       .oid_state_o     (state)
   );
 
@@ -123,9 +117,6 @@ module mrg_fv_oid
       .order_i       (order),
       .request_i     (request),
       .report_i      (report),
-      .order_copy_i  (order_copy),
-      .request_copy_i(request_copy),
-      .report_copy_i (report_copy),
       .state_i       (state)
   );
 

@@ -27,13 +27,10 @@ module mrg_fv_oid_dut
     input logic     rpt_valid_i,
     input rpt_iss_t rpt_i,
 
-    // Open-order table, both read copies
+    // Open-order table
     output oid_order_t   [Sets-1:0][OidSlots-1:0] order_o,
     output oid_request_t [Sets-1:0][OidSlots-1:0] request_o,
     output oid_report_t  [Sets-1:0][OidSlots-1:0] report_o,
-    output oid_order_t   [Sets-1:0][OidSlots-1:0] order_copy_o,
-    output oid_request_t [Sets-1:0][OidSlots-1:0] request_copy_o,
-    output oid_report_t  [Sets-1:0][OidSlots-1:0] report_copy_o,
 
     // Lookup pipelines and commit stage
     output fv_oid_state_t oid_state_o
@@ -90,21 +87,12 @@ module mrg_fv_oid_dut
   for (genvar slot = 0; slot < OidSlots; slot++) begin : g_slot
     for (genvar set = 0; set < Sets; set++) begin : g_set
       assign order_o[set][slot] = u_oid.u_table.order_unpack(
-          u_oid.u_table.g_slot[slot].u_order.g_copy[0].u_ram.g_flops.words[set]
+          u_oid.u_table.g_slot[slot].u_order.g_flops.words[set]
       );
       assign request_o[set][slot] = u_oid.u_table.request_unpack(
-          u_oid.u_table.g_slot[slot].u_request.g_copy[0].u_ram.g_flops.words[set]
+          u_oid.u_table.g_slot[slot].u_request.g_flops.words[set]
       );
-      assign report_o[set][slot] =
-          u_oid.u_table.g_slot[slot].u_report.g_copy[0].u_ram.g_flops.words[set];
-      assign order_copy_o[set][slot] = u_oid.u_table.order_unpack(
-          u_oid.u_table.g_slot[slot].u_order.g_copy[1].u_ram.g_flops.words[set]
-      );
-      assign request_copy_o[set][slot] = u_oid.u_table.request_unpack(
-          u_oid.u_table.g_slot[slot].u_request.g_copy[1].u_ram.g_flops.words[set]
-      );
-      assign report_copy_o[set][slot] =
-          u_oid.u_table.g_slot[slot].u_report.g_copy[1].u_ram.g_flops.words[set];
+      assign report_o[set][slot] = u_oid.u_table.g_slot[slot].u_report.g_flops.words[set];
     end
   end
 

@@ -21,13 +21,10 @@ module mrg_fv_oid_lemma
     input logic rst_n,
     input logic init_done,
 
-    // Open-order table, both read copies
+    // Open-order table
     input oid_order_t   [Sets-1:0][OidSlots-1:0] order_i,
     input oid_request_t [Sets-1:0][OidSlots-1:0] request_i,
     input oid_report_t  [Sets-1:0][OidSlots-1:0] report_i,
-    input oid_order_t   [Sets-1:0][OidSlots-1:0] order_copy_i,
-    input oid_request_t [Sets-1:0][OidSlots-1:0] request_copy_i,
-    input oid_report_t  [Sets-1:0][OidSlots-1:0] report_copy_i,
 
     input fv_oid_state_t state_i
 );
@@ -166,15 +163,6 @@ module mrg_fv_oid_lemma
     if (rst_n) begin
       a_idle :
       `MRG_FV_LEMMA (init_done || pipes_empty);
-    end
-  end
-
-  // Both read copies of the table agree
-  always_comb begin
-    if (rst_n) begin
-      a_lemma_copies :
-      `MRG_FV_LEMMA (order_i == order_copy_i && request_i == request_copy_i &&
-          report_i == report_copy_i);
     end
   end
 

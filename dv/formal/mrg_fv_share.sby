@@ -42,8 +42,8 @@ smtbmc bitwuzla
 # read without its own assertions. The bounded checks hold every security's enable
 # clear, which leaves the share check and its headroom out of the model.
 [script]
-~grouped: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL -D MRG_FV_EXPO_SHARES mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_exec_amt.sv mrg_pos_ord.sv mrg_pos_rpt.sv mrg_pos.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo_dut.sv --top mrg_fv_expo_dut
-grouped: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL -D MRG_FV_EXPO_SHARES -D MRG_FV_EXPO_GROUPS mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_leg.sv mrg_exec_amt.sv mrg_pos_ord.sv mrg_pos_rpt.sv mrg_pos.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo_dut.sv --top mrg_fv_expo_dut
+~grouped: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL -D MRG_FV_EXPO_SHARES mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_nr1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_exec_amt.sv mrg_pos_ord.sv mrg_pos_rpt.sv mrg_pos.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo_dut.sv --top mrg_fv_expo_dut
+grouped: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL -D MRG_FV_EXPO_SHARES -D MRG_FV_EXPO_GROUPS mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_nr1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_leg.sv mrg_exec_amt.sv mrg_pos_ord.sv mrg_pos_rpt.sv mrg_pos.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_expo_dut.sv --top mrg_fv_expo_dut
 every_cycle: read_slang -D MRG_FV_SHARE_UNCHECKED mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_share.sv --top mrg_fv_share
 deep: read_slang -D MRG_FV_SHARE_UNCHECKED mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_share.sv --top mrg_fv_share
 cover: read_slang mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_pkg.sv mrg_fv_oid_pkg.sv mrg_fv_share.sv --top mrg_fv_share
@@ -58,7 +58,7 @@ opt -fast
 rtl/mrg_pkg.sv
 rtl/mrg_oid_pkg.sv
 rtl/lib/mrg_ram_1r1w.sv
-rtl/lib/mrg_ram_2r1w.sv
+rtl/lib/mrg_ram_nr1w.sv
 rtl/mrg_oid_table.sv
 rtl/mrg_oid_pipe.sv
 rtl/mrg_oid_commit.sv

@@ -56,12 +56,12 @@ yices: smtbmc yices
 # self-trade unit alone. The warm tasks start it from any consistent table, through a RAM
 # model that skips the clear.
 [script]
-cold: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL -D MRG_FV_STP_UNIT mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_stp_ord.sv mrg_stp_rpt.sv mrg_stp.sv mrg_fv_stp_pkg.sv mrg_fv_stp_dut.sv --top mrg_fv_stp_dut
+cold: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL -D MRG_FV_STP_UNIT mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_nr1w.sv mrg_stp_ord.sv mrg_stp_rpt.sv mrg_stp.sv mrg_fv_stp_pkg.sv mrg_fv_stp_dut.sv --top mrg_fv_stp_dut
 cold: read_slang mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_stp_pkg.sv mrg_fv_stp_level.sv --top mrg_fv_stp_level
 warm: read_slang --ignore-assertions -D SYNTHESIS -D MRG_FV_STP_UNIT mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_stp_ram.sv mrg_stp_ord.sv mrg_stp_rpt.sv mrg_stp.sv mrg_fv_stp_pkg.sv mrg_fv_stp_dut.sv --top mrg_fv_stp_dut
 warm: read_slang -D MRG_FV_STP_WARM mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_stp_pkg.sv mrg_fv_stp_level.sv --top mrg_fv_stp_level
 level: prep -flatten -top mrg_fv_stp_level
-table: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_2r1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_leg.sv mrg_stp_ord.sv mrg_stp_rpt.sv mrg_stp.sv mrg_fv_stp_pkg.sv mrg_fv_stp_dut.sv --top mrg_fv_stp_dut
+table: read_slang --ignore-assertions -D SYNTHESIS -D MRG_RAM_BEHAVIOURAL mrg_pkg.sv mrg_oid_pkg.sv mrg_ram_1r1w.sv mrg_ram_nr1w.sv mrg_oid_table.sv mrg_oid_pipe.sv mrg_oid_commit.sv mrg_oid.sv mrg_leg.sv mrg_stp_ord.sv mrg_stp_rpt.sv mrg_stp.sv mrg_fv_stp_pkg.sv mrg_fv_stp_dut.sv --top mrg_fv_stp_dut
 single: read_slang mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_stp_pkg.sv mrg_fv_stp.sv --top mrg_fv_stp
 grouped: read_slang -D MRG_FV_STP_GROUPS mrg_pkg.sv mrg_oid_pkg.sv mrg_fv_stp_pkg.sv mrg_fv_stp.sv --top mrg_fv_stp
 table: prep -flatten -top mrg_fv_stp
@@ -73,7 +73,7 @@ opt -fast
 rtl/mrg_pkg.sv
 rtl/mrg_oid_pkg.sv
 rtl/lib/mrg_ram_1r1w.sv
-rtl/lib/mrg_ram_2r1w.sv
+rtl/lib/mrg_ram_nr1w.sv
 rtl/mrg_oid_table.sv
 rtl/mrg_oid_pipe.sv
 rtl/mrg_oid_commit.sv

@@ -113,7 +113,6 @@ module mrg_fv_stp
   logic rel_valid;
   stp_amt_t rel;
   stp_level_t [Instruments-1:0][StpSlots-1:0] level;
-  logic copies_equal;
   oid_order_t [Sets-1:0][OidSlots-1:0] order;
   oid_request_t [Sets-1:0][OidSlots-1:0] request;
   oid_report_t [Sets-1:0][OidSlots-1:0] report;
@@ -186,7 +185,6 @@ module mrg_fv_stp
       .snap_valid_o    (snap_valid),
       .snap_o          (snap),
       .level_o         (level),
-      .copies_equal_o  (copies_equal),
       .groups_o        (),
       .order_o         (order),
       .request_o       (request),
@@ -545,9 +543,6 @@ module mrg_fv_stp
           level[instrument][slot].live == StpCountWidthMax'(stored[instrument][slot]));
     end
   end
-
-  a_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done || copies_equal);
 
   // Reachability: a join, a claim, a freed slot and a self-trade reject
   logic joined;

@@ -62,10 +62,9 @@ module mrg_fv_stp_dut
     output logic          snap_valid_o,
     output stp_snap_rsp_t snap_o,
 
-    // Level table as the order stream sees it, every copy equal to it, the groups of each
-    // account, and the open-order and leg tables
+    // Level table as the order stream sees it, the groups of each account, and the
+    // open-order and leg tables
     output stp_level_t   [Instruments-1:0][          StpSlots-1:0] level_o,
-    output logic                                                   copies_equal_o,
     output logic         [   Accounts-1:0][2*StpGroupWidthMax-1:0] groups_o,
     output oid_order_t   [       Sets-1:0][          OidSlots-1:0] order_o,
     output oid_request_t [       Sets-1:0][          OidSlots-1:0] request_o,
@@ -226,13 +225,12 @@ module mrg_fv_stp_dut
     for (genvar slot = 0; slot < OidSlots; slot++) begin : g_slot
       for (genvar set = 0; set < Sets; set++) begin : g_set
         assign order_o[set][slot] = u_oid.u_table.order_unpack(
-            u_oid.u_table.g_slot[slot].u_order.g_copy[0].u_ram.g_flops.words[set]
+            u_oid.u_table.g_slot[slot].u_order.g_flops.words[set]
         );
         assign request_o[set][slot] = u_oid.u_table.request_unpack(
-            u_oid.u_table.g_slot[slot].u_request.g_copy[0].u_ram.g_flops.words[set]
+            u_oid.u_table.g_slot[slot].u_request.g_flops.words[set]
         );
-        assign report_o[set][slot] =
-            u_oid.u_table.g_slot[slot].u_report.g_copy[0].u_ram.g_flops.words[set];
+        assign report_o[set][slot] = u_oid.u_table.g_slot[slot].u_report.g_flops.words[set];
       end
     end
 
@@ -262,8 +260,8 @@ module mrg_fv_stp_dut
     assign leg_report_o = '0;
   end
 
-  // Bring out the level table as the order stream reads it: tag and added count from the
-  // order half of copy 0, removed count from the report half of copy 0
+  // Bring out the level table: tag and added count from the order half, removed count
+  // from the report half
   localparam int unsigned GroupWidth = $clog2(CFG.stp_groups);
   localparam int unsigned LiveWidth = $clog2(Sets * OidSlots) + 2;
 
@@ -280,9 +278,9 @@ module mrg_fv_stp_dut
         word_t word;
         logic [LiveWidth-1:0] removed;
 
-        assign word = u_stp.g_order_bank[bank].g_order_slot[slot].g_order_copy[0].u_ram.g_flops.words[instrument];
+        assign word = u_stp.g_order_bank[bank].g_order_slot[slot].u_ram.g_flops.words[instrument];
         assign removed =
-            u_stp.g_report_copy[0].g_report_bank[bank].u_ram.g_flops.words[instrument][slot*LiveWidth+:LiveWidth];
+            u_stp.g_report_bank[bank].u_ram.g_flops.words[instrument][slot*LiveWidth+:LiveWidth];
         assign level_o[instrument][bank*StpBankSlots+slot].group = StpGroupWidthMax'(word.group);
         assign level_o[instrument][bank*StpBankSlots+slot].sell = word.sell;
         assign level_o[instrument][bank*StpBankSlots+slot].price = word.price;
@@ -291,37 +289,6 @@ module mrg_fv_stp_dut
       end
     end
   end
-
-  // Every order copy and removed copy holds what copy 0 holds
-  logic [Instruments-1:0][StpBanks-1:0] copy_differs;
-
-  for (genvar instrument = 0; instrument < Instruments; instrument++) begin : g_copy_row
-    for (genvar bank = 0; bank < StpBanks; bank++) begin : g_copy_bank
-      logic [LegMax:1] differs;
-
-      for (genvar copy = 1; copy <= LegMax; copy++) begin : g_copy
-        logic order_differs;
-
-        if (copy < LegMax) begin : g_order
-          assign order_differs =
-              u_stp.g_order_bank[bank].g_order_slot[0].g_order_copy[copy].u_ram.g_flops.words[instrument] !=
-              u_stp.g_order_bank[bank].g_order_slot[0].g_order_copy[0].u_ram.g_flops.words[instrument] ||
-              u_stp.g_order_bank[bank].g_order_slot[1].g_order_copy[copy].u_ram.g_flops.words[instrument] !=
-              u_stp.g_order_bank[bank].g_order_slot[1].g_order_copy[0].u_ram.g_flops.words[instrument];
-        end else begin : g_report
-          assign order_differs = 1'b0;
-        end
-
-        assign differs[copy] = order_differs ||
-            u_stp.g_report_copy[copy].g_report_bank[bank].u_ram.g_flops.words[instrument] !=
-            u_stp.g_report_copy[0].g_report_bank[bank].u_ram.g_flops.words[instrument];
-      end
-
-      assign copy_differs[instrument][bank] = differs != '0;
-    end
-  end
-
-  assign copies_equal_o = copy_differs == '0;
 
   // Groups of each account as the account table holds them, group above previous
   for (genvar account = 0; account < Accounts; account++) begin : g_groups

@@ -103,7 +103,6 @@ module mrg_fv_stp_level
   logic                                                    snap_valid;
   stp_snap_rsp_t                                           snap;
   stp_level_t    [Instruments-1:0][          StpSlots-1:0] level;
-  logic                                                    copies_equal;
   logic          [   Accounts-1:0][2*StpGroupWidthMax-1:0] design_groups;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -189,7 +188,6 @@ module mrg_fv_stp_level
       .snap_valid_o    (snap_valid),
       .snap_o          (snap),
       .level_o         (level),
-      .copies_equal_o  (copies_equal),
       .groups_o        (design_groups),
       .order_o         (),
       .request_o       (),
@@ -571,10 +569,10 @@ module mrg_fv_stp_level
     end
   end
 
-  // Warm start. Until the clear is done, the table holds the pool, every copy agrees, the
-  // account table holds the groups in force, and the pool is one that commits and
-  // removals can leave: no crossing, counts below the full bound, a group on every live
-  // slot and no tag live twice in one bank.
+  // Warm start. Until the clear is done, the table holds the pool, the account table
+  // holds the groups in force, and the pool is one that commits and removals can leave:
+  // no crossing, counts below the full bound, a group on every live slot and no tag live
+  // twice in one bank.
   logic init_seen_q;
   logic warm_start;
   logic warm_ok;
@@ -587,7 +585,7 @@ module mrg_fv_stp_level
   assign warm_start = Warm && !init_seen_q;
 
   always_comb begin
-    warm_ok = copies_equal;
+    warm_ok = 1'b1;
     for (int account = 0; account < Accounts; account++) begin
       warm_ok &= design_groups[account] ==
           {StpGroupWidthMax'(groups_seen_q[account].group),
@@ -666,10 +664,7 @@ module mrg_fv_stp_level
     end
   end
 
-  // The copies of the table agree, and the account table holds the groups in force
-  a_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done || copies_equal);
-
+  // The account table holds the groups in force
   for (genvar account = 0; account < Accounts; account++) begin : g_account
     a_groups :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -794,7 +794,7 @@ module mrg_sva_expo
   assert property (@(posedge clk) disable iff (!rst_n) unique_ok)
   else $error("mrg_sva_expo: second open entry with one ID");
 
-  // Both read copies of the table hold every write
+  // Both read ports of the table return every write
   a_ord_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       ord_read_q && table_init_done |->

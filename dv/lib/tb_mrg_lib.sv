@@ -42,6 +42,8 @@ module tb_mrg_lib;
   int unsigned rows_collisions;
   int unsigned dual_checks;
   int unsigned dual_collisions;
+  int unsigned ports_checks;
+  int unsigned ports_collisions;
 
   tb_mrg_ram_check #(
       .DEPTH(64),
@@ -102,6 +104,17 @@ module tb_mrg_lib;
       .rst_n     (rst_n),
       .checks    (dual_checks),
       .collisions(dual_collisions)
+  );
+
+  tb_mrg_ram_check #(
+      .DEPTH(64),
+      .WIDTH(48),
+      .READ_PORTS(5)
+  ) u_ports (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .checks    (ports_checks),
+      .collisions(ports_collisions)
   );
 
   // FIFO under test
@@ -309,6 +322,10 @@ module tb_mrg_lib;
     expect_mapping("ram 300x64", u_rows.g_one_read.u_ram.UseMacros,
                    u_rows.g_one_read.u_ram.Pick128x64, u_rows.g_one_read.u_ram.Pick64x64, Macros,
                    1'b1, 1'b0);
+    expect_mapping("ram 512x64 two reads", u_dual.g_reads.u_ram.UseMacros, 1'b0, 1'b0, Macros,
+                   1'b0, 1'b0);
+    expect_mapping("ram 64x48 five reads", u_ports.g_reads.u_ram.UseMacros, 1'b0, 1'b0, 1'b0,
+                   1'b0, 1'b0);
   endtask
 
   initial begin
@@ -357,9 +374,11 @@ module tb_mrg_lib;
     expect_checks("ram 64x128 square", square_checks, MinChecks);
     expect_checks("ram 300x64 rows", rows_checks, MinChecks);
     expect_checks("ram 512x64 two reads", dual_checks, MinChecks);
+    expect_checks("ram 64x48 five reads", ports_checks, MinChecks);
     expect_checks("ram 64x32 collisions", flops_collisions, 10);
     expect_checks("ram 16x300 collisions", wide_collisions, 10);
     expect_checks("ram 512x64 collisions", dual_collisions, 10);
+    expect_checks("ram 64x48 collisions", ports_collisions, 10);
 
     check_mapping();
 

@@ -35,10 +35,11 @@ module tb_mrg_ram_check #(
         .wr_addr(wr_addr),
         .wr_data(wr_data)
     );
-  end else begin : g_two_reads
-    mrg_ram_2r1w #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+  end else begin : g_reads
+    mrg_ram_nr1w #(
+        .READ_PORTS(READ_PORTS),
+        .DEPTH     (DEPTH),
+        .WIDTH     (WIDTH)
     ) u_ram (
         .clk    (clk),
         .rst_n  (rst_n),

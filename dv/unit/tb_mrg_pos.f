@@ -3,6 +3,7 @@ rtl/lib/asap7/fakeregfile_128x64.sv
 rtl/lib/asap7/fakeregfile_64x64.sv
 rtl/lib/asap7/fakeregfile_32x46.sv
 rtl/lib/mrg_ram_1r1w.sv
+rtl/lib/mrg_ram_nr1w.sv
 rtl/mrg_pos_ord.sv
 rtl/mrg_pos_rpt.sv
 rtl/mrg_pos.sv
