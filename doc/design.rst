@@ -74,7 +74,9 @@ Units
      - shared
      - AXI4-Lite registers, staged commits, counters, status
 
-A small library sits beside them in ``rtl/lib``: the RAM wrapper (one read and one write port, mapped onto the ASAP7 register-file macros above 4,096 bits), its two-read form, a FIFO, the reset synchronizer and the reciprocal ROM.
+A small library sits beside them in ``rtl/lib``: the RAM wrapper (one read and one write port, mapped onto the ASAP7 register-file macros above 4,096 bits), its form with several read ports, a FIFO, the reset synchronizer and the reciprocal ROM.
+
+The form with several read ports, ``mrg_ram_nr1w``, has the read timing of the RAM wrapper on every port. Up to 4,096 bits it holds one flop array with a read register per port. Above that it holds one copy of the array per read port, because each register-file macro has a single read port, and every copy takes every write.
 
 Unit interfaces
 ---------------
@@ -188,7 +190,7 @@ The serializer is a multi-push, single-pop queue: a lane's message arriving in `
 Open-order table
 ----------------
 
-``mrg_oid`` splits each entry by writer. The order half (ID, side, account, instrument, tick size, generation, terms as committed and request toggles) is written only at an order commit. The report half (generation seen, acknowledged, closed, fill and term updates, resolved toggles) is written only at a report commit. Each half is held in two copies, one read by each stream. A new occupant of a slot carries a new generation, so the report half left by the previous occupant is ignored and the order commit never writes the report half. Both streams read all four candidate sets one cycle after issue and forward every commit made since the read, so their checks in the commit cycle are exact.
+``mrg_oid`` splits each entry by writer. The order half (ID, side, account, instrument, tick size, generation, terms as committed and request toggles) is written only at an order commit. The report half (generation seen, acknowledged, closed, fill and term updates, resolved toggles) is written only at a report commit. Each half is held in one RAM with a read port for each stream. A new occupant of a slot carries a new generation, so the report half left by the previous occupant is ignored and the order commit never writes the report half. Both streams read all four candidate sets one cycle after issue and forward every commit made since the read, so their checks in the commit cycle are exact.
 
 Exposure and throttles
 ----------------------
@@ -471,7 +473,7 @@ A held leg with a receive reason keeps its terms, because that reason already fa
 Placement of the share tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``mrg_pos`` reads its order copies in ``I + 2`` with the securities of ``iss_pos``. A read in ``I + 2`` sees the writes of cycles up to ``I + 1``, so the report-side writes are placed at the end of ``R + 17`` to meet ``I >= R + 16``, and the order commits of ``I + 2`` to ``I + 8`` are forwarded. The share read uses the leg-3 copies in the first cycle ``X`` from ``T + 2`` on in which the unit at the read stage has no leg 3, which comes within four cycles, and so sees the order commits up to ``X - 1 = W - 4`` and the reports with ``R + 17 <= X - 1``.
+``mrg_pos`` reads its order ports in ``I + 2`` with the securities of ``iss_pos``. A read in ``I + 2`` sees the writes of cycles up to ``I + 1``, so the report-side writes are placed at the end of ``R + 17`` to meet ``I >= R + 16``, and the order commits of ``I + 2`` to ``I + 8`` are forwarded. The share read uses the leg-3 ports in the first cycle ``X`` from ``T + 2`` on in which the unit at the read stage has no leg 3, which comes within four cycles, and so sees the order commits up to ``X - 1 = W - 4`` and the reports with ``R + 17 <= X - 1``.
 
 Report path and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -585,20 +587,20 @@ Every table has one writer and is held in the RAM wrapper, with one entry per se
 
    * - Table
      - Writer
-     - Copies
+     - Read ports
    * - Reserved buy and reserved sell of leg table ``j``, 64 bits each
      - Leg ``j`` of an accepted order commit, on the leg's side
-     - Four, copy ``k`` read at the security of leg ``k`` (``mrg_pos_ord``)
+     - Four, port ``k`` read at the security of leg ``k`` (``mrg_pos_ord``)
    * - Released buy and sell of leg table ``j``, one 128-bit row
      - Leg ``j`` of a report
-     - Four order copies and the report copy (``mrg_pos_rpt``)
+     - Four order ports and the report port (``mrg_pos_rpt``)
    * - Position, 64 bits signed
      - The report's position change
-     - Four order copies and the report copy
+     - Four order ports and the report port
 
-That is 32 reserved, 20 released and 5 position RAMs. Reserved and released totals count modulo ``2^64``, so the open buy of a security is ``sum_j reserved_buy_j - sum_j released_buy_j`` modulo ``2^64``, and it is exact because it stays below ``2^62``, which the unit asserts at every read. Only the sums are used, so one table may run ahead of another modulo ``2^64``.
+That is 8 reserved, 4 released and one position RAM. In the small and large builds they map onto register files, so they hold 32, 20 and 5 copies of their arrays, one per read port. Reserved and released totals count modulo ``2^64``, so the open buy of a security is ``sum_j reserved_buy_j - sum_j released_buy_j`` modulo ``2^64``, and it is exact because it stays below ``2^62``, which the unit asserts at every read. Only the sums are used, so one table may run ahead of another modulo ``2^64``.
 
-A leg checks only its own side, so the side is chosen at the read and the commit holds four compares, one per leg. The commit of each cycle is matched against every leg of every younger unit from ``I + 3`` to ``I + 8``, by security and side, on every leg of the commit that reserves. The sum of the matching amounts (up to four quantities) is registered without the accept, and one hit flag per leg takes the accept at one AND gate, as in ``mrg_expo``. A unit in ``I + 2`` has its keys only at the input ports, so the commit of that cycle is kept in registers with its accept and matched in ``I + 3`` against the registered keys instead. The hits of ``I + 3`` to ``I + 7`` are added into a window per leg, the hit of ``I + 8`` is folded with the window into the headroom, and the hit of ``C`` stays in the loop. The reserved write of leg ``j`` needs its own table's total at its security and side: the leg's own copy of that table gives it in ``I + 3``, and a second window gathers the commits whose leg ``j`` wrote the same row. The late accept only enables the writes and takes the forwarded sums into the hit flags.
+A leg checks only its own side, so the side is chosen at the read and the commit holds four compares, one per leg. The commit of each cycle is matched against every leg of every younger unit from ``I + 3`` to ``I + 8``, by security and side, on every leg of the commit that reserves. The sum of the matching amounts (up to four quantities) is registered without the accept, and one hit flag per leg takes the accept at one AND gate, as in ``mrg_expo``. A unit in ``I + 2`` has its keys only at the input ports, so the commit of that cycle is kept in registers with its accept and matched in ``I + 3`` against the registered keys instead. The hits of ``I + 3`` to ``I + 7`` are added into a window per leg, the hit of ``I + 8`` is folded with the window into the headroom, and the hit of ``C`` stays in the loop. The reserved write of leg ``j`` needs its own table's total at its security and side: the leg's own read port of that table gives it in ``I + 3``, and a second window gathers the commits whose leg ``j`` wrote the same row. The late accept only enables the writes and takes the forwarded sums into the hit flags.
 
 .. list-table::
    :header-rows: 1
@@ -608,7 +610,7 @@ A leg checks only its own side, so the side is chosen at the read and the commit
    * - ``I``
      - Kind and group flag
    * - ``I + 2``
-     - ``iss_pos``: each present leg reads copy ``k`` of every table at its security, the reserved tables on its side only
+     - ``iss_pos``: each present leg reads port ``k`` of every table at its security, the reserved tables on its side only
    * - ``I + 3``
      - Four reserved totals less four released totals of the leg's side reduced to a sum and a carry word, the own table's total kept. Commit of ``I + 2`` matched
    * - ``I + 4``
@@ -622,11 +624,11 @@ A leg checks only its own side, so the side is chosen at the read and the commit
    * - ``I + 8``
      - Window and the commit of ``I + 7`` taken off the headroom and added to the own total
    * - ``C = I + 9``
-     - Per leg, headroom minus ``d`` minus the commit of ``I + 8``: one carry-save level and one carry chain. ``POSITION_LONG`` before ``POSITION_SHORT``. On accept each leg ``j`` writes its total plus its amount to every copy of reserved table ``j``
+     - Per leg, headroom minus ``d`` minus the commit of ``I + 8``: one carry-save level and one carry chain. ``POSITION_LONG`` before ``POSITION_SHORT``. On accept each leg ``j`` writes its total plus its amount to reserved table ``j``
 
-The report stream registers ``pos_amt`` from ``R + 14``, reads the report copy of each released table and of the position in ``R + 15``, adds the release on its side, or the signed position change with saturation, in ``R + 16``, and writes all five copies of each table at the end of ``R + 17``. Each table has its own read-modify-write with the two write registers of ``mrg_expo``: the read misses the reports of ``R - 1`` and ``R - 2`` on its row, which are taken from the registers of the row being written and the row written in the cycle before, matched one cycle early.
+The report stream registers ``pos_amt`` from ``R + 14``, reads the report port of each released table and of the position in ``R + 15``, adds the release on its side, or the signed position change with saturation, in ``R + 16``, and writes each table at the end of ``R + 17``. Each table has its own read-modify-write with the two write registers of ``mrg_expo``: the read misses the reports of ``R - 1`` and ``R - 2`` on its row, which are taken from the registers of the row being written and the row written in the cycle before, matched one cycle early.
 
-The share read registers its request in ``T + 1`` and takes copy 3 of every table in the first cycle ``X`` from ``T + 2`` in which no leg 3 reads at ``I + 2``. It reduces the four reserved less the four released totals of each side to a sum and a carry word in ``X + 1``, adds the two words in ``X + 2`` and presents ``snap_rsp`` from registers in ``X + 3``. The widths of the quantities, totals and position changes follow the fields of the type parameters, so a testbench can widen them to wrap the totals and saturate positions.
+The share read registers its request in ``T + 1`` and takes port 3 of every table in the first cycle ``X`` from ``T + 2`` in which no leg 3 reads at ``I + 2``. It reduces the four reserved less the four released totals of each side to a sum and a carry word in ``X + 1``, adds the two words in ``X + 2`` and presents ``snap_rsp`` from registers in ``X + 3``. The widths of the quantities, totals and position changes follow the fields of the type parameters, so a testbench can widen them to wrap the totals and saturate positions.
 
 Every stage holds at most one carry chain, because a 64-bit carry chain takes about 1.2 ns at the slow corner and a register-file read adds about 0.2 ns clock-to-output and a row select. Only the side select and four carry-save levels follow a read of the tables (about 0.7 ns in ``I + 3`` and ``X + 1``). The open total and the headroom take one carry chain each in ``I + 4`` and ``I + 5`` (about 1.4 ns), and a match stage is a key compare, four masked amounts and one 34-bit carry chain from registers (about 1.5 ns). The in-loop compare in ``C`` is one carry-save level and a 66-bit sign from registers (about 1.3 ns), which leaves the rest of the cycle to the commit decision and the write enables, as in ``mrg_expo``. The report read-modify-writes add one 64-bit sum, or a 66-bit sum with saturation, after the read in ``R + 16`` (about 1.7 ns). Both streams reduce their tables with the carry-save functions ``pos_fold``, ``pos_reduce`` and ``pos_reduce_open`` of ``mrg_pkg``. These figures are estimates from the stage contents. A synthesis of the small build's unit alone, for speed and before placement, gave about 1.1 ns for its longest path between registers, and the unit has not been placed on its own.
 
@@ -818,20 +820,20 @@ Level table (mrg_stp)
 
    * - Table
      - Writer
-     - Copies
+     - Read ports
    * - Groups ``g`` and ``g'`` of each account, ``log2(G)`` bits each
      - ``acct_wr``, one cycle after it arrives
      - One, read at issue
    * - Order half of slot ``s`` of bank ``b``: group, side, 32-bit price and added count
      - The order commit, one slot per bank
-     - Four, copy ``k`` read at the instrument of leg ``k`` (``mrg_stp_ord``)
+     - Four, port ``k`` read at the instrument of leg ``k`` (``mrg_stp_ord``)
    * - Report half of bank ``b``: the removed counts of its two slots
      - The report stream
-     - Four order copies and the report copy (``mrg_stp_rpt``)
+     - Four order ports and the report port (``mrg_stp_rpt``)
 
-Counts are ``W = clog2(oid_sets * 16) + 2`` bits wide (16 small, 19 large, 12 reduced) and run modulo ``2^W``, which is wider than twice the open-order slots, so the live count ``added - removed`` never wraps. A slot word is 53 bits in the small build and 58 in the large, and a report row 32 and 38 bits. The order half of a bank is held as one RAM per slot, because a commit writes one slot of a bank and the register files have no write mask. A single RAM per bank would need the other slot's youngest word at the commit. That gives 32 order RAMs, 20 report RAMs and the account table, about 30 Mbit and 12 Mbit in the large build and 4.8 Mbit in the small.
+Counts are ``W = clog2(oid_sets * 16) + 2`` bits wide (16 small, 19 large, 12 reduced) and run modulo ``2^W``, which is wider than twice the open-order slots, so the live count ``added - removed`` never wraps. A slot word is 53 bits in the small build and 58 in the large, and a report row 32 and 38 bits. The order half of a bank is held as one RAM per slot, because a commit writes one slot of a bank and the register files have no write mask. A single RAM per bank would need the other slot's youngest word at the commit. That gives 8 order RAMs, 4 report RAMs and the account table. On register files every read port has its own copy of the array, so the copies come to about 30 Mbit of order halves and 12 Mbit of report halves in the large build, and 4.8 Mbit in all in the small. In the reduced build every table is held in flops, once.
 
-The order stream reads the groups of ``iss.account`` at ``I``, and the account write is placed in ``W + 2``, so a unit with ``I >= W + 3`` sees a commit of ``W`` and one with ``I = W + 2`` does not. In ``I + 2`` each present leg reads copy ``k`` of all eight order slots and all four report rows at its instrument. A slot is live when its added count differs from its removed count, which is an equality and not a subtraction. From the row read, each unit forms a view: for every leg and every slot, whether the slot blocks the leg (live, of group ``g`` or ``g'`` when that group is nonzero, on the other side, and reached by the leg's price), and for the rows that the unit can write (leg 0 in every bank and leg ``j`` in bank ``j``) whether each slot is live, whether it holds the leg's own tag, and its added count.
+The order stream reads the groups of ``iss.account`` at ``I``, and the account write is placed in ``W + 2``, so a unit with ``I >= W + 3`` sees a commit of ``W`` and one with ``I = W + 2`` does not. In ``I + 2`` each present leg reads port ``k`` of all eight order slots and all four report rows at its instrument. A slot is live when its added count differs from its removed count, which is an equality and not a subtraction. From the row read, each unit forms a view: for every leg and every slot, whether the slot blocks the leg (live, of group ``g`` or ``g'`` when that group is nonzero, on the other side, and reached by the leg's price), and for the rows that the unit can write (leg 0 in every bank and leg ``j`` in bank ``j``) whether each slot is live, whether it holds the leg's own tag, and its added count.
 
 Every commit between the read and the check is forwarded into the view, per bank and matched by instrument. A commit writes at most one slot per bank, and the written slot is live for every younger unit, because the new reference cannot be removed by a report that the younger unit sees. Forwarding therefore sets the written slot live, takes its added count, and compares the committed leg's tag with the younger leg, all between registers and beside the late accept, which only selects the register input. The commit of ``I + 2`` is missed by the read and is kept in registers with its accept for ``I + 3``.
 
@@ -847,7 +849,7 @@ In ``I + 8`` the unit decides twice, once with the view as it stands and once wi
    * - ``I + 1``
      - Groups registered
    * - ``I + 2``
-     - ``iss_stp``: each present leg reads copy ``k`` of every order slot and report row at its instrument
+     - ``iss_stp``: each present leg reads port ``k`` of every order slot and report row at its instrument
    * - ``I + 3``
      - Live flags (count equality), blocking flags (32-bit price compare) and own-tag flags of the view. Commit of ``I + 2`` taken from registers, commit of ``I + 3`` forwarded on accept
    * - ``I + 4`` to ``I + 7``
@@ -859,9 +861,9 @@ In ``I + 8`` the unit decides twice, once with the view as it stands and once wi
 
 A single order joins the lowest ``k`` with its tag and a nonzero live count, or claims the lowest free slot of the bank with the most free slots, the highest bank on ties. Leg ``j`` of a group joins or claims in bank ``j`` only. With ``g = 0`` no leg holds a reference and no ``STP_LEVELS`` is raised, but the levels of ``g'`` still block. ``crossed`` from the lane part fails ``SELF_TRADE`` only when ``g`` or ``g'`` is nonzero.
 
-The report stream takes ``stp_rel`` in ``R + 10`` and delays it to ``R + 15``, reads the report copy of each bank with a valid amount in ``R + 15``, adds the removal of 0 to 2 to each slot in ``R + 16`` and writes all five copies at the end of ``R + 17``, so the removal is seen by orders with ``I >= R + 16`` and not by ``I = R + 15``. Each bank has the read-modify-write of ``mrg_pos_rpt``: the read misses the reports of ``R - 1`` and ``R - 2`` on its row, which are taken by amount from the row being written and the row written in the cycle before, matched one cycle early.
+The report stream takes ``stp_rel`` in ``R + 10`` and delays it to ``R + 15``, reads the report port of each bank with a valid amount in ``R + 15``, adds the removal of 0 to 2 to each slot in ``R + 16`` and writes the bank's row at the end of ``R + 17``, so the removal is seen by orders with ``I >= R + 16`` and not by ``I = R + 15``. Each bank has the read-modify-write of ``mrg_pos_rpt``: the read misses the reports of ``R - 1`` and ``R - 2`` on its row, which are taken by amount from the row being written and the row written in the cycle before, matched one cycle early.
 
-The staged read registers its request in ``T + 1`` and takes copy 3 of every order slot and report row in the first cycle ``X`` from ``T + 2`` in which no leg 3 reads at ``I + 2``. It subtracts the removed from the added counts in ``X + 1``, clears free slots and an instrument at or above the count in ``X + 2`` and presents ``stp_snap_rsp`` from registers in ``X + 3``, which is ``W``. It therefore counts commits with ``C <= W - 4`` and reports with ``R <= W - 21``.
+The staged read registers its request in ``T + 1`` and takes port 3 of every order slot and report row in the first cycle ``X`` from ``T + 2`` in which no leg 3 reads at ``I + 2``. It subtracts the removed from the added counts in ``X + 1``, clears free slots and an instrument at or above the count in ``X + 2`` and presents ``stp_snap_rsp`` from registers in ``X + 3``, which is ``W``. It therefore counts commits with ``C <= W - 4`` and reports with ``R <= W - 21``.
 
 Every stage holds at most one carry chain. After a read of the tables only the 32-bit price compare and the count equalities follow (about 1.0 ns after the read in ``I + 3``), beside two forwarding multiplexers. A forwarding stage is an instrument compare and a price compare between registers, about 1.2 ns. ``C`` holds a multiplexer, the bank write enables and the forwarding into younger units, which are compare results selected by the slot of the commit. The staged read has one ``W``-bit subtraction after its read in ``X + 1``. The longest path is the loop into ``I + 8``: the decision selected in ``C``, the bank and slot it writes, the forwarding into the unit behind it, that unit's slot choice and a ``W``-bit increment. A synthesis of the unit alone at the reduced size (64 instruments, whose tables are flops), for area and before placement, met the clock with 110 ps to spare by its estimate of the layout, on exactly that path, and estimated about 1.3 ns to spare for a build for speed. The unit has not been placed on its own.
 
@@ -926,7 +928,7 @@ A bank is valid only where an amount is nonzero, and an invalid bank is all zero
 Widths
 ^^^^^^
 
-Each reference adds 4 bits to one stored word, 12 bits per slot in all. ``stp_amt_t`` is 84 bits (per bank a valid flag, a 16-bit instrument and two 2-bit amounts). Every half is held in two copies, one per stream, for each of the 16 slots of a set, so the arrays grow by ``12 x 2 x 16`` bits per set. No word crosses a macro column, so every array keeps its macros.
+Each reference adds 4 bits to one stored word, 12 bits per slot in all. ``stp_amt_t`` is 84 bits (per bank a valid flag, a 16-bit instrument and two 2-bit amounts). Every half has a read port per stream, and on register files each port has its own copy, for each of the 16 slots of a set, so the arrays grow by ``12 x 2 x 16`` bits per set. No word crosses a macro column, so every array keeps its macros.
 
 .. list-table::
    :header-rows: 1
