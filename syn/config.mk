@@ -36,8 +36,11 @@ export PLACE_DENSITY ?= 0.50
 # macros were packed in tight columns.
 export MACRO_PLACE_HALO = 5 5
 
-# Hold is repaired to 10 ps, so that the changes after the last repair leave
-# no register pair short of hold at the fast corner
+# Setup is repaired to 40 ps and hold to 10 ps, so that routing and the
+# changes after the last repair leave no path short at either corner. Hold
+# repair keeps the setup margin, which matters on the input ports: their hold
+# buffers at the fast corner cost three times as much at the slow one.
+export SETUP_SLACK_MARGIN = 40
 export HOLD_SLACK_MARGIN = 10
 
 # Hooks
