@@ -62,7 +62,7 @@ make -j$(nproc) formal-first mutant-base mutants coverage formal lint test elab
 | `formal` | the SymbiYosys jobs of `dv/formal` (see [dv/formal/README.rst](dv/formal/README.rst)), every induction and cover at its full depth, and four bounded checks at a lower depth than at sign-off: the exposure sum to 24 of 26 cycles, with groups to 18 of 24, the share sum to 18 of 19, and the self-trade references with groups to 20 of 22. An undecided induction, an unreached cover, a time-out or a tool error fails it. |
 | `mutants` | the 138 deliberate test bugs of `dv/mutants/mutants.tsv` (34 drawn in the first two draws, 36 added for multi-leg orders, 24 for share limits, 20 for the plan bands and 24 for self-trade prevention, and the eight rows that had left the table brought back on the lines that now do their jobs), each applied to a copy of `rtl/` and run against its own test (see [dv/mutants/README.rst](dv/mutants/README.rst)) |
 
-The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synthesis, layout and equivalence of the reduced build), `gl-test` and `gl-xstart` (the small build's netlist), and `formal-signoff` (the four bounded checks that CI runs at a lower depth, at their full depth). The layout flow runs serially inside `make pnr` whatever its `-j`, and the proofs beside it run in parallel. Which tool runs each step, and how long each took, is listed in [tools/README.rst](tools/README.rst). The test plan and the cover points are described in [doc/verification.rst](doc/verification.rst).
+The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synthesis, layout and equivalence of the reduced build, then `gl-test` and `gl-xstart`), `gl-test` and `gl-xstart` on their own (the small build's netlist), and `formal-signoff` (the four bounded checks that CI runs at a lower depth, at their full depth). The layout flow runs serially inside `make pnr` whatever its `-j`, and the proofs beside it run in parallel. Which tool runs each step, and how long each took, is listed in [tools/README.rst](tools/README.rst). The test plan and the cover points are described in [doc/verification.rst](doc/verification.rst).
 
 ## Measured results
 
@@ -90,14 +90,14 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Line and branch coverage of `rtl/`, and the testbench's cover points, over every unit and top-level run under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.8% of line points (973 of 975) and 99.9% of branch points (1,045 of 1,046) in total and 149 of 149 cover points hit in the two-core CI run of `8f78be5`, `ord_rx` 100% of 31 line and 34 branch points. 99.8% of line points (838 of 840) and 99.9% of branch points (919 of 920) in total in the CI run of `5b69a4d`, every unit at least 98.6% (`luld` 100% of 25 line and 42 branch points), 120 of 120 cover points hit. On `23fe02a`, which declares the fifteen plan cover points as cover properties, `make -j7 coverage` gave the same line and branch figures and 135 of 135 cover points hit | `make coverage` |
 | Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band, and no new order, replace or leg passing its lane check beyond the plan edges in force at its arrival or in `HALTED` (or `UNKNOWN` with `PLAN_REQUIRED`), proved by k-induction at depth 14 with 38 covers reached, reserved exposure equal to the sum over open orders to a bound of 24 cycles from reset in CI and 26 at sign-off, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 18 cycles from reset in CI and 24 at sign-off (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled. Per security and side, reserved less released shares equal to the share reservations of the open entries in every cycle to 18 cycles from reset in CI and 19 at sign-off, with its cover reaching a share reject and a fill and a cancel that release shares. `make formal` passed with 22 of 22 runs in the CI runs of `368bd42`, `98340d1` and `5b69a4d`, and `make formal-signoff` with 3 of 3 on `9326df4`, which changes no formal file | `make formal`, `make formal-signoff` |
 | Mutants | every row killed or proved equivalent, at most two waived | of the 138 rows, in the two-core CI run of `8f78be5`: 116 killed, 20 proved equivalent and 2 waived (m123 and m133), none open. Of the 114 rows, in the CI run of `5b69a4d`: 98 killed by their tests and 16 proved equivalent (13 by eqy, m49, m75 and m110 by SymbiYosys on a miter of both designs), none waived and none open. Draw 6 put 20 rows on the lines of the plan bands, ten of them in `mrg_luld` | `make mutants` |
-| Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on the RTL with the fourth-beat hold (commit `2695bac`), 1,280,495 cells (130,278 registers) and 28,952 register-file macros, +45.0 ps by the synthesis estimate of the layout, worst path in `mrg_pos` from `u_rpt.snap_o` to `u_ord.head_q`. No `mrg_stp` endpoint is among the 1,000 worst endpoints with ideal clocks and unbuffered nets, the last of which is at +82.8 ps. On the self-trade RTL (`8bf841d`) 1,279,239 cells and +49.0 ps. On the plan-band RTL 1,049,431 cells and +50 ps, on the positions RTL 1,009,847 cells and +23 ps | `make synth` |
-| Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets per bank, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | not met. On the RTL with the fourth-beat hold (`2695bac`), one run with the release 1.3 settings: 658,984 cells after synthesis and 476 register-file macros, global routing failed on congestion (10,283 tracks of overflow on 6,424 gcell edges, nearly all on nets of `mrg_oid`) after 1,065 s, so no timing after routing was reported. On the self-trade RTL, two attempts: with the release 1.3 settings, 658,295 cells after synthesis and 476 register-file macros, detailed routing left 175 violations (shorts on M4 and M6) after 2,454 s, and no timing after routing was reported. With the core at 35% instead of 40% and every register kept, global routing failed on congestion. On the plan-band RTL (`597c6fb`) 472,312 cells, every net routed, 0 violations, setup slack +79.2 ps (slow) and +1,016.5 ps (fast), hold slack +27.9 ps and +14.7 ps | `make pnr-layout` |
-| Equivalence of the routed reduced build with its RTL | every proof passes | not met. On the RTL with the fourth-beat hold (`2695bac`), eighteen of the nineteen unit modules (`mrg_ord_rx` in 1 s, the longest `mrg_cfg` in 205 s) and the top level were proved against the RTL at `CFG_PNR`, and the proof of `mrg_stp` again gave no answer, in 3,136 s. On the self-trade RTL, eighteen were proved in each of two syntheses (`mrg_vol_var` in 134 s, the longest `mrg_pos` in 221 s), and the top level in 4 s, but the proof of `mrg_stp` gave no answer in 3,222 s, because no relation was found between its registers, many of which synthesis had merged with equal copies. With the registers kept it was stopped after 1,920 s with no answer. No routed netlist of this RTL exists to prove, see the layout row | `make pnr` |
+| Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on commit `7828739`, 1,280,660 cells (130,280 registers) and 28,952 register-file macros, +41.0 ps by the synthesis estimate of the layout, worst path in `mrg_pos` from `u_ord.security_q` to `u_ord.forward_sum_q`. With ideal clocks and unbuffered nets the worst endpoint is at -331.8 ps. On the RTL with the fourth-beat hold (`2695bac`) 1,280,495 cells and +45.0 ps, on the self-trade RTL (`8bf841d`) 1,279,239 cells and +49.0 ps | `make synth` |
+| Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets per bank, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | met on commit `7828739`, in one run of `make pnr` from a clean clone: 660,367 cells after synthesis and 476 register-file macros, 867,161 cells after layout, 827,690 of 827,690 nets routed, 0 router violations, setup slack +54.45 ps (slow) and +1,055.47 ps (fast), hold slack +35.29 ps and +13.37 ps. The margin on paths from input ports is small, see the known issues | `make pnr` |
+| Equivalence of the routed reduced build with its RTL | every proof passes | met on commit `7828739` in the same run: the routed netlist against the synthesized one in 22 s, the nineteen unit modules against their RTL at `CFG_PNR` (the longest `mrg_vol_var` 65 s, `mrg_cfg` 52 s, `mrg_exec` 47 s, `mrg_expo` 45 s and `mrg_stp` 43 s) and the top level in 4 s | `make pnr` |
 | CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within 100 minutes on 2 cores | 80.5 minutes on 2 cores (`taskset -c 0,1`) with nothing else on the machine, on commit `8f78be5` with the fourth-beat hold of the order lane (159 CPU-minutes), passing with `221 passed, 0 failed`, `formal: 30 passed, 0 failed`, 138 mutant rows (116 killed, 20 proved, 2 waived), 99.8% line and 99.9% branch points and 149 of 149 cover points; 94.7 minutes on 2 cores (`taskset -c 0,1`) with nothing else on the machine, on commit `a364afa` with self-trade prevention and the cuts to coverage, simulator threads and proved mutant rows (187 CPU-minutes), passing with `219 passed, 0 failed`, `formal: 30 passed, 0 failed`, 138 mutant rows (116 killed, 20 proved, 2 waived), 99.8% line and 99.9% branch points and 149 of 149 cover points; 45.8 minutes on 8 cores with nothing else on the machine, on commit `163ae71` with self-trade prevention (354 CPU-minutes), passing with `214 passed, 0 failed`; 36.9 minutes on 8 cores with nothing else on the machine, on commit `5b69a4d` (284 CPU-minutes), passing with `184 passed, 0 failed`, and 41.8 minutes on `98340d1`. On 2 cores (`taskset -c 0,1`) with nothing else on the machine, 95.7 minutes on commit `96c35e3`, which marks release 1.3 (190 CPU-minutes), passing with the same counts (see [tools/README.rst](tools/README.rst)) | `.ci/run` |
-| Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on the RTL with the fourth-beat hold (`2695bac`) and on the self-trade RTL (`8bf841d`). On the netlist of an earlier multi-leg commit, the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make gl-test` |
-| Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on the RTL with the fourth-beat hold (`2695bac`) and on the self-trade RTL (`8bf841d`), the small build's netlist: no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles, `STATUS` reads initialization done. The reduced build's synthesized netlist was ready after 67 cycles on both. No routed netlist of either RTL was made | `make gl-xstart` |
+| Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on commit `7828739` in the same run. On the netlist of an earlier multi-leg commit, the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make pnr`, `make gl-test` |
+| Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on commit `7828739`: the small build's netlist in the same run, with no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles and `STATUS` reading initialization done. The reduced build's synthesized and routed netlists were each ready after 67 cycles (`GL_BUILD=pnr`) | `make pnr`, `make gl-xstart` |
 
-The layout, its timing and the equivalence proofs run on the reduced build `mrg_pnr` (configuration `CFG_PNR`), because the small and large builds exceed the size the layout flow handles, and the 128x64 register file, which only they use, left M4 end-to-end spacing violations at the router. The reduced build keeps every unit and every pipeline of the design at one lane each, and the sign-off rules allow reduced sizes past 40,000 cells. The routed netlist is proved equal to the RTL unit by unit: each unit of `mrg_top` (the volatility unit as its four parts) is kept as its own module in synthesis and proved against its RTL at `CFG_PNR`, the top level is proved with the units as boxes, and the routed netlist is proved against the synthesized one register by register. The commands and settings of each step are in [tools/README.rst](tools/README.rst).
+The layout, its timing and the equivalence proofs run on the reduced build `mrg_pnr` (configuration `CFG_PNR`), because the small and large builds exceed the size the layout flow handles, and the 128x64 register file, which only they use, left M4 end-to-end spacing violations at the router. The reduced build keeps every unit and every pipeline of the design at one lane each, and the sign-off rules allow reduced sizes past 40,000 cells. The routed netlist is proved equal to the RTL unit by unit: each unit of `mrg_top` (the volatility unit as its four parts) is kept as its own module in synthesis and proved against its RTL at `CFG_PNR`, the top level is proved with the units as boxes, and the routed netlist is proved against the synthesized one register by register. The floorplan gives every register file a halo of 5 um, and the timing repair aims at 40 ps of setup and 10 ps of hold slack (`syn/config.mk`). The commands and settings of each step are in [tools/README.rst](tools/README.rst).
 
 ## Release status
 
@@ -109,17 +109,17 @@ Release 1.2 adds positions across venues to release 1.1: the security of every i
 
 Release 1.3 adds limit-up and limit-down bands tied to auction state to release 1.2: the status message on the market-data lanes with every malformed case dropped and counted, the states `NONE`, `CONTINUOUS`, `AUCTION` and `HALTED` and `UNKNOWN` after initialization, the published edges taken as they are, the auction collar computed bit for bit from per-class fractions and re-collared by the sweep after a class commit, the instrument's `PLAN_REQUIRED` flag, the reasons `HALTED`, `LIMIT_UP` and `LIMIT_DOWN` for every new order, replace and leg with `PRICE_BAND` still checked in every state, the auction gap in the volatility state, the new registers and counters, and the unit `mrg_luld`. The pass latency is that of release 1.1. The review of the feature is rows 30 to 34 of [doc/design_review.rst](doc/design_review.rst). The whole CI run passed in a fresh clone on commit `5b69a4d`. The later commits change documents, and declare the plan cover points as cover properties, after which `make coverage` passed again on `23fe02a`. The release is marked on the commit that records these results (`v1.3` where tags are kept). Two items of its closure are not met, and both are in the known issues: the proof of `mrg_vol_var` in `make pnr` gave no answer within its limit, and the whole CI run was timed on 8 cores only, not pinned to two cores.
 
-Release 1.4 adds self-trade prevention across accounts to release 1.3: a group and a previous group per account, the level table of eight slots per instrument in four banks of two with its join and claim rules, references held by every open order, pending replace and leg and removed by the execution reports, the reasons `SELF_TRADE` and `STP_LEVELS` for every new order, replace and leg, legs of one group crossing each other, the staged level read, the new registers and counters, and the unit `mrg_stp`. The pass latency is that of release 1.1. The review of the feature is rows 35 to 38 of [doc/design_review.rst](doc/design_review.rst). The whole CI run passed in a fresh clone on commit `a364afa`, pinned to two cores, in 94.7 minutes. `make synth`, `make gl-test` and `make gl-xstart` passed on its RTL. The release is marked on the commit that records these results (`v1.4` where tags are kept), with two items of its closure not met, both in the known issues: the layout of the reduced build missed its target in two attempts, and the proof of `mrg_stp` against its netlist gave no answer.
+Release 1.4 adds self-trade prevention across accounts to release 1.3: a group and a previous group per account, the level table of eight slots per instrument in four banks of two with its join and claim rules, references held by every open order, pending replace and leg and removed by the execution reports, the reasons `SELF_TRADE` and `STP_LEVELS` for every new order, replace and leg, legs of one group crossing each other, the staged level read, the new registers and counters, and the unit `mrg_stp`. The pass latency is that of release 1.1. The review of the feature is rows 35 to 38 of [doc/design_review.rst](doc/design_review.rst). The whole CI run passed in a fresh clone on commit `a364afa`, pinned to two cores, in 94.7 minutes. `make synth`, `make gl-test` and `make gl-xstart` passed on its RTL. The release is marked on the commit that records these results (`v1.4` where tags are kept), with two items of its closure not met: the layout of the reduced build missed its target in two attempts, and the proof of `mrg_stp` against its netlist gave no answer. Both were met later on commit `7828739` (see the layout and equivalence rows), which holds the read ports of one array in one RAM wrapper, checks the market-data price beat from its captured fields, and widens the halos and repair margins of the layout.
 
 ## Known issues
 
 Each line is a failing check, a missed target, a step not yet run or a weakness found by a test, a review or by reading, with its reason. None of them fails CI.
 
-- The layout of the reduced build with self-trade prevention misses its target. On the RTL with the fourth-beat hold (`2695bac`), one run with the release 1.3 settings failed at global routing on congestion, 10,283 tracks of overflow on 6,424 gcell edges, the congested gcells nearly all on nets of `mrg_oid` (`make pnr-layout`), so no routed netlist, no timing after routing, no proof of the layout and no start from x on a routed netlist exist for this RTL. The self-trade RTL missed in two attempts. With the release 1.3 settings, detailed routing left 175 violations, shorts on M4 and M6 in and beside `mrg_oid`, so the final report stopped and no timing after routing exists. With the core utilization lowered from 40% to 35% and every register kept for the equivalence check, global routing failed on congestion. The best figure is the first attempt's 175 violations (see [tools/README.rst](tools/README.rst)). The reduced build has 658,295 cells after synthesis, against 472,312 on the plan-band RTL (`597c6fb`). No routed netlist of this RTL exists, so neither its proof against the synthesized netlist nor `make gl-xstart` on it was run.
+- The layout of the reduced build meets its target with little room on paths from input ports. Hold repair at the fast corner puts chains of buffers on the inputs, and these cost about three times as much delay at the slow corner, so the latest paths after routing start at a port (`s_axil_wvalid` to `wready_q` of `mrg_cfg` at +54.45 ps on `7828739`). Without the setup margin of 40 ps, commit `1a36acb` missed by 42.14 ps at the slow corner, from `ord_in_tvalid` to `ready_q` of the order lane (`make pnr`). With halos of 8 um, commit `076e203` missed by 82.41 ps from `md_in_tdata` to `bad_q` of the market-data lane, a compare that now reads captured fields, and by 2.35 ps of hold at the fast corner (`make pnr-layout`). With halos of 2 um its global routing failed on congestion in the nets of `mrg_oid` (10,283 tracks of overflow, `make pnr`). `make pnr` was run once on the final settings and RTL, on 8 cores. A run with another core count or another build of the router may place differently and miss, see [tools/README.rst](tools/README.rst).
 - The self-trade properties (no two live levels of one group on one instrument cross, and every slot's live count equals the references held by the open entries) are checked formally only as bounded checks at small sizes: `mrg_stp` alone to 20 cycles from reset (`stp.level_bmc`), and `mrg_oid`, the leg table and `mrg_stp` together to 22 cycles with single orders (`stp.bmc`) and with two-leg groups (`stp.groups`). Neither depth reaches a removal written to the level table, which lands at the end of step 24. The warm tasks (`stp.level_warm`, 15 cycles) start `mrg_stp` alone from any level table that equals the wrapper's pool of references and meets the properties, with empty pipelines, and so reach landed removals, removals one and two cycles apart on one slot and a commit meeting a removal. They caught a planted fault that drops the forwarding of removals. That start state rests on assumptions (no tag live twice in one bank, a nonzero group in every live slot) that are argued from the join and claim rules and not proved, and it says nothing about states with work in flight. With groups, CI checks to 20 cycles (`stp.groups_ci`) and `make formal-signoff` to 22. The induction of the level job (`stp.level_prove`, outside `make formal`) ended with a counterexample after 24 minutes, and the lemmas that it needs are not written (see [dv/formal/README.rst](dv/formal/README.rst)).
 - Mutants m123 (the write decode of the level snapshot registers in `mrg_cfg`) and m133 (the default bank and slot of a leg that holds no reference in `mrg_stp_ord`) survive their tests and rest on written reasons in `dv/mutants/waivers.tsv`, the two waivers that the rules allow. Their eqy jobs did not finish (m123 proved 3,125 of 6,235 parts before it was stopped, m133 gave no answer in 16 minutes), see [dv/mutants/README.rst](dv/mutants/README.rst).
 - The leg record's order word grows by the level of each leg (to 480, 504 and 440 bits in the small, large and reduced builds), one more column of register-file macros in every build (64, 512 and 10 macros for the order half).
-- The equivalence proof of `mrg_vol_var` gave no answer twice on the routed reduced build of commit `597c6fb` (3,591 s and 2,520 s), where it had taken 145 s on `816fdd1`. Since the unit takes only the state fields that it reads, it was proved in 128 s and, with self-trade prevention, in 134 s in each of two syntheses of the reduced build. No routed netlist has been proved since `816fdd1`. Synthesis built different arithmetic gates from the same RTL in each of three runs compared (see [tools/README.rst](tools/README.rst)), and whether those gates or the carried fields stalled the earlier proof is not known.
+- The equivalence proof of `mrg_vol_var` gave no answer twice on the routed reduced build of commit `597c6fb` (3,591 s and 2,520 s), where it had taken 145 s on `816fdd1`. Since the unit takes only the state fields that it reads, it was proved in 128 s to 141 s in four syntheses, and in 65 s on `7828739`. Synthesis built different arithmetic gates from the same RTL in each of three runs compared (see [tools/README.rst](tools/README.rst)), and whether those gates or the carried fields stalled the earlier proof is not known.
 - The band proof starts at the plan table's write port. The status decode, the status table and the collar arithmetic of `mrg_luld` are checked in simulation only (`tb_mrg_luld` against a 64-bit reference, and every top-level outcome against the model), not formally. The proof of mutant m110 holds both designs with two instruments, takes the status table's read word in a cycle without a read as one unknown shared by both designs, and does not prove that the table size is irrelevant (see [dv/mutants/README.rst](dv/mutants/README.rst)).
 - In the large build each lane's `mrg_collar` has its own copy of the plan cover properties, and the coverage report counts every copy. Whether lanes 1 to 3 reach every plan state is decided by the traffic of the tests, not required by them.
 - The product `P * f` in `mrg_luld` is now formed as four partial products in `U + 2` and summed in `U + 3`. `make synth-luld` (the unit alone at the large build's size) gave +135.5 ps by the estimate of the layout, with the worst path now in the fraction stage `U + 1`, and -19.1 ps with ideal clocks at the worst product endpoint, against -100.7 ps before the change (that figure is no margin, because synthesis trades spare slack for area). The full `make synth` of the self-trade RTL met the clock by +49.0 ps by the estimate, with no `mrg_luld` endpoint among its 1,000 worst endpoints with ideal clocks, the last of which is at +95.9 ps.
@@ -136,12 +136,13 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 - The proof of mutant m13 rests on the merge's own outputs. That `mrg_oid` takes a merged report only together with its valid flag is read from the RTL, not proved. The proofs of m08, m23, m38, m46 and m49 likewise assume what their neighbours do, read from the RTL and not proved: for m08 and m38 that the leg, open-order, throttle and exposure units and the counters act on an issue record only with its valid flag, for m23 that `mrg_vol` takes the class only in the cycle after a class read, for m46 that `mrg_oid` reads the free-list head only at a group commit, and for m49 that no new order or replace reaches `mrg_oid` with a zero quantity, which `mrg_ord_rx` does not assert (see [dv/mutants/README.rst](dv/mutants/README.rst)).
 - The proof of mutant m75 holds the small build's report path with one lane, so the large build's four-lane receiver and merge are not part of it. The proof of m49 took 489 s of its 1,500 s limit on one quiet core, so on a busy machine it may run out of time, which fails `make mutants`.
 - The first draw's rows m17 to m20 left the table before any run, and the files that draw read were never committed, so the lines of m18 and m19 were taken from their line numbers when they came back as m99 and m100. The other line that m19 may have meant, the default arm of the report-type case in `mrg_oid_pkg.sv`, survives `tb_mrg_oid` when mutated the same way. It looks unreachable at the top level, because the report receiver refuses unknown report types, but it is not in the mutant table and has no proof.
-- `make synth` on the full large build meets the clock by the synthesis estimate (+45.0 ps on the RTL with the fourth-beat hold), not after layout. The small and large builds cannot be laid out with this router, because the 128x64 register file leaves M4 end-to-end spacing violations, so the layout runs on the reduced build.
-- A proof of the whole reduced build against its RTL did not finish within its one-hour limit, so the routed netlist is proved unit by unit, with `mrg_vol` as its four parts. On the multi-leg RTL the proof of `mrg_exec` took 1,276 to 2,473 s of its one-hour limit (1 to 27 s on release 1.0), and on the positions RTL the proof of `mrg_pos` took 1,786 s under a load average of 13 to 70, so on a busier machine either may time out, which fails `make pnr`. The proof of `mrg_pos` took 320 s in a run of `make pnr` on a machine with little other load. The proof of the top level turns off the check for glitches on the internal reset, which comes straight from the last flop of the reset synchronizer.
-- The proof of `mrg_stp` against its synthesized netlist gave no answer in 3,222 s of its hour: no relation was found between its registers, and the checker named registers that synthesis had merged with equal ones. Which registers of the unit these are was not traced. A second synthesis that keeps every register paired by name with the RTL did not help within 1,920 s, when the proof was stopped to free the machine for the two-core CI run. On the RTL with the fourth-beat hold, whose `mrg_stp` is unchanged, the proof again gave no answer within its hour (3,136 s, 96,988 registers without a partner). The unit is checked against its specification in simulation and by the bounded formal tasks only.
+- `make synth` on the full large build meets the clock by the synthesis estimate (+41.0 ps on `7828739`), not after layout. The small and large builds cannot be laid out with this router, because the 128x64 register file leaves M4 end-to-end spacing violations, so the layout runs on the reduced build.
+- A proof of the whole reduced build against its RTL did not finish within its one-hour limit, so the routed netlist is proved unit by unit, with `mrg_vol` as its four parts. On the multi-leg RTL the proof of `mrg_exec` took 1,276 to 2,473 s of its one-hour limit (1 to 27 s on release 1.0), and on the positions RTL the proof of `mrg_pos` took 1,786 s under a load average of 13 to 70, so on a busier machine either may time out, which fails `make pnr`. The proof of `mrg_pos` took 320 s in a run of `make pnr` on a machine with little other load. On `7828739` every unit proof took 65 s or less in `make pnr`. The proof of the top level turns off the check for glitches on the internal reset, which comes straight from the last flop of the reset synchronizer.
 - At gate level only the small build's netlist is simulated, with `smoke` in `make gl-test` and the multi-leg tests run by hand with `GL_TEST`. The share tests have not been run at gate level, and the large build's netlist is not simulated.
 - The random multi-leg tests never put a runt or a wrong `tkeep` inside a group. Runts and short messages are sent right after groups (`legs_pacing`) and in broken sequences, but not as a middle leg.
 - A runt's `tlast` that the lane holds counts its pass latency of 20 cycles from the end of the hold, which the specification defines as its arrival cycle, because a runt cannot be known before its `tlast` is taken. Counted from the beat's transfer at the port, such a reject leaves 21 to `19 + 4k` cycles later, where `k` is the outcomes of the lane's previous unit: 21 to 23 after a single message (`malformed`) and up to 35 after a four-leg group (`legs_pacing`). The same holds for the `tlast` of a message longer than four beats that was part way in when a leg timeout expired. Four-beat messages are never held.
 - No top-level test sends a message longer than four beats that is part way in when a leg timeout expires, so the hold of its `tlast` that the specification states is followed by the testbench's prediction of `ord_in_tready` but never exercised, and its latency of 21 to `19 + 4k` cycles from the transfer is not measured. The directed timeout tests send the next message's first beat after the expiry. A count of such held beats, added to a copy of the testbench, found none in the tests `random` (seeds 1 to 5 and the large build), `legs_random` (seeds 1 and 2 and the large build), `luld_random`, `pos_random` and `stp_random` (seed 1 each), `malformed`, `legs_pacing` and `backpressure`. A four-beat message part way in at an expiry, which waits before its fourth beat, is reached by `legs_random` and `legs_timeout_backpressure`.
 - The open-order table needs 379 to 386 bits per slot, about 117 Mbit of register-file macros in the large build against the architecture's estimate of about 80 Mbit.
+- The report stream of `mrg_expo` still keeps two copies of its released totals, one per reader, in the pattern that stalled the proof of `mrg_stp` until its copies became read ports of one array. Its proof passes (45 s on `7828739`).
+- `tb_mrg_ram_check` counts at most one check and one collision a cycle whatever the number of read ports, so the counts that the library test prints for the five-port RAM are not per port.
 - With every register started from random values, outputs can be high at the first clock edge while `rst_n` is low, because no reset edge reaches a register whose reset net starts low. The testbench skips its reset check on that first edge only.
