@@ -87,13 +87,13 @@ The sign-off targets run outside CI: `synth` (the full large build), `pnr` (synt
 | Sigma against double precision after warm-up | within 1% or one tick, across auctions as well | worst case 0.4% of the allowance over 2,773 trades without statuses. With auctions, halts, late prints and reopenings, worst case 0.4% of the allowance over the trades after a reopening (772 on the small build, 1,033 on the large and 48,494 in a series from the model), and every print in a gap left the variance unchanged | `make test` (`vol_numpy`) |
 | Floor square root | r^2 <= x < (r+1)^2 | 22,291 values, boundary sweep and random, none outside | `make test` (`tb_mrg_band_sqrt`, `vol_numpy`) |
 | Open-order table fill | committed count with random IDs, no set-full reject | 8,192 random IDs, no `TABLE_FULL` | `make test` (`tb_mrg_oid`) |
-| Line and branch coverage of `rtl/`, and the testbench's cover points, over every unit and top-level run under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.8% of line points (973 of 975) and 99.9% of branch points (1,045 of 1,046) in total and 149 of 149 cover points hit in the two-core CI run of `8f78be5`, `ord_rx` 100% of 31 line and 34 branch points. 99.8% of line points (838 of 840) and 99.9% of branch points (919 of 920) in total in the CI run of `5b69a4d`, every unit at least 98.6% (`luld` 100% of 25 line and 42 branch points), 120 of 120 cover points hit. On `23fe02a`, which declares the fifteen plan cover points as cover properties, `make -j7 coverage` gave the same line and branch figures and 135 of 135 cover points hit | `make coverage` |
-| Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band, and no new order, replace or leg passing its lane check beyond the plan edges in force at its arrival or in `HALTED` (or `UNKNOWN` with `PLAN_REQUIRED`), proved by k-induction at depth 14 with 38 covers reached, reserved exposure equal to the sum over open orders to a bound of 24 cycles from reset in CI and 26 at sign-off, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 18 cycles from reset in CI and 24 at sign-off (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled. Per security and side, reserved less released shares equal to the share reservations of the open entries in every cycle to 18 cycles from reset in CI and 19 at sign-off, with its cover reaching a share reject and a fill and a cancel that release shares. `make formal` passed with 22 of 22 runs in the CI runs of `368bd42`, `98340d1` and `5b69a4d`, and `make formal-signoff` with 3 of 3 on `9326df4`, which changes no formal file | `make formal`, `make formal-signoff` |
-| Mutants | every row killed or proved equivalent, at most two waived | of the 138 rows, in the two-core CI run of `8f78be5`: 116 killed, 20 proved equivalent and 2 waived (m123 and m133), none open. Of the 114 rows, in the CI run of `5b69a4d`: 98 killed by their tests and 16 proved equivalent (13 by eqy, m49, m75 and m110 by SymbiYosys on a miter of both designs), none waived and none open. Draw 6 put 20 rows on the lines of the plan bands, ten of them in `mrg_luld` | `make mutants` |
+| Line and branch coverage of `rtl/`, and the testbench's cover points, over every unit and top-level run under Verilator | at least 90% of line and of branch points in each unit and in total, every cover point hit | 99.8% of line points (977 of 979) and 99.9% of branch points (1,049 of 1,050) in total and 149 of 149 cover points hit in the two-core CI run of `ccc9552`, the library 100% of 14 line and 22 branch points. 99.8% of line points (973 of 975) and 99.9% of branch points (1,045 of 1,046) in total and 149 of 149 cover points hit in the two-core CI run of `8f78be5`, `ord_rx` 100% of 31 line and 34 branch points. 99.8% of line points (838 of 840) and 99.9% of branch points (919 of 920) in total in the CI run of `5b69a4d`, every unit at least 98.6% (`luld` 100% of 25 line and 42 branch points), 120 of 120 cover points hit. On `23fe02a`, which declares the fifteen plan cover points as cover properties, `make -j7 coverage` gave the same line and branch figures and 135 of 135 cover points hit | `make coverage` |
+| Formal proofs at small sizes | ordering, exposure and band properties proved | serializer order (two lanes, depth 24) and egress proved by k-induction, no accepted order outside its committed band, and no new order, replace or leg passing its lane check beyond the plan edges in force at its arrival or in `HALTED` (or `UNKNOWN` with `PLAN_REQUIRED`), proved by k-induction at depth 14 with 38 covers reached, reserved exposure equal to the sum over open orders to a bound of 24 cycles from reset in CI and 26 at sign-off, every cover reached, including a whole order lifecycle with a second order on the account in cycle 29. With two-leg groups, the ordering properties to a bound of 29 cycles and the exposure sum to 18 cycles from reset in CI and 24 at sign-off (its invariants in every cycle to 18), and covers of accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled. Per security and side, reserved less released shares equal to the share reservations of the open entries in every cycle to 18 cycles from reset in CI and 19 at sign-off, with its cover reaching a share reject and a fill and a cancel that release shares. `make formal` passed with 30 of 30 runs in the two-core CI run of `ccc9552`, with 22 of 22 runs in the CI runs of `368bd42`, `98340d1` and `5b69a4d`, and `make formal-signoff` with 3 of 3 on `9326df4`, which changes no formal file | `make formal`, `make formal-signoff` |
+| Mutants | every row killed or proved equivalent, at most two waived | of the 138 rows, in the two-core CI runs of `ccc9552` and of `8f78be5`: 116 killed, 20 proved equivalent and 2 waived (m123 and m133), none open. Of the 114 rows, in the CI run of `5b69a4d`: 98 killed by their tests and 16 proved equivalent (13 by eqy, m49, m75 and m110 by SymbiYosys on a miter of both designs), none waived and none open. Draw 6 put 20 rows on the lines of the plan bands, ten of them in `mrg_luld` | `make mutants` |
 | Full-size synthesis of the large build `mrg_large` at the slow corner | no negative slack | on commit `7828739`, 1,280,660 cells (130,280 registers) and 28,952 register-file macros, +41.0 ps by the synthesis estimate of the layout, worst path in `mrg_pos` from `u_ord.security_q` to `u_ord.forward_sum_q`. With ideal clocks and unbuffered nets the worst endpoint is at -331.8 ps. On the RTL with the fourth-beat hold (`2695bac`) 1,280,495 cells and +45.0 ps, on the self-trade RTL (`8bf841d`) 1,279,239 cells and +49.0 ps | `make synth` |
 | Layout of the reduced build `mrg_pnr` (one lane each, 64 instruments, 16 accounts, 64 open-order sets per bank, 16 leg records, 16 securities) at 390.625 MHz | every net routed, no router violation, no negative setup or hold slack at the slow and fast corners | met on commit `7828739`, in one run of `make pnr` from a clean clone: 660,367 cells after synthesis and 476 register-file macros, 867,161 cells after layout, 827,690 of 827,690 nets routed, 0 router violations, setup slack +54.45 ps (slow) and +1,055.47 ps (fast), hold slack +35.29 ps and +13.37 ps. The margin on paths from input ports is small, see the known issues | `make pnr` |
 | Equivalence of the routed reduced build with its RTL | every proof passes | met on commit `7828739` in the same run: the routed netlist against the synthesized one in 22 s, the nineteen unit modules against their RTL at `CFG_PNR` (the longest `mrg_vol_var` 65 s, `mrg_cfg` 52 s, `mrg_exec` 47 s, `mrg_expo` 45 s and `mrg_stp` 43 s) and the top level in 4 s | `make pnr` |
-| CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within 100 minutes on 2 cores | 80.5 minutes on 2 cores (`taskset -c 0,1`) with nothing else on the machine, on commit `8f78be5` with the fourth-beat hold of the order lane (159 CPU-minutes), passing with `221 passed, 0 failed`, `formal: 30 passed, 0 failed`, 138 mutant rows (116 killed, 20 proved, 2 waived), 99.8% line and 99.9% branch points and 149 of 149 cover points; 94.7 minutes on 2 cores (`taskset -c 0,1`) with nothing else on the machine, on commit `a364afa` with self-trade prevention and the cuts to coverage, simulator threads and proved mutant rows (187 CPU-minutes), passing with `219 passed, 0 failed`, `formal: 30 passed, 0 failed`, 138 mutant rows (116 killed, 20 proved, 2 waived), 99.8% line and 99.9% branch points and 149 of 149 cover points; 45.8 minutes on 8 cores with nothing else on the machine, on commit `163ae71` with self-trade prevention (354 CPU-minutes), passing with `214 passed, 0 failed`; 36.9 minutes on 8 cores with nothing else on the machine, on commit `5b69a4d` (284 CPU-minutes), passing with `184 passed, 0 failed`, and 41.8 minutes on `98340d1`. On 2 cores (`taskset -c 0,1`) with nothing else on the machine, 95.7 minutes on commit `96c35e3`, which marks release 1.3 (190 CPU-minutes), passing with the same counts (see [tools/README.rst](tools/README.rst)) | `.ci/run` |
+| CI run time, `.ci/run` in a fresh clone with an empty `HOME` | half an hour on 8 cores, and within 100 minutes on 2 cores | not met on 2 cores by the last run: 147.6 minutes on 2 cores (`taskset -c 0,1`) with nothing else on the machine, on commit `ccc9552` with the RAM wrapper's read ports and the layout settings (291 CPU-minutes), passing with `221 passed, 0 failed`, `formal: 30 passed, 0 failed`, 138 mutant rows (116 killed, 20 proved, 2 waived), 99.8% line and 99.9% branch points and 149 of 149 cover points, see the known issues; 80.5 minutes on 2 cores (`taskset -c 0,1`) with nothing else on the machine, on commit `8f78be5` with the fourth-beat hold of the order lane (159 CPU-minutes), passing with `221 passed, 0 failed`, `formal: 30 passed, 0 failed`, 138 mutant rows (116 killed, 20 proved, 2 waived), 99.8% line and 99.9% branch points and 149 of 149 cover points; 94.7 minutes on 2 cores (`taskset -c 0,1`) with nothing else on the machine, on commit `a364afa` with self-trade prevention and the cuts to coverage, simulator threads and proved mutant rows (187 CPU-minutes), passing with `219 passed, 0 failed`, `formal: 30 passed, 0 failed`, 138 mutant rows (116 killed, 20 proved, 2 waived), 99.8% line and 99.9% branch points and 149 of 149 cover points; 45.8 minutes on 8 cores with nothing else on the machine, on commit `163ae71` with self-trade prevention (354 CPU-minutes), passing with `214 passed, 0 failed`; 36.9 minutes on 8 cores with nothing else on the machine, on commit `5b69a4d` (284 CPU-minutes), passing with `184 passed, 0 failed`, and 41.8 minutes on `98340d1`. On 2 cores (`taskset -c 0,1`) with nothing else on the machine, 95.7 minutes on commit `96c35e3`, which marks release 1.3 (190 CPU-minutes), passing with the same counts (see [tools/README.rst](tools/README.rst)) | `.ci/run` |
 | Gate-level test of the small build's netlist | passes, scored by the model | `smoke`, 303 of 303 outputs matched, on commit `7828739` in the same run. On the netlist of an earlier multi-leg commit, the thirteen multi-leg tests of the small build passed as well, `legs_random` with 10,000 of 10,000 outputs matched | `make pnr`, `make gl-test` |
 | Netlist started from unknown values | every control output known from the first clock in reset, initialization done | on commit `7828739`: the small build's netlist in the same run, with no unknown `tvalid`, `tready`, `tlast`, AXI4-Lite valid or ready, every ingress ready after 2,051 cycles and `STATUS` reading initialization done. The reduced build's synthesized and routed netlists were each ready after 67 cycles (`GL_BUILD=pnr`) | `make pnr`, `make gl-xstart` |
 
@@ -130,7 +130,7 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 - In the top-level tests the design answered `SEC_READ` at `W = T + 5`, `T + 6` or `T + 7` (461, 3 and 7 reads in the CI run of commit `368bd42`), so the upper end of the bound `T + 5 <= W <= T + 10` is met only in `tb_mrg_cfg`, which checks a response at every delay from five to ten cycles.
 - The serializer order is proved unbounded with two lanes. A four-lane induction at depth 24 ran out of its 15-minute limit in its base case (step 15 of 24), so four lanes are reached by a cover task only.
 - Multi-leg groups are checked formally only to a bound, with two-leg groups at the jobs' small sizes. The ordering properties hold with groups to 29 cycles from reset (`make formal-dec.groups`), which reaches the second-leg push of the earliest groups only, and the group induction (`make formal-dec.group_prove`) was not decided: at depth 8 its base case passed and its induction step was stopped after 22 minutes, and it still needs a lemma on the serializer queue. The exposure sum holds with groups to 24 cycles from reset (`make formal-expo.groups`, part of `make formal-signoff`, with 18 cycles in `make formal`) and its invariants in every cycle to 18 (`make formal-expo.groups_invariants`). At 24 cycles no quiescent cycle follows a report that releases from a group with nonzero amounts, so the released totals that such reports write are checked in simulation only. The 26-cycle check with groups gave no answer in 34 minutes. The covers of both jobs reach accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled.
-- The CI run misses its time target on 8 cores in two attempts. The first attempt ordered the goals, moved the test tasks out of line and compiled the coverage models' cold code at `-O0`. The second ran three bounded formal checks at a lower depth in CI with their full depths in `make formal-signoff`, gave one coverage model behavioural RAMs, compiled the simulator's run-time library once for all coverage models and the unit models at `-O1`. The best figure is 36.9 minutes on 8 cores against the aim of half an hour, with 284 CPU-minutes in all, on commit `5b69a4d` with nothing else on the machine, after 41.8 minutes with 306 CPU-minutes on `98340d1` and 42.5 minutes with 320 CPU-minutes on `368bd42`. The critical path on 8 cores is the two top-level coverage models, which took 1,359 s and 1,396 s to build on `5b69a4d`, and then the top-level runs on them. On two cores (`taskset -c 0,1`) with nothing else on the machine, the run of `96c35e3`, which marks release 1.3, passed in 95.7 minutes with 190 CPU-minutes, within the 100 minutes asked of two cores but with less than five minutes to spare, so every check that a later feature adds to CI must come with a cut elsewhere. The mutants ended 38 minutes in and the coverage report 72 minutes in, and the large-build tests ran last. The CPU time of an 8-core run does not bound a two-core run, whose jobs contend less for memory and caches. The mutant proofs and the double run of every test, once in the simulator and once in its coverage model, are the parts left to cut. With self-trade prevention the run grew to 45.8 minutes and 354 CPU-minutes on 8 cores (`163ae71`). CI was then cut: coverage runs only the large build's top-level tests and three unit tests (four models instead of 24), every test of the simulator runs on one thread, a proved mutant row runs only the first seed of its test, and the self-trade group task runs to 20 cycles in CI. The two-core run of `a364afa` then passed in 94.7 minutes (187 CPU-minutes), within the 100 minutes but again with about five minutes to spare, so the next feature must come with a further cut. The 8-core run of that commit was not taken. With the fourth-beat hold and `legs_next_latency` on both builds, the two-core run of `8f78be5` passed in 80.5 minutes (159 CPU-minutes) with nothing else on the machine. Why it took 14 minutes less than the run of `a364afa`, with two more tests, was not analysed, so the margin it shows is not counted on.
+- The CI run misses its time target on 8 cores in two attempts. The first attempt ordered the goals, moved the test tasks out of line and compiled the coverage models' cold code at `-O0`. The second ran three bounded formal checks at a lower depth in CI with their full depths in `make formal-signoff`, gave one coverage model behavioural RAMs, compiled the simulator's run-time library once for all coverage models and the unit models at `-O1`. The best figure is 36.9 minutes on 8 cores against the aim of half an hour, with 284 CPU-minutes in all, on commit `5b69a4d` with nothing else on the machine, after 41.8 minutes with 306 CPU-minutes on `98340d1` and 42.5 minutes with 320 CPU-minutes on `368bd42`. The critical path on 8 cores is the two top-level coverage models, which took 1,359 s and 1,396 s to build on `5b69a4d`, and then the top-level runs on them. On two cores (`taskset -c 0,1`) with nothing else on the machine, the run of `96c35e3`, which marks release 1.3, passed in 95.7 minutes with 190 CPU-minutes, within the 100 minutes asked of two cores but with less than five minutes to spare, so every check that a later feature adds to CI must come with a cut elsewhere. The mutants ended 38 minutes in and the coverage report 72 minutes in, and the large-build tests ran last. The CPU time of an 8-core run does not bound a two-core run, whose jobs contend less for memory and caches. The mutant proofs and the double run of every test, once in the simulator and once in its coverage model, are the parts left to cut. With self-trade prevention the run grew to 45.8 minutes and 354 CPU-minutes on 8 cores (`163ae71`). CI was then cut: coverage runs only the large build's top-level tests and three unit tests (four models instead of 24), every test of the simulator runs on one thread, a proved mutant row runs only the first seed of its test, and the self-trade group task runs to 20 cycles in CI. The two-core run of `a364afa` then passed in 94.7 minutes (187 CPU-minutes), within the 100 minutes but again with about five minutes to spare, so the next feature must come with a further cut. The 8-core run of that commit was not taken. With the fourth-beat hold and `legs_next_latency` on both builds, the two-core run of `8f78be5` passed in 80.5 minutes (159 CPU-minutes) with nothing else on the machine. Why it took 14 minutes less than the run of `a364afa`, with two more tests, was not analysed, so the margin it shows is not counted on. The two-core run of `ccc9552`, with the RAM wrapper's read ports, the price check off the port and the layout settings, passed but took 147.6 minutes (291 CPU-minutes), which misses the 100 minutes asked of two cores. The mutants ended 53 minutes in (37 on `8f78be5`), the coverage report 62 minutes in (38) and the formal tasks 84, and most top-level tests ran after them, to 145. Its CPU time is nearly twice that of `8f78be5`, yet `top_stp_random_1` and `tb_mrg_pos`, run together on one core, took 41 CPU-seconds on `ccc9552` against 47 on `076e203`, so the new RTL did not make these simulations slower. The cause was not traced, and the two-core run was taken once.
 - Three line and branch points of `rtl/` are never reached: the default arm of the report-outcome case in `mrg_cfg`, the saturation of a queued message's age in `mrg_dec`, and the overflow arm of the market-data merge in `mrg_vol_merge`.
 - `make coverage` measures the large build's top-level tests less its throughput runs, and three unit tests. On the self-trade RTL these runs reached every point that all tests reached, but a line that only a left-out run reaches after a later change shows up as missed until its test is added to `COVERAGE_TESTS` (see [doc/verification.rst](doc/verification.rst)).
 - The proof of mutant m13 rests on the merge's own outputs. That `mrg_oid` takes a merged report only together with its valid flag is read from the RTL, not proved. The proofs of m08, m23, m38, m46 and m49 likewise assume what their neighbours do, read from the RTL and not proved: for m08 and m38 that the leg, open-order, throttle and exposure units and the counters act on an issue record only with its valid flag, for m23 that `mrg_vol` takes the class only in the cycle after a class read, for m46 that `mrg_oid` reads the free-list head only at a group commit, and for m49 that no new order or replace reaches `mrg_oid` with a zero quantity, which `mrg_ord_rx` does not assert (see [dv/mutants/README.rst](dv/mutants/README.rst)).
