@@ -130,7 +130,7 @@ Each line is a failing check, a missed target, a step not yet run or a weakness 
 - In the top-level tests the design answered `SEC_READ` at `W = T + 5`, `T + 6` or `T + 7` (461, 3 and 7 reads in the CI run of commit `368bd42`), so the upper end of the bound `T + 5 <= W <= T + 10` is met only in `tb_mrg_cfg`, which checks a response at every delay from five to ten cycles.
 - The serializer order is proved unbounded with two lanes. A four-lane induction at depth 24 ran out of its 15-minute limit in its base case (step 15 of 24), so four lanes are reached by a cover task only.
 - Multi-leg groups are checked formally only to a bound, with two-leg groups at the jobs' small sizes. The ordering properties hold with groups to 29 cycles from reset (`make formal-dec.groups`), which reaches the second-leg push of the earliest groups only, and the group induction (`make formal-dec.group_prove`) was not decided: at depth 8 its base case passed and its induction step was stopped after 22 minutes, and it still needs a lemma on the serializer queue. The exposure sum holds with groups to 24 cycles from reset (`make formal-expo.groups`, part of `make formal-signoff`, with 18 cycles in `make formal`) and its invariants in every cycle to 18 (`make formal-expo.groups_invariants`). At 24 cycles no quiescent cycle follows a report that releases from a group with nonzero amounts, so the released totals that such reports write are checked in simulation only. The 26-cycle check with groups gave no answer in 34 minutes. The covers of both jobs reach accepted and rejected groups, a fill of one leg and a cancel of a group with a leg partly filled.
-- The CI run misses its time target on 8 cores in two attempts. The first attempt ordered the goals, moved the test tasks out of line and compiled the coverage models' cold code at `-O0`. The second ran three bounded formal checks at a lower depth in CI with their full depths in `make formal-signoff`, gave one coverage model behavioural RAMs, compiled the simulator's run-time library once for all coverage models and the unit models at `-O1`. The best figure is 36.9 minutes on 8 cores against the aim of half an hour, with 284 CPU-minutes in all, on commit `5b69a4d` with nothing else on the machine, after 41.8 minutes with 306 CPU-minutes on `98340d1` and 42.5 minutes with 320 CPU-minutes on `368bd42`. The critical path on 8 cores is the two top-level coverage models, which took 1,359 s and 1,396 s to build on `5b69a4d`, and then the top-level runs on them. On two cores (`taskset -c 0,1`) with nothing else on the machine, the run of `96c35e3`, which marks release 1.3, passed in 95.7 minutes with 190 CPU-minutes, within the 100 minutes asked of two cores but with less than five minutes to spare, so every check that a later feature adds to CI must come with a cut elsewhere. The mutants ended 38 minutes in and the coverage report 72 minutes in, and the large-build tests ran last. The CPU time of an 8-core run does not bound a two-core run, whose jobs contend less for memory and caches. The mutant proofs and the double run of every test, once in the simulator and once in its coverage model, are the parts left to cut. With self-trade prevention the run grew to 45.8 minutes and 354 CPU-minutes on 8 cores (`163ae71`). CI was then cut: coverage runs only the large build's top-level tests and three unit tests (four models instead of 24), every test of the simulator runs on one thread, a proved mutant row runs only the first seed of its test, and the self-trade group task runs to 20 cycles in CI. The two-core run of `a364afa` then passed in 94.7 minutes (187 CPU-minutes), within the 100 minutes but again with about five minutes to spare, so the next feature must come with a further cut. The 8-core run of that commit was not taken. With the fourth-beat hold and `legs_next_latency` on both builds, the two-core run of `8f78be5` passed in 80.5 minutes (159 CPU-minutes) with nothing else on the machine. Why it took 14 minutes less than the run of `a364afa`, with two more tests, was not analysed, so the margin it shows is not counted on. The two-core run of `ccc9552`, with the RAM wrapper's read ports, the price check off the port and the layout settings, passed but took 147.6 minutes (291 CPU-minutes), which misses the 100 minutes asked of two cores. The mutants ended 53 minutes in (37 on `8f78be5`), the coverage report 62 minutes in (38) and the formal tasks 84, and most top-level tests ran after them, to 145. Its CPU time is nearly twice that of `8f78be5`, yet `top_stp_random_1` and `tb_mrg_pos`, run together on one core, took 41 CPU-seconds on `ccc9552` against 47 on `076e203`, so the new RTL did not make these simulations slower. The cause was not traced, and the two-core run was taken once.
+- The CI run misses its time target on 8 cores in two attempts. The first attempt ordered the goals, moved the test tasks out of line and compiled the coverage models' cold code at `-O0`. The second ran three bounded formal checks at a lower depth in CI with their full depths in `make formal-signoff`, gave one coverage model behavioural RAMs, compiled the simulator's run-time library once for all coverage models and the unit models at `-O1`. The best figure is 36.9 minutes on 8 cores against the aim of half an hour, with 284 CPU-minutes in all, on commit `5b69a4d` with nothing else on the machine, after 41.8 minutes with 306 CPU-minutes on `98340d1` and 42.5 minutes with 320 CPU-minutes on `368bd42`. The critical path on 8 cores is the two top-level coverage models, which took 1,359 s and 1,396 s to build on `5b69a4d`, and then the top-level runs on them. On two cores (`taskset -c 0,1`) with nothing else on the machine, the run of `96c35e3`, which marks release 1.3, passed in 95.7 minutes with 190 CPU-minutes, within the 100 minutes asked of two cores but with less than five minutes to spare, so every check that a later feature adds to CI must come with a cut elsewhere. The mutants ended 38 minutes in and the coverage report 72 minutes in, and the large-build tests ran last. The CPU time of an 8-core run does not bound a two-core run, whose jobs contend less for memory and caches. The mutant proofs and the double run of every test, once in the simulator and once in its coverage model, are the parts left to cut. With self-trade prevention the run grew to 45.8 minutes and 354 CPU-minutes on 8 cores (`163ae71`). CI was then cut: coverage runs only the large build's top-level tests and three unit tests (four models instead of 24), every test of the simulator runs on one thread, a proved mutant row runs only the first seed of its test, and the self-trade group task runs to 20 cycles in CI. The two-core run of `a364afa` then passed in 94.7 minutes (187 CPU-minutes), within the 100 minutes but again with about five minutes to spare, so the next feature must come with a further cut. The 8-core run of that commit was not taken. With the fourth-beat hold and `legs_next_latency` on both builds, the two-core run of `8f78be5` passed in 80.5 minutes (159 CPU-minutes) with nothing else on the machine. Why it took 14 minutes less than the run of `a364afa`, with two more tests, was not analysed, so the margin it shows is not counted on. The two-core run of `ccc9552`, with the RAM wrapper's read ports, the price check off the port and the layout settings, passed but took 147.6 minutes (291 CPU-minutes), which misses the 100 minutes asked of two cores. The mutants ended 53 minutes in (37 on `8f78be5`), the coverage report 62 minutes in (38) and the formal tasks 92, and most top-level tests ran after them, to 145. Its CPU time is nearly twice that of `8f78be5`, yet `top_stp_random_1` and `tb_mrg_pos`, run together on one core, took 41 CPU-seconds on `ccc9552` against 47 on `076e203`, so the new RTL did not make these simulations slower. The cause was not traced, and the two-core run was taken once.
 - Three line and branch points of `rtl/` are never reached: the default arm of the report-outcome case in `mrg_cfg`, the saturation of a queued message's age in `mrg_dec`, and the overflow arm of the market-data merge in `mrg_vol_merge`.
 - `make coverage` measures the large build's top-level tests less its throughput runs, and three unit tests. On the self-trade RTL these runs reached every point that all tests reached, but a line that only a left-out run reaches after a later change shows up as missed until its test is added to `COVERAGE_TESTS` (see [doc/verification.rst](doc/verification.rst)).
 - The proof of mutant m13 rests on the merge's own outputs. That `mrg_oid` takes a merged report only together with its valid flag is read from the RTL, not proved. The proofs of m08, m23, m38, m46 and m49 likewise assume what their neighbours do, read from the RTL and not proved: for m08 and m38 that the leg, open-order, throttle and exposure units and the counters act on an issue record only with its valid flag, for m23 that `mrg_vol` takes the class only in the cycle after a class read, for m46 that `mrg_oid` reads the free-list head only at a group commit, and for m49 that no new order or replace reaches `mrg_oid` with a zero quantity, which `mrg_ord_rx` does not assert (see [dv/mutants/README.rst](dv/mutants/README.rst)).
