@@ -203,6 +203,11 @@ module mrg_vol_rx
     end
   end
 
+  // The registered price check needs a beat between the price beat and the last
+  if (MsgBeats < 4) begin : g_beats_check
+    $error("mrg_vol_rx: the price check needs at least four beats a message");
+  end
+
 `ifndef SYNTHESIS
   // Handshake known while valid
   logic handshake_known;
